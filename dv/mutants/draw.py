@@ -116,6 +116,7 @@ def shuf_pick(items, count, seed_file):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--control", type=int, help="control lines to draw, half of --count if not given")
     parser.add_argument("--seed-file", default=os.path.join(ROOT, "dv", "mutants", "random_source.txt"))
     args = parser.parse_args()
 
@@ -127,7 +128,7 @@ def main():
     pool = [row for row in candidates() if (row[2], row[3]) not in taken]
     control = [row for row in pool if row[1] == "control"]
     data = [row for row in pool if row[1] == "data"]
-    half = args.count // 2
+    half = args.count // 2 if args.control is None else args.control
     picked = shuf_pick(control, half, args.seed_file) + shuf_pick(data, args.count - half, args.seed_file)
     print(f"draw: {len(control)} control and {len(data)} data lines, {len(picked)} drawn")
 

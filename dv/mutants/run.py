@@ -26,19 +26,45 @@ def make_copy(dest):
     subprocess.run(["tar", "-x", "-C", dest], input=archive.stdout, check=True)
 
 
-def apply(dest, row):
+def locate(dest, row):
+    """File and line index of the row's text, following moved lines."""
     path = os.path.join(dest, row["file"])
-    lines = open(path).read().split("\n")
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    if os.path.exists(path):
+        lines = open(path).read().split("\n")
+        index = int(row["line"]) - 1
+        if index < len(lines) and lines[index].strip() == row["old"]:
+            return path, index
         # Follow a line that edits above it have moved, if its text is still unique
         matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
-            return False
-        index = matches[0]
+        if len(matches) == 1:
+            return path, matches[0]
+        if matches:
+            return None, None
+    # Follow a line that a module split moved to another file of the same unit folder
+    folder = os.path.dirname(path)
+    found = []
+    for name in sorted(os.listdir(folder)):
+        if not name.endswith(".sv"):
+            continue
+        other = os.path.join(folder, name)
+        for number, text in enumerate(open(other).read().split("\n")):
+            if text.strip() == row["old"]:
+                found.append((other, number))
+    if len(found) == 1:
+        return found[0]
+    return None, None
+
+
+def apply(dest, row):
+    path, index = locate(dest, row)
+    if path is None:
+        return False
+    lines = open(path).read().split("\n")
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     open(path, "w").write("\n".join(lines))
+    if os.path.relpath(path, dest) != row["file"]:
+        print(f"mutants: {row['id']} followed to {os.path.relpath(path, dest)}", flush=True)
     return True
 
 
@@ -77,6 +103,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--all", action="store_true", help="run every row, not only enabled units")
     parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--check", action="store_true", help="only find each row's line in the committed tree")
     parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
 
@@ -96,6 +123,18 @@ def main():
         return 1
 
     os.makedirs(args.build, exist_ok=True)
+    if args.check:
+        dest = os.path.join(args.build, "check")
+        make_copy(dest)
+        gone = 0
+        for row in rows:
+            path, index = locate(dest, row)
+            where = f"{os.path.relpath(path, dest)}:{index + 1}" if path else "line gone"
+            gone += 0 if path else 1
+            print(f"mutants: {row['id']} {where}")
+        print(f"mutants: {len(rows) - gone} rows found, {gone} gone")
+        return 1 if gone else 0
+
     failures = 0
     results = []
     for row in rows:
