@@ -16,6 +16,7 @@ PYTESTS :=
 -include dv/top/test.mk
 -include dv/idle/test.mk
 -include dv/model/test.mk
+include formal/formal.mk
 
 LINT_LISTS := $(sort $(wildcard rtl/*.f rtl/*/*.f))
 
