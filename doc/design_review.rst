@@ -4,7 +4,8 @@ Design review
 The architecture plan was reviewed before design work began, and a second review
 of the plan followed. Each finding below was worked through a concrete case. The
 table keeps the failing case, its severity, the fix and the test or run in this
-repository that covers it. Rows DR-8 to DR-12 come from the second review. A
+repository that covers it. Rows DR-8 to DR-12 come from the second review, and
+rows from DR-13 on from a review of the landed RTL. A
 covering run marked *planned* does not exist yet, and the known-issues list carries
 it.
 
@@ -125,3 +126,16 @@ it.
      - Key, policy and valid bit of a slot change together in one cycle at the end
        of the derive.
      - ``top_policy`` (slot replaced under continuous sideload requests).
+   * - DR-13
+     - APB read data were combinational from the address. The path from
+       ``i_paddr`` through the read mux to ``o_prdata`` has 2.5 ns less the clock
+       uncertainty between the two port budgets, and ``make synth`` met it by
+       0.01 ns before layout, so wires and port buffers would break it. Every other
+       APB input also reached ``o_pready`` or ``o_pslverr`` in the same cycle.
+     - high
+     - The access is registered at the end of its first access-phase cycle, and
+       ``o_prdata``, ``o_pready`` and ``o_pslverr`` come from registers, with the
+       same wait state as before. Only ``i_rst_n`` still reaches ``o_pready`` and
+       ``o_pslverr`` directly, for the reason the specification gives.
+     - ``regs`` changes each APB input for one time step in both access cycles and
+       checks that the outputs hold. It fails on the combinational read path.

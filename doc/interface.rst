@@ -199,8 +199,12 @@ APB4
 The register port is an APB4 subordinate with one wait state. ``o_pready`` goes
 high in the second cycle of the access phase (the cycle after the first cycle in
 which ``i_psel`` and ``i_penable`` are both high), so every access takes three
-cycles. Read data, ``o_pslverr`` and every side effect belong to the cycle in
-which ``o_pready`` is high. ``o_pslverr`` is high for:
+cycles. The block registers the access at the end of the first access-phase cycle.
+Read data therefore show the registers as they are in that first cycle, and a
+change at the clock edge that starts the ready cycle is seen by the next read.
+``o_pslverr`` and every side effect belong to the cycle in which ``o_pready`` is
+high. ``o_prdata`` is zero in every cycle other than the second access-phase
+cycle of a read without error. ``o_pslverr`` is high for:
 
 * an address outside the register map,
 * any access with ``i_pprot[0]`` low (unprivileged). It has no effect and a read
@@ -211,6 +215,13 @@ which ``o_pready`` is high. ``o_pslverr`` is high for:
 
 A refused access changes no state. Writes to read-only registers are ignored
 without an error. Writes to read-write registers honour ``i_pstrb`` per byte.
+
+``o_prdata``, ``o_pready`` and ``o_pslverr`` are driven from registers. The only
+combinational path from an input port to an output port of the block runs from
+``i_rst_n`` to ``o_pready`` and ``o_pslverr``. It is kept because ``o_pready`` must be
+low in every cycle with ``i_rst_n`` low. An access whose ready cycle meets the first
+reset cycle therefore waits and completes after reset, where a write completed in
+that cycle would be lost to the reset.
 
 AHB-Lite
 ~~~~~~~~

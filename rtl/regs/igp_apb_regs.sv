@@ -61,8 +61,16 @@ module igp_apb_regs
   localparam int unsigned LABEL_WORDS = LABEL_W / 32;
   localparam logic [11:0] LABEL_LAST = REG_LABEL0 + 12'(4 * (LABEL_WORDS - 1));
 
+  // Access phase registers
+  logic ready_r;
+  logic write_r;
+  logic push_r;
+  logic config_write_r;
+  logic decode_error_r;
+  logic result_read_r;
+  logic [31:0] prdata_r;
+
   // Register state
-  logic wait_r;
   logic [NUM_INTR-1:0] intr_state_r;
   logic [NUM_INTR-1:0] intr_state_nxt;
   logic [NUM_INTR-1:0] intr_enable_r;
@@ -80,16 +88,18 @@ module igp_apb_regs
   // Access decode
   logic [11:0] addr;
   logic access;
+  logic sample;
   logic mapped;
   logic is_config;
   logic is_label;
   logic [2:0] label_index;
   logic err_strobe;
+  logic err_opcode;
+  logic decode_error;
   logic push_refused;
   logic err_busy;
   logic error;
   logic write_ok;
-  logic read_ok;
   command_t push_cmd;
   logic [31:0] read_value;
   logic [31:0] write_value;
@@ -107,17 +117,7 @@ module igp_apb_regs
 
   assign addr   = {i_paddr[11:2], 2'b00};
   assign access = i_psel && i_penable;
-
-  // Ready in the second access cycle, never in reset
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wait_r <= 1'b0;
-    end else begin
-      wait_r <= access && !wait_r;
-    end
-  end
-
-  assign o_pready = wait_r && access && i_rst_n;
+  assign sample = access && !ready_r;
 
   always_comb begin
     is_label = (addr >= REG_LABEL0) && (addr <= LABEL_LAST);
@@ -139,22 +139,59 @@ module igp_apb_regs
     push_cmd.label  = label_r;
   end
 
-  // Error cases
+  // Errors decided by the access alone
   always_comb begin
     err_strobe = i_pwrite && (addr inside {REG_CMD, REG_ZEROIZE}) && (i_pstrb != 4'hf);
-    push_refused = i_pwrite && (addr == REG_CMD) && (i_cmd_full || i_zeroize_active || i_fatal ||
-        !(opcode_e'(i_pwdata[3:0]) inside {OP_ENROLL, OP_RECONSTRUCT, OP_DERIVE, OP_LOCK}) ||
-        ((opcode_e'(i_pwdata[3:0]) == OP_DERIVE) && (i_pwdata[11:8] > PARENT_ROOT)));
-    err_busy = i_pwrite && is_config && i_running;
-    error = !mapped || !i_pprot[0] || err_strobe || push_refused || err_busy;
-    write_ok = o_pready && i_pwrite && !error;
-    read_ok = o_pready && !i_pwrite && !error;
+    err_opcode = i_pwrite && (addr == REG_CMD) &&
+        (!(opcode_e'(i_pwdata[3:0]) inside {OP_ENROLL, OP_RECONSTRUCT, OP_DERIVE, OP_LOCK}) ||
+         ((opcode_e'(i_pwdata[3:0]) == OP_DERIVE) && (i_pwdata[11:8] > PARENT_ROOT)));
+    decode_error = !mapped || !i_pprot[0] || err_strobe || err_opcode;
+  end
+
+  // Register the access in its first access cycle. APB holds the address, control and
+  // write data until ready, so only the ready cycle's state is left to combine below,
+  // and no port input reaches a port output.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_r        <= 1'b0;
+      write_r        <= 1'b0;
+      push_r         <= 1'b0;
+      config_write_r <= 1'b0;
+      decode_error_r <= 1'b0;
+      result_read_r  <= 1'b0;
+      prdata_r       <= '0;
+    end else begin
+      ready_r  <= sample;
+      prdata_r <= '0;
+      if (sample) begin
+        write_r        <= i_pwrite;
+        push_r         <= i_pwrite && (addr == REG_CMD);
+        config_write_r <= i_pwrite && is_config;
+        decode_error_r <= decode_error;
+        result_read_r  <= !i_pwrite && !decode_error && (addr == REG_RESULT) && !i_res_empty;
+        if (!i_pwrite && !decode_error) begin
+          prdata_r <= read_value;
+        end
+      end
+    end
+  end
+
+  // Ready in the second access cycle. Reset gates it directly, so that no access
+  // completes in a cycle with reset asserted.
+  assign o_pready = ready_r && i_rst_n;
+
+  // Errors of the ready cycle
+  always_comb begin
+    push_refused = push_r && (i_cmd_full || i_zeroize_active || i_fatal);
+    err_busy = config_write_r && i_running;
+    error = decode_error_r || push_refused || err_busy;
+    write_ok = o_pready && write_r && !error;
   end
 
   assign o_pslverr = o_pready && error;
-  assign o_cmd_push = write_ok && (addr == REG_CMD);
+  assign o_cmd_push = write_ok && push_r;
   assign o_cmd = push_cmd;
-  assign o_res_pop = read_ok && (addr == REG_RESULT) && !i_res_empty;
+  assign o_res_pop = o_pready && result_read_r;
   assign o_zeroize_req = write_ok && (addr == REG_ZEROIZE) && i_pwdata[0] && !i_zeroize_active;
   assign o_recov_clear = (write_ok && (addr == REG_ALERT_CLEAR) && i_pstrb[0]) ?
       i_pwdata[NUM_RECOV-1:0] : '0;
@@ -287,7 +324,7 @@ module igp_apb_regs
     end
   end
 
-  assign o_prdata = read_ok ? read_value : '0;
+  assign o_prdata = prdata_r;
 
   // Configuration and interrupt outputs
   always_comb begin
@@ -331,6 +368,16 @@ module igp_apb_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |=> !o_pready);
   a_error_with_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> o_pready);
+
+  // Read data only in the ready cycle of a read
+  a_prdata_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(o_pready && !write_r) |-> (o_prdata == '0));
+
+  // A popped result is the one the read returned
+  a_pop_shown :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_res_pop |-> !i_res_empty && o_prdata[31]);
 
   // A refused push never reaches the queue
   a_push_not_full :

@@ -757,6 +757,102 @@ module tb_igp_regs;
     penable <= 1'b0;
   endtask
 
+  // One access in which every APB input changes for one time step in the middle of both
+  // access cycles and is restored before the next edge, so the access stays legal at every
+  // edge. The outputs must hold, because they come from registers. psel changes only while
+  // the clock is high, when the clock gate's latch is closed.
+  task automatic glitch_access(input logic write, input logic [11:0] addr, input logic [31:0] data,
+                               input logic [11:0] other_addr, input logic [31:0] expected);
+    logic held_ready;
+    logic held_err;
+    logic [31:0] held_data;
+    logic [31:0] ready_data;
+    logic ready_seen;
+    string input_name;
+
+    #1;
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= write;
+    paddr   <= addr;
+    pwdata  <= data;
+    pstrb   <= write ? 4'hf : 4'h0;
+    pprot   <= 3'b001;
+    @(posedge clk);
+    penable <= 1'b1;
+    ready_seen = 1'b0;
+    ready_data = '0;
+    for (int unsigned access_cycle = 1; access_cycle <= 2; access_cycle++) begin
+      #1;
+      held_ready = pready;
+      held_err   = pslverr;
+      held_data  = prdata;
+      if (held_ready === 1'b1) begin
+        ready_seen = 1'b1;
+        ready_data = held_data;
+        check(!held_err, $sformatf("glitched access to %03h without error", addr));
+      end
+      for (int unsigned step = 0; step < 7; step++) begin
+        // Change one input for one time step
+        case (step)
+          0: begin
+            psel = 1'b0;
+            input_name = "i_psel";
+          end
+          1: begin
+            penable = 1'b0;
+            input_name = "i_penable";
+          end
+          2: begin
+            paddr = other_addr;
+            input_name = "i_paddr";
+          end
+          3: begin
+            pprot = 3'b000;
+            input_name = "i_pprot";
+          end
+          4: begin
+            pwrite = !write;
+            input_name = "i_pwrite";
+          end
+          5: begin
+            pstrb = 4'b0101;
+            input_name = "i_pstrb";
+          end
+          default: begin
+            pwdata = ~data;
+            input_name = "i_pwdata";
+          end
+        endcase
+        #1;
+        checks++;
+        if ((pready !== held_ready) || (pslverr !== held_err) || (prdata !== held_data)) begin
+          errors++;
+          $error(
+              "%s %03h, access cycle %0d: outputs follow %s (pready %b to %b, pslverr %b to %b, prdata %08h to %08h)",
+              write ? "write" : "read", addr, access_cycle, input_name, held_ready, pready,
+              held_err, pslverr, held_data, prdata);
+        end
+
+        // Restore it
+        psel    = 1'b1;
+        penable = 1'b1;
+        paddr   = addr;
+        pprot   = 3'b001;
+        pwrite  = write;
+        pstrb   = write ? 4'hf : 4'h0;
+        pwdata  = data;
+      end
+      @(posedge clk);
+    end
+    check(ready_seen, $sformatf("glitched access to %03h ready in its second access cycle", addr));
+    if (!write) begin
+      check_eq(ready_data, expected, $sformatf("glitched read of %03h", addr));
+    end
+    psel    <= 1'b0;
+    penable <= 1'b0;
+  endtask
+
   task automatic write_reg(input logic [11:0] addr, input logic [31:0] data,
                            input logic expect_err = 1'b0, input logic [3:0] strobe = 4'hf,
                            input logic [2:0] prot = 3'b001);
@@ -970,6 +1066,18 @@ module tb_igp_regs;
     wait_cycles(20);
     check(regs_edges == edges_before, "register clock stopped while idle");
     check(!cg_en[CG_REGS], "register clock enable low while idle");
+
+    // No APB input reaches an APB output within a cycle
+    $display("phase: APB outputs from registers");
+    write_reg(A_LABEL0 + 12'h004, 32'h5A5A_0F0F);
+    glitch_access(1'b0, A_ID, 32'h0, A_LABEL0 + 12'h004, 32'h4947_5001);
+    glitch_access(1'b0, A_LABEL0 + 12'h004, 32'h0, A_ID, 32'h5A5A_0F0F);
+    glitch_access(1'b0, A_PWR_SETTLE, 32'h0, 12'h050, 32'd64);
+    glitch_access(1'b1, A_LABEL0 + 12'h008, 32'h1234_8765, A_ID, 32'h0);
+    expect_reg(A_LABEL0 + 12'h008, 32'h1234_8765, "glitched write lands");
+    write_reg(A_LABEL0 + 12'h004, 32'h0);
+    write_reg(A_LABEL0 + 12'h008, 32'h0);
+    wait_quiet();
 
     $display("phase: register access rules");
     // Byte strobes on read-write registers
