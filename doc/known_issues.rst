@@ -20,6 +20,8 @@ Not built or not run yet
 * The clock-gate wrapper is a latch and an AND gate, and synthesis does not map it
   onto the library's clock-gate cell. A technology version of ``igp_cg_cell`` is
   needed before layout.
+* The mutant table holds 28 rows, not 30. M06 and M08 left it when their lines
+  were rewritten, and no later draw has added rows yet.
 * Later work of the requirements is not started: anti-aging writes, a
   ring-oscillator input, a duplicated decoder, masking through the Keccak unit,
   generalized concatenated codes and an attestation key pair.
