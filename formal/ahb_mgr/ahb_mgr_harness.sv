@@ -246,8 +246,31 @@ module ahb_mgr_harness
   a_state_wdata :
   assert property (@(posedge i_clk) !checking || (hwdata == '0) || (u_mgr.write_r && !fsm[0]));
 
+  // Beats accepted after a clear carry zero write data
+  logic cleared_r;
+  logic zero_beat_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || idle) begin
+      cleared_r <= 1'b0;
+    end else if (i_clear) begin
+      cleared_r <= 1'b1;
+    end
+    if (!i_rst_n) begin
+      zero_beat_r <= 1'b0;
+    end else if (accept) begin
+      zero_beat_r <= cleared_r || i_clear;
+    end
+  end
+
+  a_drain_flag :
+  assert property (@(posedge i_clk) !checking || (idle ? !u_mgr.drain_r : (cleared_r == u_mgr.drain_r)));
+  a_drain_zero :
+  assert property (@(posedge i_clk) !checking || !(data_r && zero_beat_r) || (hwdata == '0));
+
   always_ff @(posedge i_clk) begin
     if (checking) begin
+      c_drain : cover (data_r && zero_beat_r && u_mgr.write_r && (beats_r == 5'd3));
       c_restart : cover ((htrans == HTRANS_NONSEQ) && (errors_r == 5'd2) && i_hready);
       c_error_done : cover (done && error && (limit_r == 4'd1));
       c_second_burst : cover ((htrans == HTRANS_NONSEQ) && (bursts_r == 1) && (errors_r == 5'd0));

@@ -1,0 +1,18 @@
+[options]
+mode prove
+depth 3
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DSYNTHESIS igp_pkg.sv igp_flop.sv igp_ahb_mgr.sv igp_rec_reader.sv igp_helper.sv helper_hwdata_harness.sv --top helper_hwdata_harness
+prep -top helper_hwdata_harness
+
+[files]
+../../rtl/pkg/igp_pkg.sv
+../../rtl/common/igp_flop.sv
+../../rtl/helper/igp_ahb_mgr.sv
+../../rtl/helper/igp_rec_reader.sv
+../../rtl/helper/igp_helper.sv
+helper_hwdata_harness.sv
