@@ -53,42 +53,52 @@ module igp_rs_enc
   logic [RS_N-1:0][GF_M-1:0] codeword_r;
   logic [RS_N-1:0][GF_M-1:0] codeword_nxt;
 
-  logic [RS_NSYM-1:0][GF_M-1:0] parity_word;
+  localparam int unsigned PARITY_W = RS_NSYM * GF_M;
+  localparam int unsigned STEP_IN_W = PUF_WORD_W + PARITY_W;
 
-  // Divide by g(x), one message symbol per step, byte 0 first
-  for (genvar s = 0; s < SYMS_PER_WORD; s++) begin : g_step
-    logic [RS_NSYM-1:0][GF_M-1:0] parity_in;
-    logic [RS_NSYM-1:0][GF_M-1:0] parity_out;
-    logic [RS_NSYM-1:0][GF_M-1:0] product;
+  typedef logic [PARITY_W-1:0][STEP_IN_W-1:0] step_matrix_t;
+
+  // Divide by g(x) for one word, byte 0 first, as a matrix over GF(2). Row i marks the
+  // bits of {word, parity} that parity bit i of the result sums. Four chained symbol
+  // steps were too deep for the slow corner.
+  function automatic step_matrix_t rs_step_matrix();
+    step_matrix_t matrix;
+    logic [RS_NSYM-1:0][GF_M-1:0] parity;
+    logic [PUF_WORD_W-1:0] word;
     logic [GF_M-1:0] feedback;
-
-    if (s == 0) begin : g_first
-      assign parity_in = codeword_r[RS_N-1:RS_K];
-    end else begin : g_next
-      assign parity_in = g_step[s-1].parity_out;
-    end
-
-    assign feedback = i_word[GF_M*s+:GF_M] ^ parity_in[0];
-
-    for (genvar t = 0; t < RS_NSYM; t++) begin : g_tap
-      igp_gf_mul #(
-          .M   (GF_M),
-          .POLY(GF_POLY)
-      ) u_tap (
-          .i_a(GENERATOR[RS_NSYM-1-t]),
-          .i_b(feedback),
-          .o_p(product[t])
-      );
-
-      if (t < RS_NSYM - 1) begin : g_shift
-        assign parity_out[t] = parity_in[t+1] ^ product[t];
-      end else begin : g_last
-        assign parity_out[t] = product[t];
+    for (int unsigned column = 0; column < STEP_IN_W; column++) begin
+      parity = '0;
+      word   = '0;
+      if (column < PARITY_W) begin
+        parity[column/GF_M][column%GF_M] = 1'b1;
+      end else begin
+        word[column-PARITY_W] = 1'b1;
+      end
+      for (int unsigned s = 0; s < SYMS_PER_WORD; s++) begin
+        feedback = word[GF_M*s+:GF_M] ^ parity[0];
+        for (int unsigned t = 0; t < RS_NSYM - 1; t++) begin
+          parity[t] = parity[t+1] ^ gf_mul_const(GENERATOR[RS_NSYM-1-t], feedback);
+        end
+        parity[RS_NSYM-1] = gf_mul_const(GENERATOR[0], feedback);
+      end
+      for (int unsigned row = 0; row < PARITY_W; row++) begin
+        matrix[row][column] = parity[row/GF_M][row%GF_M];
       end
     end
-  end
+    return matrix;
+  endfunction
 
-  assign parity_word = g_step[SYMS_PER_WORD-1].parity_out;
+  localparam step_matrix_t STEP_MATRIX = rs_step_matrix();
+
+  logic [STEP_IN_W-1:0] step_in;
+  logic [RS_NSYM-1:0][GF_M-1:0] parity_word;
+
+  assign step_in = {i_word, codeword_r[RS_N-1:RS_K]};
+
+  // Sum each parity bit as one tree
+  for (genvar row = 0; row < PARITY_W; row++) begin : g_parity
+    assign parity_word[row/GF_M][row%GF_M] = ^(STEP_MATRIX[row] & step_in);
+  end
 
   always_comb begin
     codeword_nxt = codeword_r;
