@@ -35,10 +35,39 @@ puts $channel "setup_failing_endpoints [sta::endpoint_violation_count max]"
 puts $channel "hold_failing_endpoints [sta::endpoint_violation_count min]"
 puts $channel "endpoints [sta::endpoint_count]"
 
+# Time the enables of the library's integrated clock gates
+proc gate_slack {pins delay} {
+  set paths [find_timing_paths -to $pins -path_delay $delay]
+  if {[llength $paths] == 0} {
+    return none
+  }
+  return [format %.3f [get_property [lindex $paths 0] slack]]
+}
+set gate_pins [get_pins -quiet -hierarchical */GATE]
+puts $channel "clock_gate_pins [llength $gate_pins]"
+if {[llength $gate_pins] > 0} {
+  puts $channel "clock_gate_setup [gate_slack $gate_pins max]"
+  puts $channel "clock_gate_hold [gate_slack $gate_pins min]"
+}
+
+# List each input port that reaches an output port through logic alone
+set port_channel [open $out/port_paths.txt w]
+foreach port [all_inputs -no_clocks] {
+  set paths [find_timing_paths -from $port -to [all_outputs] -path_delay max \
+      -group_path_count 100000 -endpoint_path_count 1]
+  foreach path $paths {
+    puts $port_channel "[get_full_name $port] [get_full_name [get_property $path endpoint]]"
+  }
+}
+close $port_channel
+
 # Take the hold uncertainty out, so races that layout margins do not explain show
 set_clock_uncertainty -hold 0 [all_clocks]
 puts $channel "hold_wns_no_uncertainty [sta::format_time [sta::worst_slack_cmd min] 3]"
 puts $channel "hold_failing_endpoints_no_uncertainty [sta::endpoint_violation_count min]"
+if {[llength $gate_pins] > 0} {
+  puts $channel "clock_gate_hold_no_uncertainty [gate_slack $gate_pins min]"
+}
 report_checks -path_delay min -digits 3 > $out/hold_paths_no_uncertainty.txt
 close $channel
 puts "sta: wrote $out/figures.txt"
