@@ -20,6 +20,9 @@ SYN_LEFS := $(SYN_PDK)/sg13g2_stdcell/lef/sg13g2_tech.lef \
 
 SYN_OUT = $(BUILD)/syn
 
+# Clock gates the full design must keep, one per gated unit
+SYN_NUM_CG := $(shell sed -n 's/^ *localparam int unsigned NUM_CG = \([0-9]*\);.*/\1/p' rtl/pkg/igp_pkg.sv)
+
 # One run: $(1) target, $(2) top, $(3) file list, $(4) SDC, $(5) instances to report on, $(6) defines
 SYN_WORDS = top=$(2) sdc=$(4) threads=$(SYN_THREADS) $(addprefix lef=,$(SYN_LEFS)) \
             $(addprefix report_in=,$(5)) $(addprefix define=,$(6))
@@ -39,15 +42,17 @@ define SYN_FLOW
 	  STA_OUT=$(SYN_OUT)/$(2)/hold $(STA) -no_init -no_splash -exit syn/sta_corner.tcl \
 	  > $(SYN_OUT)/$(2)/hold.log 2>&1 \
 	  || { tail -n 30 $(SYN_OUT)/$(2)/hold.log; echo "$(1): FAIL (hold)"; exit 1; }
-	@$(PYTHON) tools/synth_report.py --name $(1) --dir $(SYN_OUT)/$(2) $(addprefix --instance ,$(5))
+	@$(PYTHON) tools/synth_report.py --name $(1) --dir $(SYN_OUT)/$(2) $(addprefix --instance ,$(5)) $(7)
 endef
 
 .PHONY: synth synth-rmdec
 
-# Full design with the work RAM macro
+# Full design with the work RAM macro and the library clock gates. Reset alone may reach
+# an output port, and only the APB ready and error.
 synth:
-	$(call SYN_FLOW,synth,igp_top,rtl/igp.f,syn/igp_top.sdc,u_rm_dec.u_top_two,IGP_SRAM_MACRO)
+	$(call SYN_FLOW,synth,igp_top,rtl/igp_sg13g2.f,syn/igp_top.sdc,u_rm_dec.u_top_two,,\
+	  --clock-gates $(SYN_NUM_CG) --port-path i_rst_n:o_pready --port-path i_rst_n:o_pslverr)
 
 # RM decoder alone, for the top-two tracker
 synth-rmdec:
-	$(call SYN_FLOW,synth-rmdec,igp_rm_dec,rtl/rmdec/rmdec.f,syn/igp_rm_dec.sdc,u_top_two)
+	$(call SYN_FLOW,synth-rmdec,igp_rm_dec,rtl/rmdec/rmdec.f,syn/igp_rm_dec.sdc,u_top_two,,--clock-gates 0)

@@ -30,8 +30,11 @@ if {$netlist eq "" && [dict get $settings flist] eq ""} {
 }
 file mkdir $out
 
-# Read a file list: one source a line, -f for a nested list, // and # start comments
+# Read a file list: one source a line, -f for a nested list, +define+NAME for a define,
+# // and # start comments. The defines are added to the global list file_defines.
+set file_defines {}
 proc read_file_list {path} {
+  global file_defines
   set sources {}
   set channel [open $path r]
   set text [read $channel]
@@ -45,6 +48,10 @@ proc read_file_list {path} {
     }
     if {[regexp {^-[fF]\s+(\S+)$} $line -> nested]} {
       lappend sources {*}[read_file_list $nested]
+    } elseif {[regexp {^\+define\+(\S+)$} $line -> names]} {
+      lappend file_defines {*}[split $names +]
+    } elseif {[string match {[-+]*} $line]} {
+      error "synth.tcl: cannot use '$line' in $path"
     } else {
       lappend sources $line
     }
@@ -70,9 +77,10 @@ if {$netlist eq ""} {
   set sources [read_file_list [dict get $settings flist]]
   puts "synth: [llength $sources] sources from [dict get $settings flist]"
   set rtl_options [list -top $top]
-  foreach define [dict get $settings define] {
+  foreach define [concat $file_defines [dict get $settings define]] {
     lappend rtl_options -define $define
   }
+  puts "synth: defines [concat $file_defines [dict get $settings define]]"
   read_rtl {*}$rtl_options {*}$sources
 } else {
   puts "synth: timing $netlist"

@@ -112,6 +112,30 @@ def parse_hold(text):
     return values
 
 
+def parse_gate_figures(text):
+    """Pin count and gating slacks of the integrated clock gates, if there are any."""
+    pins = int(find(r"^clock_gate_pins (\d+)$", text, "'clock_gate_pins' in the hold figures").group(1))
+    values = {"pins": pins}
+    if pins:
+        for key in ("clock_gate_setup", "clock_gate_hold", "clock_gate_hold_no_uncertainty"):
+            match = find(rf"^{key} (-?[\d.]+)$", text, f"'{key}' in the hold figures")
+            values[key] = float(match.group(1))
+    return values
+
+
+def parse_port_paths(text):
+    """Input and output port pairs joined through logic alone, bus bits merged."""
+    pairs = set()
+    for number, line in enumerate(text.splitlines(), 1):
+        if not line.strip():
+            continue
+        match = re.match(r"^(\S+) (\S+)$", line)
+        if not match:
+            raise ReportError(f"cannot parse line {number} of port_paths.txt")
+        pairs.add(tuple(re.sub(r"\[\d+\]$", "", name) for name in match.groups()))
+    return sorted(pairs)
+
+
 def parse_paths(text, corner):
     """Endpoints of the worst paths, with start and slack."""
     paths = re.findall(r"^Endpoint (\S+), slack (-?[\d.]+)\nStartpoint (\S+?),? ", text, re.MULTILINE)
@@ -147,6 +171,10 @@ def main():
     parser.add_argument("--name", required=True)
     parser.add_argument("--dir", required=True, type=Path)
     parser.add_argument("--instance", action="append", default=[])
+    parser.add_argument("--clock-gates", type=int, required=True, help="integrated clock gates expected")
+    parser.add_argument(
+        "--port-path", action="append", default=[], help="allowed input:output pair with no register between"
+    )
     args = parser.parse_args()
     name = args.name
 
@@ -160,8 +188,16 @@ def main():
             results[corner]["paths"] = parse_paths(read(args.dir / corner / "paths.txt"), corner)
             text = read(args.dir / corner / "instances.txt")
             instances[corner] = {instance: parse_instance(text, instance) for instance in args.instance}
-        hold = parse_hold(read(args.dir / "hold" / "figures.txt"))
+        hold_text = read(args.dir / "hold" / "figures.txt")
+        hold = parse_hold(hold_text)
+        gates = parse_gate_figures(hold_text)
         unchecked = read(args.dir / "hold" / "check_setup.txt").strip()
+        port_paths = parse_port_paths(read(args.dir / "hold" / "port_paths.txt"))
+        allowed = set()
+        for pair in args.port_path:
+            if pair.count(":") != 1:
+                raise ReportError(f"--port-path {pair} is not input:output")
+            allowed.add(tuple(pair.split(":")))
     except ReportError as error:
         print(f"{name}: FAIL ({error})")
         return 1
@@ -171,15 +207,19 @@ def main():
     for corner in CORNERS:
         if int(results[corner]["cells"]) != estimate["cells"]:
             problems.append(f"the {corner} corner times {int(results[corner]['cells'])} cells, not {estimate['cells']}")
-    if cells["flops"] + cells["latches"] + cells["clock_gates"] != estimate["registers"]:
+    # The synthesis tool counts latches as registers, but not integrated clock gates
+    if cells["flops"] + cells["latches"] != estimate["registers"]:
         problems.append("flip-flops and latches do not add up to the register count")
 
     print(f"{name}: clock {estimate['period']:.2f} ns")
     print(f"{name}: cells {estimate['cells']}, area {estimate['area']:.0f} um2")
-    print(
-        f"{name}: flip-flops {cells['flops']}, latches {cells['latches']}, "
-        f"clock-gate cells {cells['clock_gates']}, macros {cells['macros']}"
-    )
+    print(f"{name}: flip-flops {cells['flops']}, macros {cells['macros']}")
+    print(f"{name}: integrated clock gates {cells['clock_gates']} (expected {args.clock_gates}), latches {cells['latches']}")
+    if port_paths:
+        for start, end in port_paths:
+            print(f"{name}: port to port through logic: {start} -> {end}")
+    else:
+        print(f"{name}: port to port through logic: none")
     print(f"{name}: slow corner setup slack, layout estimate: {estimate['slack']:.2f} ns")
     if estimate["latest"]:
         print(f"{name}:   latest path {estimate['latest'][0]} -> {estimate['latest'][1]}")
@@ -209,8 +249,25 @@ def main():
         f"{name}:   without the hold uncertainty: worst {hold['hold_wns_no_uncertainty']:.3f} ns, "
         f"{int(hold['hold_failing_endpoints_no_uncertainty'])} endpoints fail"
     )
+    if gates["pins"]:
+        print(
+            f"{name}: fast corner clock-gate enables, ideal clock: setup {gates['clock_gate_setup']:.3f} ns, "
+            f"hold {gates['clock_gate_hold']:.3f} ns, "
+            f"hold without the uncertainty {gates['clock_gate_hold_no_uncertainty']:.3f} ns"
+        )
     for line in unchecked.splitlines():
         print(f"{name}: constraint check: {line.strip()}")
+
+    # Judge the clock gates, latches and port-to-port paths
+    if cells["clock_gates"] != args.clock_gates:
+        problems.append(f"{cells['clock_gates']} integrated clock gates, expected {args.clock_gates}")
+    if gates["pins"] != cells["clock_gates"]:
+        problems.append(f"{gates['pins']} clock-gate enables timed, for {cells['clock_gates']} clock gates")
+    if cells["latches"] != 0:
+        problems.append(f"{cells['latches']} latches, expected none")
+    for start, end in port_paths:
+        if (start, end) not in allowed:
+            problems.append(f"{start} reaches {end} through logic alone")
 
     # Judge setup at both corners; hold waits for the clock tree and its repair
     if estimate["out_of_reach"]:
@@ -230,7 +287,10 @@ def main():
             print(f"{name}: {problem}")
         print(f"{name}: FAIL")
         return 1
-    print(f"{name}: PASS (setup met at both corners; hold is judged after the clock tree)")
+    print(
+        f"{name}: PASS (setup met at both corners, clock gates and port paths as expected; "
+        "hold is judged after the clock tree)"
+    )
     return 0
 
 
