@@ -139,3 +139,15 @@ it.
        ``o_pslverr`` directly, for the reason the specification gives.
      - ``regs`` changes each APB input for one time step in both access cycles and
        checks that the outputs hold. It fails on the combinational read path.
+   * - DR-14
+     - The clock gate was a latch and an AND gate. Synthesis mapped them to two
+       separate cells, whose gating check was met by 0.10 ns only without the clock
+       uncertainty, and layout would have had to keep each pair together and
+       balance the clock to both.
+     - medium
+     - For synthesis and layout the wrapper ``igp_cg`` instantiates the library's
+       integrated clock gate ``sg13g2_lgcp_1``, selected by the define
+       ``IGP_SG13G2`` in the implementation file list ``rtl/igp_sg13g2.f``. The
+       simulators, lint and ``make elab`` keep the latch model.
+     - ``make synth`` fails unless the netlist holds 11 integrated clock gates and
+       no latch, and reports the gating check of their enables.

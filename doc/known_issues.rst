@@ -17,9 +17,6 @@ Not built or not run yet
   and timing with extracted parasitics are not run. ``make synth`` times the
   netlist before layout only, and hold fails there by up to 0.47 ns (0.22 ns without
   the clock uncertainty), to be repaired in layout.
-* The clock-gate wrapper is a latch and an AND gate, and synthesis does not map it
-  onto the library's clock-gate cell. A technology version of ``igp_cg_cell`` is
-  needed before layout.
 * The mutant table holds 28 rows, not 30. M06 and M08 left it when their lines
   were rewritten, and no later draw has added rows yet.
 * Later work of the requirements is not started: anti-aging writes, a
@@ -43,10 +40,15 @@ Limits of the design
   is fixed (108 cycles from acceptance to output). Throughput is unchanged.
 * ``igp_dispatch.sv`` holds about 640 lines with its ports and declarations, close to
   the point where a module should be split.
+* The reset port reaches ``o_pready`` and ``o_pslverr`` through one gate, within the
+  time that the two port budgets leave. Layout must drive that gate ahead of the
+  reset tree.
 
 Limits of the tests
 -------------------
 
+* ``rtl/igp_sg13g2.f`` is not linted, because the lint tools have no model of the
+  library's clock-gate cell. Only synthesis reads it.
 * The vault has no unit test of its own. It is covered by the top-level tests and
   its assertions.
 * When all four engines request at once, the top-level test checks the round-robin
