@@ -163,7 +163,8 @@ def reconstruct(readout, record_words, entropy_words, health_limits=HEALTH_DEFAU
 
     # Run the GMD trials on the masked symbols
     detail = gmd.decode([s for s, _ in symbols], [m for _, m in symbols], FIELD, NSYM)
-    common = dict(symbols=symbols, gmd=detail, mask=mask, masked=masked)
+    common = dict(symbols=symbols, gmd=detail, mask=mask, masked=masked,
+                  trial=detail["chosen"])
     if detail["decoded"] is None:
         return _result("ERR_DECODE", entropy, k_root=None, **common)
 

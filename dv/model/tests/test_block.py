@@ -148,3 +148,21 @@ def test_derive_message():
     assert block.label_bytes(label) == bytes(range(32))
     expected = hashing.shake256(parent + bytes(range(32)) + bytes([0x6, 3]) + bytes(6), 32)
     assert block.derive(parent, label, 0x6, 3) == expected
+
+
+def test_first_passing_trial():
+    p, enrollment = enrolled(50, error=0.22)
+    drifted = sram.make_device(50, error=0.35)
+    seen = set()
+    for attempt in range(40):
+        result = block.reconstruct(sram.readouts(drifted, 1, attempt)[0], enrollment["record"],
+                                   entropy(attempt))
+        passed = result["gmd"]["passed"]
+        assert result["trial"] == passed.index(True)
+        assert passed[3]
+        if result["status"] == "OK":
+            assert result["k_root"] == enrollment["k_root"]
+        seen.add((result["status"], result["trial"]))
+
+    # This device and these seeds give every trial and a wrong decode
+    assert {("OK", t) for t in range(4)} | {("ERR_TAG", 3)} == seen
