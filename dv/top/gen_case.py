@@ -143,7 +143,11 @@ class Case:
         result = self.vault.reconstruct(readout, self.record, words, fault)
         self.set(f"{name}.status", result["code"])
         self.set(f"{name}.vault", self.vault.vault_status())
-        print(f"gen: {name}: reconstruct {result['status']}")
+        trial = result.get("trial")
+        if trial is not None:
+            self.set(f"{name}.trial", trial)
+        print(f"gen: {name}: reconstruct {result['status']}"
+              + ("" if trial is None else f", first passing trial {trial}"))
         return result
 
     def derive(self, slot, parent, policy, name=None, listname=None):
@@ -396,6 +400,16 @@ def case_policy(case, args):
     case.check_vault(listname=steps)
 
 
+def agree_outcome(result):
+    """Name the outcome of one response: the passing trial, or a wrong decode."""
+    if result["status"] == "OK":
+        return f"trial{result['trial']}"
+    return "failed"
+
+
+AGREE_OUTCOMES = ("trial0", "trial1", "trial2", "trial3", "failed")
+
+
 def case_agree(case, args):
     # The first --count responses are at mean p_b 0.22. The --drift responses after
     # them come from the same cells pushed towards 0.5, so that most of them fail
@@ -403,6 +417,7 @@ def case_agree(case, args):
     case.enroll_offline("nvm")
     case.device(1, 111, 0.36)
     statuses = {}
+    outcomes = [dict.fromkeys(AGREE_OUTCOMES, 0), dict.fromkeys(AGREE_OUTCOMES, 0)]
     for index in range(args.count + args.drift):
         name = f"agree{index}"
         device = 0 if index < args.count else 1
@@ -410,10 +425,17 @@ def case_agree(case, args):
         case.set(f"{name}.device", device)
         result = case.reconstruct(name)
         statuses[result["status"]] = statuses.get(result["status"], 0) + 1
+        if "trial" in result:
+            outcomes[device][agree_outcome(result)] += 1
         case.derive(0, ROOT, EXPORTABLE, name=f"{name}.derive")
         case.sideload(0, 0, name=f"{name}.sideload")
     case.set("count", args.count + args.drift)
     print(f"gen: agree statuses {statuses}")
+    for device, label in enumerate(("p_b 0.22", "drifted")):
+        print(f"gen: agree outcomes at {label}: {outcomes[device]}")
+    missing = [o for o in AGREE_OUTCOMES if outcomes[0][o] + outcomes[1][o] == 0]
+    if missing:
+        print(f"gen: agree outcomes never reached: {', '.join(missing)}")
 
 
 def case_backtoback(case, args):

@@ -407,7 +407,7 @@ class igp_top_test;
       end
       env.wait_result(result);
       igp_check::equal({name, ": status"}, result[7:0], exp.get({name, ".status"}));
-      length = env.irq_rise_cycle - env.nvm.last_read_cycle;
+      length = window_length(name, first);
       env.nvm.check_record_bursts(name, env.nvm_base, 1'b0, first, 0);
       igp_check::require({name, ": no entropy word inside the window"},
                          env.ent.last_cycle < env.nvm.last_read_cycle);
@@ -416,12 +416,7 @@ class igp_top_test;
       if (exp.has({name, ".flip.word"})) run_step_flip({name, ".flip"});
     end
     apb.write(REG_ALERT_CLEAR, 32'hf);
-    foreach (lengths[i]) begin
-      igp_check::equal($sformatf("window %0d length", i), lengths[i], lengths[0]);
-      igp_check::require($sformatf("window %0d of %0d cycles", i, lengths[i]),
-                         lengths[i] <= WINDOW_LIMIT);
-    end
-    $display("window: %0d cycles in every run", lengths[0]);
+    check_windows("window", lengths);
   endtask
 
   // 8. Zeroize in mid-decode, during NVM bursts and before a slot write
@@ -772,6 +767,8 @@ class igp_top_test;
   task test_agree();
     int unsigned count = exp.get_int("count");
     int unsigned tally[int unsigned];
+    int unsigned outcomes[2][GMD_TRIALS+1];
+    int unsigned lengths[$];
     int unsigned limit;
     int unsigned device = 0;
     if ($value$plusargs("count=%d", limit) && limit < count) count = limit;
@@ -780,20 +777,69 @@ class igp_top_test;
     for (int unsigned i = 0; i < count; i++) begin
       string name = $sformatf("agree%0d", i);
       logic [7:0] status = exp.get({name, ".status"});
+      int unsigned first = env.nvm.log.size();
       if (exp.get_int({name, ".device"}) != device) begin
         device = exp.get_int({name, ".device"});
         use_device(device);
       end
       do_reconstruct(name);
+      if (exp.has({name, ".trial"})) begin
+        lengths.push_back(window_length(name, first));
+        if (status == ST_OK) outcomes[device][exp.get_int({name, ".trial"})]++;
+        else outcomes[device][GMD_TRIALS]++;
+      end
       do_derive({name, ".derive"});
       do_sideload({name, ".sideload"});
       if (tally.exists(status)) tally[status]++;
       else tally[status] = 1;
-      if (i % 10 == 9) $display("[%0d] agree: %0d responses", ctl.cycle, i + 1);
+      if (i % 10 == 9 && lengths.size() > 0)
+        $display("[%0d] agree: %0d responses, window %0d cycles", ctl.cycle, i + 1,
+                 lengths[lengths.size()-1]);
     end
     $display("agree: %0d responses", count);
     foreach (tally[status]) $display("agree: status %02h in %0d responses", status, tally[status]);
+    check_windows("agree", lengths);
+
+    // Outcomes as the model decoded them, each needed at least once
+    for (int unsigned d = 0; d < 2; d++)
+      $display("agree: %s: passed at trial 0 to 3: %0d %0d %0d %0d, failed: %0d",
+               d == 0 ? "p_b 0.22" : "drifted", outcomes[d][0], outcomes[d][1], outcomes[d][2],
+               outcomes[d][3], outcomes[d][GMD_TRIALS]);
+    for (int unsigned t = 0; t <= GMD_TRIALS; t++)
+      igp_check::require($sformatf("agree: outcome %s reached",
+                                   t < GMD_TRIALS ? $sformatf("trial %0d", t) : "failed"),
+                         outcomes[0][t] + outcomes[1][t] > 0);
   endtask
+
+  // Window of the reconstruct that fetched from log entry first: last record beat to result
+  function automatic int unsigned window_length(string name, int unsigned first);
+    int unsigned reads = 0;
+    for (int unsigned i = first; i < env.nvm.log.size(); i++)
+      if (!env.nvm.log[i].write && !env.nvm.log[i].error) reads++;
+    igp_check::equal({name, ": record beats before the window"}, reads, REC_WORDS);
+    igp_check::require({name, ": result after the last record beat"},
+                       env.irq_rise_cycle > env.nvm.last_read_cycle);
+    return env.irq_rise_cycle - env.nvm.last_read_cycle;
+  endfunction
+
+  // Every window of a run has one length, within the specification's limit
+  function automatic void check_windows(string what, ref int unsigned lengths[$]);
+    int unsigned shortest;
+    int unsigned longest;
+    igp_check::require($sformatf("%s: windows measured", what), lengths.size() > 0);
+    if (lengths.size() == 0) return;
+    shortest = lengths[0];
+    longest = lengths[0];
+    foreach (lengths[i]) begin
+      if (lengths[i] < shortest) shortest = lengths[i];
+      if (lengths[i] > longest) longest = lengths[i];
+    end
+    $display("%s: %0d windows of %0d to %0d cycles", what, lengths.size(), shortest, longest);
+    igp_check::require($sformatf("%s: windows of %0d to %0d cycles differ", what, shortest,
+                                 longest), shortest == longest);
+    igp_check::require($sformatf("%s: window of %0d cycles over the limit of %0d", what, longest,
+                                 WINDOW_LIMIT), longest <= WINDOW_LIMIT);
+  endfunction
 
   // 12. Commands back to back, full queue, results in order
 
