@@ -86,13 +86,17 @@ def read_settings(config):
 
 
 def find_jobs(stage):
-    """One job per proof task, and a failure for each folder without its .sby."""
+    """One job per proof task or cone script, and a failure for each folder with neither."""
     jobs = []
     missing = []
     for folder in sorted(p for p in (stage / "formal").iterdir() if p.is_dir()):
         if folder.name.startswith((".", "_")):
             continue
         sby = folder / f"{folder.name}.sby"
+        script = folder / f"{folder.name}.ys"
+        if not sby.exists() and script.exists():
+            jobs.append((folder.name, script, None, ("cone", "yosys select", "structural")))
+            continue
         if not sby.exists():
             missing.append(folder.name)
             continue
@@ -105,19 +109,28 @@ def find_jobs(stage):
 
 
 def run_job(job, build, timeout):
-    name, sby, task, (mode, engine, bound) = job
+    name, source, task, (mode, engine, bound) = job
     workdir = build / name.replace(":", "_")
     if workdir.exists():
         shutil.rmtree(workdir)
-    command = ["sby", "-f", "-d", str(workdir), sby.name] + ([task] if task else [])
+    log_path = build / f"{name.replace(':', '_')}.log"
+    if mode == "cone":
+        # A cone script reads the RTL from the stage root and fails on its first select assertion
+        command = ["yosys", "-q", "-l", str(log_path.with_suffix(".yosys.log")), "-s", str(source)]
+        cwd = source.parent.parent.parent
+    else:
+        command = ["sby", "-f", "-d", str(workdir), source.name] + ([task] if task else [])
+        cwd = source.parent
     start = time.monotonic()
-    with open(build / f"{name.replace(':', '_')}.log", "w") as log:
-        process = subprocess.Popen(command, cwd=sby.parent, stdout=log, stderr=subprocess.STDOUT,
+    with open(log_path, "w") as log:
+        process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
                                    start_new_session=True)
         try:
-            process.wait(timeout=timeout)
+            returncode = process.wait(timeout=timeout)
             status_file = workdir / "status"
-            if status_file.exists() and status_file.read_text().split():
+            if mode == "cone":
+                result = "PASS" if returncode == 0 else "FAIL"
+            elif status_file.exists() and status_file.read_text().split():
                 result = status_file.read_text().split()[0]
             else:
                 result = "ERROR"
@@ -164,6 +177,8 @@ def main():
         say("formal: FAIL (no proof found)")
         return 1
 
+    # Start the cone scripts first, as they take longest
+    jobs.sort(key=lambda job: job[3][0] != "cone")
     say(f"formal: {len(jobs)} proofs, {args.jobs} at once, {args.timeout} s each")
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
