@@ -1,0 +1,17 @@
+# Work RAM macro placement
+
+# Place the macro in the top left corner of the core, pins facing down into the core
+set block [ord::get_db_block]
+set core [$block getCoreArea]
+set dbu [$block getDbUnitsPerMicron]
+set core_left [expr {double([$core xMin]) / $dbu}]
+set core_top [expr {double([$core yMax]) / $dbu}]
+
+set macro [$block findInst u_wram.u_ram.u_macro]
+set master [$macro getMaster]
+set macro_height [expr {double([$master getHeight]) / $dbu}]
+
+set margin 30.0
+set x [expr {$core_left + $margin}]
+set y [expr {$core_top - $margin - $macro_height}]
+place_macro -macro_name u_wram.u_ram.u_macro -location [list $x $y] -orientation R0
