@@ -1,0 +1,92 @@
+# Layout, equivalence and gate-level targets, outside CI
+
+PNR_TOOL ?= laypnr
+EQ_TOOL ?= eqcheck
+FLOW_HOME ?= /opt/orfs/flow
+PDK_ROOT ?= /opt/pdk
+PNR_CORES ?= 4
+
+PNR_OUT = $(BUILD)/pnr
+PNR_SYN = $(PNR_OUT)/syn
+PNR_WORK = $(PNR_OUT)/flow
+PNR_CONFIG := syn/pnr/config.mk
+PNR_RESULTS = $(PNR_WORK)/results/ihp-sg13g2/igp_top/base
+PNR_REPORTS = $(PNR_WORK)/reports/ihp-sg13g2/igp_top/base
+PNR_LOGS = $(PNR_WORK)/logs/ihp-sg13g2/igp_top/base
+
+PNR_PDK := $(PDK_ROOT)/ihp-sg13g2/libs.ref
+PNR_RAM := RM_IHPSG13_1P_512x64_c2_bm_bist
+PNR_SLOW_LIBS := $(PNR_PDK)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
+                 $(PNR_PDK)/sg13g2_sram/lib/$(PNR_RAM)_slow_1p08V_125C.lib
+PNR_LEFS := $(PNR_PDK)/sg13g2_stdcell/lef/sg13g2_tech.lef \
+            $(PNR_PDK)/sg13g2_stdcell/lef/sg13g2_stdcell.lef \
+            $(PNR_PDK)/sg13g2_sram/lef/$(PNR_RAM).lef
+
+# Cells the platform keeps out of the layout, kept out of synthesis too
+PNR_DONT_USE := sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2
+
+.PHONY: pnr pnr-synth pnr-check
+
+# Synthesize for layout, keeping register polarity and the inner stages for eqcheck
+pnr-synth:
+	@rm -rf $(PNR_SYN); mkdir -p $(PNR_SYN)
+	@echo "pnr-synth: synthesizing igp_top with the work RAM macro"
+	@$(SYN_TOOL) --top igp_top $(addprefix --lib ,$(PNR_SLOW_LIBS)) $(addprefix --lef ,$(PNR_LEFS)) \
+	  --sdc syn/igp_top.sdc --same-polarity --threads $(PNR_CORES) \
+	  $(addprefix --dont-use ,$(PNR_DONT_USE)) --tie-cells sg13g2_tielo L_LO sg13g2_tiehi L_HI \
+	  --stages $(PNR_SYN)/stages -D IGP_SRAM_MACRO -f rtl/igp.f -o $(PNR_SYN)/igp_top.v \
+	  > $(PNR_SYN)/synth.log 2>&1 || { tail -n 30 $(PNR_SYN)/synth.log; echo "pnr-synth: FAIL"; exit 1; }
+	@grep "FLOW-040" $(PNR_SYN)/synth.log || true
+	@echo "pnr-synth: wrote $(PNR_SYN)/igp_top.v"
+
+# Lay the netlist out under the stock flow, then judge the reports
+pnr: pnr-synth
+	@rm -rf $(PNR_WORK); mkdir -p $(PNR_WORK)
+	@echo "pnr: layout under the flow on $(PNR_CORES) cores, log in $(PNR_WORK)/flow.log"
+	@env -u MAKEFLAGS -u MAKEOVERRIDES -u MFLAGS $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) WORK_HOME=$(CURDIR)/$(PNR_WORK) FLOW_HOME=$(FLOW_HOME) \
+	  PDK_ROOT=$(PDK_ROOT) IGP_NETLIST=$(CURDIR)/$(PNR_SYN)/igp_top.v \
+	  OPENROAD_EXE=$$(command -v $(PNR_TOOL)) NUM_CORES=$(PNR_CORES) finish \
+	  > $(PNR_WORK)/flow.log 2>&1 || { tail -n 40 $(PNR_WORK)/flow.log; echo "pnr: FAIL (flow)"; exit 1; }
+	@$(MAKE) --no-print-directory pnr-check
+
+# Read the flow's reports again without a new run
+pnr-check:
+	@$(PYTHON) tools/pnr_report.py --reports $(PNR_REPORTS) --logs $(PNR_LOGS) --results $(PNR_RESULTS)
+
+# Gate-level simulation of the synthesized netlist, with the kit's cell models and
+# the project's model of the RAM macro, timing checks off
+GATE_OUT = $(BUILD)/gate
+GATE_NETLIST ?= $(PNR_SYN)/igp_top.v
+GATE_CELLS := $(PNR_PDK)/sg13g2_stdcell/verilog/sg13g2_udp.v \
+              $(PNR_PDK)/sg13g2_stdcell/verilog/sg13g2_stdcell.v
+GATE_SIM = $(SIM_TOOL) sim -f files.f --top $(1) --seed 1 -nospecify --timescale 1ns/1ps $(2)
+
+.PHONY: gate gate-netlist gate-reset-x gate-reconstruct
+
+gate: gate-reset-x gate-reconstruct
+
+gate-netlist:
+	@test -f $(GATE_NETLIST) || $(MAKE) --no-print-directory pnr-synth
+
+# Leave reset from unknown state with every control output known
+gate-reset-x: gate-netlist
+	@rm -rf $(GATE_OUT)/reset_x; mkdir -p $(GATE_OUT)/reset_x
+	@{ $(PYTHON) dv/scripts/flatten_f.py $(CURDIR) dv/gate/reset_x.f; \
+	  for file in $(GATE_CELLS) $(abspath $(GATE_NETLIST)); do echo $$file; done; } > $(GATE_OUT)/reset_x/files.f
+	@echo "gate-reset-x: $(GATE_NETLIST) from unknown state"
+	@cd $(GATE_OUT)/reset_x && $(call GATE_SIM,tb_igp_reset_x) > sim.log 2>&1; rc=$$?; \
+	  tail -n 5 sim.log; if [ $$rc -eq 0 ] && grep -q "TEST PASSED" sim.log; then echo "gate-reset-x: PASS"; \
+	  else echo "gate-reset-x: FAIL"; exit 1; fi
+
+# One top-level test on the netlist: enroll, reconstruct, derive and sideload
+gate-reconstruct: gate-netlist
+	@rm -rf $(GATE_OUT)/reconstruct; mkdir -p $(GATE_OUT)/reconstruct
+	@$(PYTHON) dv/top/gen_case.py --test reconstruct --seed 1 --out $(GATE_OUT)/reconstruct
+	@{ $(PYTHON) dv/scripts/flatten_f.py $(CURDIR) dv/gate/top.f; \
+	  for file in $(GATE_CELLS) $(abspath $(GATE_NETLIST)); do echo $$file; done; } > $(GATE_OUT)/reconstruct/files.f
+	@echo "gate-reconstruct: top_reconstruct on $(GATE_NETLIST)"
+	@cd $(GATE_OUT)/reconstruct && $(call GATE_SIM,tb_igp_top,+test=reconstruct $(TOP_FILES) +watchdog=300000) \
+	  > sim.log 2>&1; rc=$$?; tail -n 5 sim.log; \
+	  if [ $$rc -eq 0 ] && grep -q "TEST PASSED" sim.log; then echo "gate-reconstruct: PASS"; \
+	  else echo "gate-reconstruct: FAIL"; exit 1; fi
