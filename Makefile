@@ -9,6 +9,7 @@ SLANG ?= slang
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
 
 TESTS :=
 PYTESTS :=
