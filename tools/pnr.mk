@@ -90,3 +90,55 @@ gate-reconstruct: gate-netlist
 	  > sim.log 2>&1; rc=$$?; tail -n 5 sim.log; \
 	  if [ $$rc -eq 0 ] && grep -q "TEST PASSED" sim.log; then echo "gate-reconstruct: PASS"; \
 	  else echo "gate-reconstruct: FAIL"; exit 1; fi
+
+# Equivalence of the synthesized and the routed netlist with the RTL. The RAM macro
+# is a box compared at its pins. Only exit 0 passes.
+EQ_OUT = $(BUILD)/eq
+EQ_BUDGET_S ?= 3600
+EQ_ROUTED = $(PNR_RESULTS)/6_final.v
+
+.PHONY: eqcheck eqcheck-ref eqcheck-synth eqcheck-routed
+
+eqcheck: eqcheck-synth eqcheck-routed
+
+eqcheck-ref:
+	@rm -rf $(EQ_OUT)/ref; mkdir -p $(EQ_OUT)/ref
+	@echo "eqcheck-ref: writing the reference of igp_top"
+	@$(SYN_TOOL) ref --top igp_top $(addprefix --lib ,$(PNR_SLOW_LIBS)) -D IGP_SRAM_MACRO -f rtl/igp.f \
+	  -o $(EQ_OUT)/ref/ref.v --findings $(EQ_OUT)/ref/findings.txt > $(EQ_OUT)/ref/ref.log 2>&1 \
+	  || { tail -n 20 $(EQ_OUT)/ref/ref.log; echo "eqcheck-ref: FAIL"; exit 1; }
+
+# One proof: $(1) name, $(2) netlist. The checker runs in its own folder with every
+# input copied one folder below, because it refuses links and inputs beside it.
+define EQ_PROOF
+	@test -f $(2) || { echo "$(1): FAIL (no netlist $(2))"; exit 1; }
+	@test -d $(PNR_SYN)/stages || { echo "$(1): FAIL (no synthesis stages)"; exit 1; }
+	@rm -rf $(EQ_OUT)/$(1); mkdir -p $(EQ_OUT)/$(1)/net
+	@cp -r $(EQ_OUT)/ref $(EQ_OUT)/$(1)/ref; cp -r $(PNR_SYN)/stages $(EQ_OUT)/$(1)/stages
+	@cp $(2) $(EQ_OUT)/$(1)/net/igp_top.v
+	@{ echo "input_paths:"; \
+	  echo "  - ['ref/ref.v', 'ref/ref.v.boxes']"; \
+	  echo "  - ['net/igp_top.v', 'ref/ref.v.boxes']"; \
+	  echo "verilog_design1_top: 'igp_top'"; \
+	  echo "verilog_design2_top: 'igp_top'"; \
+	  echo "liberty_files: [$(foreach lib,$(PNR_SLOW_LIBS),'$(lib)',)]" | sed 's/,]/]/'; \
+	  echo "mode: replace"; \
+	  echo "golden_x: free"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['i_clk']"; \
+	  echo "hints: ['stages']"; \
+	  echo "threads: $(PNR_CORES)"; \
+	  echo "budget_wall_s: $(EQ_BUDGET_S)"; \
+	  echo "report_json: 'report.json'"; \
+	  echo "log_file: 'eqcheck.log'"; } > $(EQ_OUT)/$(1)/job.yaml
+	@echo "$(1): proving $(2) against the RTL (budget $(EQ_BUDGET_S) s)"
+	@cd $(EQ_OUT)/$(1) && $(EQ_TOOL) --config job.yaml > run.log 2>&1; rc=$$?; \
+	  grep "Verdict" run.log | tail -n 1; \
+	  if [ $$rc -eq 0 ]; then echo "$(1): PASS"; else tail -n 20 run.log; echo "$(1): FAIL (exit $$rc)"; exit 1; fi
+endef
+
+eqcheck-synth: eqcheck-ref
+	$(call EQ_PROOF,eqcheck-synth,$(PNR_SYN)/igp_top.v)
+
+eqcheck-routed: eqcheck-ref
+	$(call EQ_PROOF,eqcheck-routed,$(EQ_ROUTED))
