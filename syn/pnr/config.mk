@@ -36,4 +36,6 @@ export HOLD_SLACK_MARGIN = 0.2
 
 # Fill with plain fillers only, because the decap cells break rule M1.b
 export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
+
+# Sign-off figures for the report check
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)/signoff.tcl
