@@ -10,6 +10,7 @@ PNR_OUT = $(BUILD)/pnr
 PNR_SYN = $(PNR_OUT)/syn
 PNR_WORK = $(PNR_OUT)/flow
 PNR_CONFIG := syn/pnr/config.mk
+PNR_FLIST := rtl/igp_sg13g2.f
 PNR_RESULTS = $(PNR_WORK)/results/ihp-sg13g2/igp_top/base
 PNR_REPORTS = $(PNR_WORK)/reports/ihp-sg13g2/igp_top/base
 PNR_LOGS = $(PNR_WORK)/logs/ihp-sg13g2/igp_top/base
@@ -34,7 +35,7 @@ pnr-synth:
 	@$(SYN_TOOL) --top igp_top $(addprefix --lib ,$(PNR_SLOW_LIBS)) $(addprefix --lef ,$(PNR_LEFS)) \
 	  --sdc syn/igp_top.sdc --same-polarity --threads $(PNR_CORES) \
 	  $(addprefix --dont-use ,$(PNR_DONT_USE)) --tie-cells sg13g2_tielo L_LO sg13g2_tiehi L_HI \
-	  --stages $(PNR_SYN)/stages -D IGP_SRAM_MACRO -f rtl/igp.f -o $(PNR_SYN)/igp_top.v \
+	  --stages $(PNR_SYN)/stages -f $(PNR_FLIST) -o $(PNR_SYN)/igp_top.v \
 	  > $(PNR_SYN)/synth.log 2>&1 || { tail -n 30 $(PNR_SYN)/synth.log; echo "pnr-synth: FAIL"; exit 1; }
 	@grep "FLOW-040" $(PNR_SYN)/synth.log || true
 	@echo "pnr-synth: wrote $(PNR_SYN)/igp_top.v"
@@ -104,7 +105,7 @@ eqcheck: eqcheck-synth eqcheck-routed
 eqcheck-ref:
 	@rm -rf $(EQ_OUT)/ref; mkdir -p $(EQ_OUT)/ref
 	@echo "eqcheck-ref: writing the reference of igp_top"
-	@$(SYN_TOOL) ref --top igp_top $(addprefix --lib ,$(PNR_SLOW_LIBS)) -D IGP_SRAM_MACRO -f rtl/igp.f \
+	@$(SYN_TOOL) ref --top igp_top $(addprefix --lib ,$(PNR_SLOW_LIBS)) -f $(PNR_FLIST) \
 	  -o $(EQ_OUT)/ref/ref.v --findings $(EQ_OUT)/ref/findings.txt > $(EQ_OUT)/ref/ref.log 2>&1 \
 	  || { tail -n 20 $(EQ_OUT)/ref/ref.log; echo "eqcheck-ref: FAIL"; exit 1; }
 
