@@ -142,10 +142,12 @@ module tb_igp_reset_x;
   initial begin
     // Start with reset low and every register unknown
     rst_n = 1'b0;
-    repeat (RESET_CYCLES) @(posedge clk);
-    #1;
-    $display("reset_x: %0d reset edges done, checking the control outputs in reset", RESET_CYCLES);
-    check_controls("in reset", 1'b1);
+    $display("reset_x: checking the control outputs after each of %0d reset edges", RESET_CYCLES);
+    for (int unsigned edge_count = 1; edge_count <= RESET_CYCLES; edge_count++) begin
+      @(posedge clk);
+      #1;
+      check_controls($sformatf("reset edge %0d", edge_count), 1'b1);
+    end
 
     // Release reset away from the clock edge and watch through the wipe
     @(negedge clk);
