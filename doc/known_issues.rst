@@ -53,8 +53,6 @@ Limits of the tests
   library's clock-gate cell. Only synthesis reads it.
 * The vault has no unit test of its own. It is covered by the top-level tests and
   its assertions.
-* When all four engines request at once, the top-level test checks the round-robin
-  order but not the spacing of the acknowledges.
 * The top-level testbench checks the number of entropy words drawn only for commands
   that end with ``OK`` or ``ERR_LOCKED``.
 * The testbench files are not part of ``make lint``. Verilator ``-Wall`` reports width

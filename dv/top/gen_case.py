@@ -357,6 +357,22 @@ def case_reset(case, args):
     case.sideload(3, 3, name="after_enroll.sideload")
 
 
+def sideload_slot(model, port, outcome):
+    """Return the first slot that gives this sideload outcome on this port."""
+    for slot, entry in enumerate(model.slots):
+        if entry is None:
+            found = outcome == "empty"
+        elif not entry["policy"] & EXPORTABLE:
+            found = outcome == "parent"
+        elif entry["policy"] & vault.POLICY_PORT == port:
+            found = outcome == "granted"
+        else:
+            found = outcome == "other"
+        if found:
+            return slot
+    raise ValueError(f"no slot gives {outcome} on port {port}")
+
+
 def case_policy(case, args):
     case.device(0, 101, 0.15)
     case.enroll_offline("nvm")
@@ -379,6 +395,13 @@ def case_policy(case, args):
     case.derive(5, 1, EXPORTABLE | 2, listname=steps)
     case.derive(6, 1, EXPORTABLE | 3, listname=steps)
     case.check_vault(listname=steps)
+
+    # Every outcome on every port: granted, empty, not exportable, another port's
+    for port in range(vault.PORTS):
+        for outcome in ("granted", "empty", "parent", "other"):
+            slot = sideload_slot(case.vault, port, outcome)
+            err, _ = case.sideload(port, slot, listname="matrix")
+            assert err == (outcome != "granted"), (port, outcome)
 
     # Every engine at once: ports 0 to 3 fetch slots 4, 0, 5 and 6
     for port, slot in enumerate((4, 0, 5, 6)):

@@ -30,7 +30,11 @@ class igp_engine;
   // Request a slot and wait for the acknowledge, latency counted from the driving edge
   task automatic fetch(input logic [2:0] slot, output logic err, output logic [255:0] key,
                        output int unsigned latency);
-    int unsigned start = ctl.cycle;
+    int unsigned start;
+
+    // Keep the request low in the cycle after the last acknowledge
+    if (vif.req[port] === 1'b1) @(posedge vif.clk);
+    start = ctl.cycle;
     vif.req[port]  <= 1'b1;
     vif.slot[port] <= slot;
     do begin

@@ -16,6 +16,19 @@ class igp_env;
   virtual igp_sl_if sl;
   int unsigned command_limit = 200000;
 
+  // Sideload arbitration reference: requests outstanding, the edge that first
+  // sampled each, and the acknowledges to other ports during its wait
+  localparam int unsigned SL_LONE_EDGES = 2;
+  localparam int unsigned SL_MOST_WAITED = NUM_PORTS - 1;
+  bit sl_outstanding[NUM_PORTS];
+  int unsigned sl_first_seen[NUM_PORTS];
+  int unsigned sl_waited[NUM_PORTS];
+  bit sl_alone[NUM_PORTS];
+  bit sl_drop[NUM_PORTS];
+  int unsigned sl_acks_checked = 0;
+  int unsigned sl_lone_checked = 0;
+  int unsigned sl_longest_wait = 0;
+
   function new(virtual igp_ctl_if ctl, virtual igp_apb_if apb_vif, virtual igp_ahb_if ahb_vif,
                virtual igp_puf_if puf_vif, virtual igp_ent_if ent_vif, virtual igp_sl_if sl_vif);
     this.ctl = ctl;
@@ -43,17 +56,93 @@ class igp_env;
     join_none
   endtask
 
-  // Note interrupt edges and the sideload port served last
+  // Note interrupt edges and check every sideload acknowledge
   task monitor();
     logic irq_before = 1'b0;
+    foreach (sl_outstanding[p]) begin
+      sl_outstanding[p] = 1'b0;
+      sl_drop[p] = 1'b0;
+    end
     forever begin
       @(posedge ctl.clk);
       if (ctl.irq === 1'b1 && irq_before !== 1'b1) irq_rise_cycle = ctl.cycle;
       irq_before = ctl.irq;
-      if (ctl.rst_n !== 1'b1) last_served = NUM_PORTS - 1;
-      for (int unsigned p = 0; p < NUM_PORTS; p++) if (sl.ack[p] === 1'b1) last_served = p;
+      check_sideload();
     end
   endtask
+
+  // Check the acknowledge of the cycle before this edge against the arbitration
+  // rules: round-robin from the port after the one served last, among requests
+  // first sampled at least two edges before, a lone request acknowledged in the
+  // cycle after the edge that follows its first sampling, and at most three other
+  // acknowledges while a request waits.
+  function void check_sideload();
+    int unsigned edge_index = ctl.cycle;
+    int winner = -1;
+    int expected = -1;
+    int unsigned waiting = 0;
+    if (ctl.rst_n !== 1'b1) begin
+      foreach (sl_outstanding[p]) begin
+        sl_outstanding[p] = 1'b0;
+        sl_drop[p] = 1'b0;
+      end
+      last_served = NUM_PORTS - 1;
+      return;
+    end
+
+    // Acknowledge of the previous cycle
+    for (int unsigned p = 0; p < NUM_PORTS; p++) if (sl.ack[p] === 1'b1) winner = p;
+    if (winner >= 0) begin
+      for (int unsigned k = 1; k <= NUM_PORTS; k++) begin
+        int unsigned q = (last_served + k) % NUM_PORTS;
+        if (sl_outstanding[q] && sl_first_seen[q] + SL_LONE_EDGES <= edge_index) begin
+          expected = q;
+          break;
+        end
+      end
+      igp_check::require($sformatf({"sideload: acknowledge on port %0d in cycle %0d, ",
+                                    "round-robin after port %0d expects port %0d"}, winner,
+                                   edge_index - 1, last_served, expected), winner == expected);
+      if (sl_outstanding[winner]) begin
+        igp_check::require($sformatf("sideload: port %0d waited %0d other acknowledges", winner,
+                                     sl_waited[winner]), sl_waited[winner] <= SL_MOST_WAITED);
+        if (sl_waited[winner] > sl_longest_wait) sl_longest_wait = sl_waited[winner];
+        if (sl_alone[winner]) begin
+          igp_check::equal($sformatf("sideload: lone request on port %0d, edges to its acknowledge",
+                                     winner), edge_index - sl_first_seen[winner], SL_LONE_EDGES);
+          sl_lone_checked++;
+        end
+      end
+      for (int unsigned q = 0; q < NUM_PORTS; q++) begin
+        if (sl_outstanding[q] && q != winner) begin
+          sl_waited[q]++;
+          sl_alone[q] = 1'b0;
+        end
+      end
+      sl_outstanding[winner] = 1'b0;
+      sl_drop[winner] = 1'b1;
+      last_served = winner;
+      sl_acks_checked++;
+    end
+
+    // Requests first sampled at this edge. The engine lowers its request in the
+    // cycle after the acknowledge, so that cycle holds no new request.
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (p == winner) continue;
+      if (sl_drop[p]) begin
+        sl_drop[p] = 1'b0;
+        continue;
+      end
+      if (sl.req[p] === 1'b1 && !sl_outstanding[p]) begin
+        sl_outstanding[p] = 1'b1;
+        sl_first_seen[p] = edge_index;
+        sl_waited[p] = 0;
+        sl_alone[p] = 1'b1;
+      end
+    end
+    foreach (sl_outstanding[p]) if (sl_outstanding[p]) waiting++;
+    if (waiting > 1) foreach (sl_alone[p]) sl_alone[p] = 1'b0;
+  endfunction
 
   task cycles(int unsigned count);
     repeat (count) @(posedge ctl.clk);

@@ -70,6 +70,8 @@ class igp_top_test;
       "fault": test_fault();
       default: $fatal(1, "unknown test %s", name);
     endcase
+    $display("sideload: %0d acknowledges checked, %0d of them lone, longest wait %0d others",
+             env.sl_acks_checked, env.sl_lone_checked, env.sl_longest_wait);
     igp_check::equal("mismatches", igp_check::errors, 0);
     $display("[%0d] test %s done", ctl.cycle, name);
   endtask
@@ -688,7 +690,9 @@ class igp_top_test;
     start_device(0);
     load_record("nvm");
     run_steps("main");
+    run_steps("matrix");
     all_engines();
+    all_engines_loop();
     replace_slot();
     run_steps("locked");
     apb.read(REG_STATUS, data);
@@ -724,6 +728,36 @@ class igp_top_test;
       igp_check::require($sformatf("round-robin: port %0d served after port %0d", port, previous),
                          cycle_of[port] > cycle_of[previous]);
     end
+  endtask
+
+  // Every engine requests again two cycles after each acknowledge for a while
+  task all_engines_loop();
+    int unsigned acks_before = env.sl_acks_checked;
+    fork
+      env.engine[0].fetch_loop(3'(exp.get_int("all.0.slot")));
+      env.engine[1].fetch_loop(3'(exp.get_int("all.1.slot")));
+      env.engine[2].fetch_loop(3'(exp.get_int("all.2.slot")));
+      env.engine[3].fetch_loop(3'(exp.get_int("all.3.slot")));
+      begin
+        env.cycles(200);
+        foreach (env.engine[p]) env.engine[p].loop_stop = 1'b1;
+      end
+    join
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      string name = $sformatf("all.%0d", p);
+      igp_check::require($sformatf("%s: acknowledges in the loop", name),
+                         env.engine[p].history.size() > 10);
+      foreach (env.engine[p].history[k]) begin
+        igp_check::equal({name, ": looped error"}, env.engine[p].history[k].err,
+                         exp.get({name, ".err"}));
+        igp_check::equal({name, ": looped key"}, env.engine[p].history[k].key,
+                         exp.get({name, ".key"}));
+      end
+    end
+    $display("[%0d] four engines in a loop: %0d %0d %0d %0d acknowledges, %0d checked", ctl.cycle,
+             env.engine[0].history.size(), env.engine[1].history.size(),
+             env.engine[2].history.size(), env.engine[3].history.size(),
+             env.sl_acks_checked - acks_before);
   endtask
 
   task replace_slot();
