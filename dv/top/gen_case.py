@@ -313,6 +313,17 @@ def case_zeroize(case, args):
     case.device(0, 81, 0.15)
     case.enroll_offline("nvm")
 
+    # Zeroize in idle with four slots, each engine asking during the zeroize
+    case.reconstruct("zi.recon")
+    for port in range(vault.PORTS):
+        case.derive(port, ROOT, EXPORTABLE | port, name=f"zi.slot{port}")
+    case.check_vault("zi.full")
+    case.vault.zeroize()
+    for port in range(vault.PORTS):
+        err, _ = case.sideload(port, port, name=f"zi.during{port}")
+        assert err
+    case.derive(0, ROOT, EXPORTABLE, name="zi.after")
+
     # Reconstruct, fill slot 0 and three results, then a running reconstruct
     case.reconstruct("z.recon")
     case.derive(0, ROOT, EXPORTABLE, name="z.slot0")

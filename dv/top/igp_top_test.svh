@@ -426,10 +426,57 @@ class igp_top_test;
   task test_zeroize();
     start_device(0);
     load_record("nvm");
+    zeroize_idle();
     zeroize_decode();
     zeroize_write_burst();
     zeroize_read_burst();
     zeroize_derive();
+  endtask
+
+  // Check the end of a zeroize: done raised, the vault empty, no result posted
+  task automatic zeroize_outcome(string name, int unsigned discarded);
+    logic [31:0] data;
+    wait_zeroize(name);
+    apb.read_check({name, ": DISCARDED"}, REG_DISCARDED, discarded);
+    env.check_vault(name, 32'h0);
+    apb.read_check({name, ": SLOT_POLICY"}, REG_SLOT_POLICY, 32'h0);
+    igp_check::equal({name, ": PUF power request"}, env.puf.vif.pwr_req, 1'b0);
+    igp_check::equal({name, ": entropy request"}, env.ent.vif.req, 1'b0);
+    env.cycles(50);
+    apb.read(REG_STATUS, data);
+    igp_check::equal({name, ": results after the zeroize"}, igp_regs::res_count(data), 0);
+    apb.read(REG_INTR_STATE, data);
+    igp_check::equal({name, ": INTR_STATE.result"}, data[INTR_RESULT], 1'b0);
+  endtask
+
+  // Zeroize an idle block with four slots while every engine asks for its slot
+  task zeroize_idle();
+    int unsigned write_cycle;
+    logic err[NUM_PORTS];
+    logic [255:0] key[NUM_PORTS];
+    int unsigned latency[NUM_PORTS];
+    logic [31:0] data;
+    do_reconstruct("zi.recon");
+    for (int unsigned p = 0; p < NUM_PORTS; p++) do_derive($sformatf("zi.slot%0d", p));
+    env.check_vault("zi.full", exp.get("zi.full.vault"));
+    zeroize(write_cycle);
+    fork
+      env.engine[0].fetch(3'd0, err[0], key[0], latency[0]);
+      env.engine[1].fetch(3'd1, err[1], key[1], latency[1]);
+      env.engine[2].fetch(3'd2, err[2], key[2], latency[2]);
+      env.engine[3].fetch(3'd3, err[3], key[3], latency[3]);
+    join
+    apb.read(REG_STATUS, data);
+    igp_check::equal("zi: zeroize_busy after the acknowledges", igp_regs::zeroize_busy(data),
+                     1'b1);
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      string name = $sformatf("zi.during%0d", p);
+      igp_check::equal({name, ": error"}, err[p], exp.get({name, ".err"}));
+      igp_check::equal({name, ": key"}, key[p], 256'h0);
+    end
+    zeroize_outcome("zi", 0);
+    env.check_alert("zi", RECOV_SIDELOAD);
+    do_derive("zi.after");
   endtask
 
   task zeroize_decode();
