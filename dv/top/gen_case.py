@@ -11,6 +11,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 
 from igp_model import block, sram, vault  # noqa: E402
 from igp_model.block import STATUS  # noqa: E402
+from igp_model.health import health  # noqa: E402
 
 MASK64 = (1 << 64) - 1
 RECONSTRUCT_WORDS = 10
@@ -82,6 +83,14 @@ class Case:
         if listname:
             self.set(f"{self.step(listname, KIND_DEVICE)}.device", index)
         print(f"gen: device {index} seed {seed} mean error {error}")
+
+    def biased_device(self, index, p16):
+        """Write a device whose every cell has the same one-probability."""
+        self.devices[index] = [p16] * sram.CELLS
+        with open(os.path.join(self.out, f"prob{index}.hex"), "w") as handle:
+            handle.writelines(f"{p16:04x}\n" for _ in range(sram.CELLS))
+        self.device_index = index
+        print(f"gen: device {index} with every cell at one-probability {p16 / 65536}")
 
     def use_device(self, index, listname=None):
         self.device_index = index
@@ -258,6 +267,21 @@ def case_health(case, args):
     case.set(f"{name}.status", result["code"])
     case.reconstruct("after")
 
+    # Biased arrays with random words fail the bias test alone
+    for index, (name, p16) in enumerate((("bias_low", 0x4000), ("bias_high", 0xC000))):
+        case.biased_device(2 + index, p16)
+        seed = case.seed64()
+        readouts = case.readouts(16, seed)
+        passed, ones, stuck = health(readouts[0])
+        assert not passed and stuck <= block.HEALTH_DEFAULTS["stuck_max"], (ones, stuck)
+        print(f"gen: {name}: first readout has {ones} ones and {stuck} stuck words")
+    case.use_device(2)
+    case.reconstruct("bias_low")
+    case.use_device(3)
+    case.enroll("bias_high")
+    case.use_device(0)
+    case.reconstruct("after_bias")
+
 
 def case_power(case, args):
     case.device(0, 51, 0.15)
@@ -366,6 +390,19 @@ def case_reset(case, args):
     case.reconstruct("after_enroll")
     case.derive(3, ROOT, EXPORTABLE | 3, name="after_enroll.derive")
     case.sideload(3, 3, name="after_enroll.sideload")
+
+    # Reset in a derive, and a derive pushed in the first cycle after reset
+    case.derive(5, ROOT, EXPORTABLE | 1, name="rd.derive")
+    case.vault.reset()
+    case.derive(6, ROOT, EXPORTABLE | 2, name="rd.after")
+    case.check_vault("rd.after")
+
+    # Reset in a LOCK, which the reset clears
+    case.reconstruct("rl.recon")
+    case.lock(name="rl.lock")
+    case.vault.reset()
+    case.reconstruct("rl.after")
+    case.derive(7, ROOT, EXPORTABLE | 3, name="rl.after.derive")
 
 
 def sideload_slot(model, port, outcome):

@@ -306,6 +306,17 @@ class igp_top_test;
     env.puf.mode = igp_puf_model::PUF_CELLS;
     do_reconstruct("after");
     apb.read_check("after: ALERT_CAUSE", REG_ALERT_CAUSE, 32'h0);
+
+    // Too few and too many ones, with no stuck word
+    use_device(2);
+    do_reconstruct("bias_low");
+    check_alert_irq("bias_low", RECOV_HEALTH);
+    use_device(3);
+    do_enroll("bias_high");
+    check_alert_irq("bias_high", RECOV_HEALTH);
+    use_device(0);
+    do_reconstruct("after_bias");
+    apb.read_check("after_bias: ALERT_CAUSE", REG_ALERT_CAUSE, 32'h0);
   endtask
 
   // 5. A power acknowledge that never comes or never falls
@@ -704,8 +715,8 @@ class igp_top_test;
     // Reset in the middle of the fetch
     first = env.nvm.log.size();
     wait_beats(first, 200);
-    env.reset(4);
-    apb.read_check("STATUS after reset in fetch", REG_STATUS, 32'h0000_0400, 32'hffff_fbff);
+    reset_release(4);
+    apb.read_check("STATUS in the first cycle after reset in fetch", REG_STATUS, 32'h0000_0400);
     env.nvm_base = 32'h0004_0000;
     load_record("nvm");
     env.wait_wipe();
@@ -721,13 +732,66 @@ class igp_top_test;
     push_check("aborted_enroll", OP_ENROLL, 3'd0, 4'd0, 4'd0, 1'b0);
     while (env.puf.powerups < start + 3) @(posedge ctl.clk);
     env.cycles(40);
-    env.reset(4);
+    reset_release(4);
+    apb.read_check("STATUS in the first cycle after reset in enroll", REG_STATUS,
+                   32'h0000_0400);
     env.wait_wipe();
     env.configure();
     env.check_vault("after reset in enroll", 32'h0);
     do_reconstruct("after_enroll");
     do_derive("after_enroll.derive");
     do_sideload("after_enroll.sideload");
+    reset_in_derive();
+    reset_in_lock();
+  endtask
+
+  // Hold reset for a number of cycles and release it, leaving the next cycle free
+  // for an access in the first cycle after reset
+  task automatic reset_release(int unsigned count);
+    ctl.rst_n <= 1'b0;
+    env.cycles(count);
+    ctl.rst_n <= 1'b1;
+  endtask
+
+  // Reset while a derive runs, then push a command in the first cycle after reset
+  task reset_in_derive();
+    logic [31:0] data;
+    logic slverr;
+    env.write_label(exp.get("rd.derive.label"));
+    push_check("rd.derive", OP_DERIVE, 3'(exp.get_int("rd.derive.slot")), PARENT_ROOT,
+               4'(exp.get_int("rd.derive.policy")), 1'b0);
+    env.cycles(4);
+    apb.read(REG_STATUS, data);
+    igp_check::equal("rd.derive: running at the reset", igp_regs::busy(data), 1'b1);
+    igp_check::equal("rd.derive: no result before the reset", ctl.irq, 1'b0);
+    reset_release(3);
+    env.push(OP_DERIVE, 3'(exp.get_int("rd.after.slot")), PARENT_ROOT,
+             4'(exp.get_int("rd.after.policy")), slverr);
+    igp_check::equal("rd.after: push in the first cycle after reset", slverr, 1'b0);
+    apb.read(REG_STATUS, data);
+    igp_check::equal("rd.after: wipe after reset", igp_regs::wipe_busy(data), 1'b1);
+    igp_check::equal("rd.after: command queued", igp_regs::cmd_count(data), 1);
+    env.wait_wipe();
+    env.configure();
+    wait_results(1);
+    pop_check("rd.after", OP_DERIVE, exp.get("rd.after.status"));
+    env.check_vault("rd.after", exp.get("rd.after.vault"));
+    apb.write(REG_INTR_STATE, 32'h7);
+  endtask
+
+  // Reset in the cycle after a LOCK push, then read STATUS in the first cycle after it
+  task reset_in_lock();
+    logic slverr;
+    do_reconstruct("rl.recon");
+    env.push(OP_LOCK, 3'd0, 4'd0, 4'd0, slverr);
+    igp_check::equal("rl.lock: push", slverr, 1'b0);
+    reset_release(3);
+    apb.read_check("rl.lock: STATUS in the first cycle after reset", REG_STATUS, 32'h0000_0400);
+    env.wait_wipe();
+    env.configure();
+    env.check_vault("rl.lock: after reset", 32'h0);
+    do_reconstruct("rl.after");
+    do_derive("rl.after.derive");
   endtask
 
   // 10. Derive rules, sideload errors, round-robin and a slot replaced under load
@@ -949,7 +1013,7 @@ class igp_top_test;
     end
     push_check("queued3", OP_LOCK, 3'd0, 4'd0, 4'd0, 1'b0);
     push_check("fifth push", OP_DERIVE, 3'd6, PARENT_ROOT, 4'h4, 1'b1);
-    env.cycles(20);
+    hold_check();
     apb.read(REG_STATUS, data);
     igp_check::equal("STATUS.cmd_count with a full queue", igp_regs::cmd_count(data), 4);
     igp_check::equal("STATUS.res_count with a full queue", igp_regs::res_count(data), 4);
@@ -970,6 +1034,24 @@ class igp_top_test;
     apb.read(REG_STATUS, data);
     igp_check::equal("STATUS.locked", igp_regs::locked(data), 1'b1);
     refused_accesses();
+  endtask
+
+  // Check that no command starts while the result queue is full
+  task hold_check();
+    localparam int unsigned HOLD_CYCLES = 3000;
+    int unsigned active = 0;
+    logic [31:0] data;
+    repeat (HOLD_CYCLES) begin
+      @(posedge ctl.clk);
+      if (env.puf.vif.pwr_req !== 1'b0 || env.ent.vif.req !== 1'b0 ||
+          env.nvm.vif.htrans !== HTRANS_IDLE)
+        active++;
+    end
+    igp_check::equal("full result queue: cycles with a PUF, entropy or AHB request", active, 0);
+    apb.read(REG_STATUS, data);
+    igp_check::equal("full result queue: STATUS.busy", igp_regs::busy(data), 1'b0);
+    $display("[%0d] full result queue: no command started in %0d cycles", ctl.cycle,
+             HOLD_CYCLES);
   endtask
 
   // Field checks of CMD and the access rules of the register port
