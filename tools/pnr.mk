@@ -63,9 +63,14 @@ GATE_CELLS := $(PNR_PDK)/sg13g2_stdcell/verilog/sg13g2_udp.v \
               $(PNR_PDK)/sg13g2_stdcell/verilog/sg13g2_stdcell.v
 GATE_SIM = $(SIM_TOOL) sim -f files.f --top $(1) --seed 1 -nospecify --timescale 1ns/1ps $(2)
 
-.PHONY: gate gate-netlist gate-reset-x gate-reconstruct
+.PHONY: gate gate-routed gate-netlist gate-reset-x gate-reconstruct
 
 gate: gate-reset-x gate-reconstruct
+
+# The same two tests on the routed netlist of the last layout run
+gate-routed:
+	@test -f $(EQ_ROUTED) || { echo "gate-routed: FAIL (no routed netlist, run make pnr)"; exit 1; }
+	@$(MAKE) --no-print-directory gate GATE_NETLIST=$(EQ_ROUTED) GATE_OUT=$(BUILD)/gate-routed
 
 gate-netlist:
 	@test -f $(GATE_NETLIST) || $(MAKE) --no-print-directory pnr-synth
