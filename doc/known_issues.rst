@@ -13,10 +13,9 @@ Not built or not run yet
   The same properties are checked only by simulation and RTL assertions today.
 * Line, branch and cover-point coverage is not measured, so the 90% coverage target
   has no figure yet.
-* The routed netlist is not simulated, and gate-level simulation runs without
-  timing annotation. Only ``top_reconstruct`` and the reset test run on the
-  synthesized netlist (``make gate``), because the fault test reaches names that a
-  netlist does not keep.
+* Gate-level simulation runs without timing annotation. Only ``top_reconstruct``
+  and the reset test run on the netlists (``make gate``, ``make gate-routed``),
+  because the fault test reaches names that a netlist does not keep.
 * The kit's KLayout DRC and LVS decks are not run on the merged layout. DRC rests on
   the router's own check (``make pnr``).
 * The mutant table holds 28 rows, not 30. M06 and M08 left it when their lines
