@@ -100,10 +100,11 @@ def find_jobs(stage):
         if not sby.exists():
             missing.append(folder.name)
             continue
-        tasks = sby_output(["--dumptasks", sby.name], folder).split()
+        relative = str(sby.relative_to(stage))
+        tasks = sby_output(["--dumptasks", relative], stage).split()
         for task in tasks or [None]:
             name = folder.name if task is None else f"{folder.name}:{task}"
-            config = sby_output(["--dumpcfg", sby.name] + ([task] if task else []), folder)
+            config = sby_output(["--dumpcfg", relative] + ([task] if task else []), stage)
             jobs.append((name, sby, task, read_settings(config)))
     return jobs, missing
 
@@ -114,13 +115,14 @@ def run_job(job, build, timeout):
     if workdir.exists():
         shutil.rmtree(workdir)
     log_path = build / f"{name.replace(':', '_')}.log"
+    # Paths in a proof are relative to the repository root, which the stage copies
+    cwd = source.parent.parent.parent
     if mode == "cone":
-        # A cone script reads the RTL from the stage root and fails on its first select assertion
+        # A cone script fails on its first select assertion
         command = ["yosys", "-q", "-l", str(log_path.with_suffix(".yosys.log")), "-s", str(source)]
-        cwd = source.parent.parent.parent
     else:
-        command = ["sby", "-f", "-d", str(workdir), source.name] + ([task] if task else [])
-        cwd = source.parent
+        command = ["sby", "-f", "-d", str(workdir), str(source.relative_to(cwd))]
+        command += [task] if task else []
     start = time.monotonic()
     with open(log_path, "w") as log:
         process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,

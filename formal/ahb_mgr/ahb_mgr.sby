@@ -17,7 +17,7 @@ read_slang -DSYNTHESIS igp_pkg.sv igp_flop.sv igp_ahb_mgr.sv ahb_mgr_harness.sv 
 prep -top ahb_mgr_harness
 
 [files]
-../../rtl/pkg/igp_pkg.sv
-../../rtl/common/igp_flop.sv
-../../rtl/helper/igp_ahb_mgr.sv
-ahb_mgr_harness.sv
+rtl/pkg/igp_pkg.sv
+rtl/common/igp_flop.sv
+rtl/helper/igp_ahb_mgr.sv
+formal/ahb_mgr/ahb_mgr_harness.sv

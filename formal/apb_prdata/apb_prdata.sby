@@ -17,6 +17,6 @@ read_slang -DSYNTHESIS igp_pkg.sv igp_apb_regs.sv apb_prdata_harness.sv --top ap
 prep -top apb_prdata_harness
 
 [files]
-../../rtl/pkg/igp_pkg.sv
-../../rtl/regs/igp_apb_regs.sv
-apb_prdata_harness.sv
+rtl/pkg/igp_pkg.sv
+rtl/regs/igp_apb_regs.sv
+formal/apb_prdata/apb_prdata_harness.sv

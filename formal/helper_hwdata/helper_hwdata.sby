@@ -10,9 +10,9 @@ read_slang -DSYNTHESIS igp_pkg.sv igp_flop.sv igp_ahb_mgr.sv igp_rec_reader.sv i
 prep -top helper_hwdata_harness
 
 [files]
-../../rtl/pkg/igp_pkg.sv
-../../rtl/common/igp_flop.sv
-../../rtl/helper/igp_ahb_mgr.sv
-../../rtl/helper/igp_rec_reader.sv
-../../rtl/helper/igp_helper.sv
-helper_hwdata_harness.sv
+rtl/pkg/igp_pkg.sv
+rtl/common/igp_flop.sv
+rtl/helper/igp_ahb_mgr.sv
+rtl/helper/igp_rec_reader.sv
+rtl/helper/igp_helper.sv
+formal/helper_hwdata/helper_hwdata_harness.sv

@@ -17,7 +17,7 @@ read_slang -DSYNTHESIS igp_pkg.sv igp_cmd_queue.sv igp_result_queue.sv queue_ord
 prep -top queue_order_harness
 
 [files]
-../../rtl/pkg/igp_pkg.sv
-../../rtl/regs/igp_cmd_queue.sv
-../../rtl/regs/igp_result_queue.sv
-queue_order_harness.sv
+rtl/pkg/igp_pkg.sv
+rtl/regs/igp_cmd_queue.sv
+rtl/regs/igp_result_queue.sv
+formal/queue_order/queue_order_harness.sv

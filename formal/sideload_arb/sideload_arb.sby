@@ -16,6 +16,6 @@ read_slang -DSYNTHESIS igp_pkg.sv igp_vault_sideload.sv sideload_arb_harness.sv 
 prep -top sideload_arb_harness
 
 [files]
-../../rtl/pkg/igp_pkg.sv
-../../rtl/vault/igp_vault_sideload.sv
-sideload_arb_harness.sv
+rtl/pkg/igp_pkg.sv
+rtl/vault/igp_vault_sideload.sv
+formal/sideload_arb/sideload_arb_harness.sv
