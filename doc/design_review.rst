@@ -139,6 +139,7 @@ it.
        ``o_pslverr`` directly, for the reason the specification gives.
      - ``regs`` changes each APB input for one time step in both access cycles and
        checks that the outputs hold. It fails on the combinational read path.
+       ``make synth`` fails on any other path from an input port to an output port.
    * - DR-14
      - The clock gate was a latch and an AND gate. Synthesis mapped them to two
        separate cells, whose gating check was met by 0.10 ns only without the clock
