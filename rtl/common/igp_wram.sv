@@ -159,6 +159,22 @@ module igp_wram
         i_wmask[client]
     ))));
   end
+
+  // Fixed priority, and a grant whenever a client asks outside a wipe
+  a_gnt_priority :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_gnt != '0) |-> ((i_req & (o_gnt - 1'b1)) == '0));
+  a_gnt_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !wiping && (i_req != '0) |-> (o_gnt != '0));
+
+  // A wipe writes zeros to its row, and it starts in the cycle after a request
+  a_wipe_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wiping |-> ram_req && ram_we && (ram_addr == wipe_row_r) && (ram_wdata == '0) &&
+      (ram_wmask == '1));
+  a_wipe_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wipe |=> wiping);
 `endif
 
 endmodule

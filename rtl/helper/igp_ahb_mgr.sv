@@ -329,6 +329,23 @@ module igp_ahb_mgr
 
   a_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_fsm_err);
+
+  // A data phase follows an accepted address and lasts until HREADY
+  a_data_phase_follows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) data_phase_r |-> $past(
+      (o_htrans[1] && i_hready) || (data_phase_r && !i_hready)
+  ));
+
+  // Each burst opens at its own 64-byte block, restarted at most the retry limit of times.
+  // Settings may change once a clear has cut the transfer short, so a drain is not checked.
+  a_burst_address :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_htrans == HTRANS_NONSEQ) && !drain_r |-> (o_haddr == {i_base + 26'(burst_r), 6'b0}) &&
+      (retry_r <= i_retry_limit));
+
+  // Beats accepted during a clear carry zero write data
+  a_drain_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) addr_accept && draining |=> (o_hwdata == '0));
 `endif
 
 endmodule

@@ -507,6 +507,11 @@ module igp_helper
 
   a_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_fsm_err);
+
+  // Store beats carry a half of a buffered record row
+  a_store_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      mgr_wr_pop |-> (reader_head_row <= LAST_REC_ROW));
 `endif
 
 endmodule

@@ -382,6 +382,11 @@ module igp_apb_regs
   // A refused push never reaches the queue
   a_push_not_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cmd_push |-> !i_cmd_full);
+
+  // A refused access has no side effect
+  a_refused_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_pslverr |-> !o_cmd_push && !o_res_pop && !o_zeroize_req && (o_recov_clear == '0));
 `endif
 
 endmodule

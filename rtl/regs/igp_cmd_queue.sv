@@ -82,6 +82,30 @@ module igp_cmd_queue
   a_count_pointers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (count_r[PTR_W-1:0] == (write_ptr_r - read_ptr_r)));
+
+  // A pop moves the head to the entry pushed after it, a push into an empty queue
+  // shows at the head, and a cycle without push, pop or flush changes nothing
+  command_t second;
+  assign second = entry_r[read_ptr_r+PTR_W'(1'b1)];
+
+  a_pop_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pop && !i_flush && (count_r > QUEUE_COUNT_W'(1)) |=> (o_head == $past(
+      second
+  )));
+  a_push_shown :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_push && !i_flush && ((count_r == '0) || ((count_r == QUEUE_COUNT_W'(1)) && i_pop)) |=>
+      (o_head == $past(
+      i_data
+  )));
+  a_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_push && !i_pop && !i_flush |=> $stable(
+      count_r
+  ) && $stable(
+      o_head
+  ));
 `endif
 
 endmodule

@@ -63,6 +63,29 @@ module igp_result_queue
   a_count_pointers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (count_r[PTR_W-1:0] == (write_ptr_r - read_ptr_r)));
+
+  // A pop moves the head to the entry pushed after it, a push into an empty queue
+  // shows at the head, and a cycle without push or pop changes nothing
+  result_t second;
+  assign second = entry_r[read_ptr_r+PTR_W'(1'b1)];
+
+  a_pop_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pop && (count_r > QUEUE_COUNT_W'(1)) |=> (o_head == $past(
+      second
+  )));
+  a_push_shown :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_push && ((count_r == '0) || ((count_r == QUEUE_COUNT_W'(1)) && i_pop)) |=>
+      (o_head == $past(
+      i_data
+  )));
+  a_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_push && !i_pop |=> $stable(
+      count_r
+  ) && $stable(
+      o_head
+  ));
 `endif
 
 endmodule

@@ -369,6 +369,10 @@ module igp_vault
         (o_lane_valid && !i_lane_ready) |=> (o_lane_valid && $stable(
       o_lane
   )));
+
+  // No sideload key leaves the vault during a zeroize
+  a_no_key_in_zeroize :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_zeroize |-> (o_sl_key == '0));
 `endif
 
 endmodule

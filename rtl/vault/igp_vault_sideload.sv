@@ -121,6 +121,40 @@ module igp_vault_sideload
   // A port is never both waiting and acknowledged
   a_pending_or_ack :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (pending_r & ack_r) == '0);
+
+  // A held request is acknowledged within five cycles of its first cycle, after at most
+  // three acknowledges of other ports. The count restarts when the request drops.
+  localparam int unsigned MAX_WAIT = NUM_PORTS + 1;
+  localparam int unsigned MAX_OTHERS = NUM_PORTS - 1;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_wait_check
+    logic [3:0] wait_r;
+    logic [3:0] others_r;
+    logic served_r;
+    logic open;
+
+    assign open = i_sl_req[port] && !served_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || !i_sl_req[port]) begin
+        wait_r   <= '0;
+        others_r <= '0;
+        served_r <= 1'b0;
+      end else begin
+        if (ack_r[port]) begin
+          served_r <= 1'b1;
+        end
+        if (open && !ack_r[port]) begin
+          wait_r   <= wait_r + 1'b1;
+          others_r <= others_r + 4'(|(ack_r & ~(NUM_PORTS'(1) << port)));
+        end
+      end
+    end
+
+    a_wait_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        open |-> (wait_r <= 4'(MAX_WAIT)) && (others_r <= 4'(MAX_OTHERS)));
+  end
 `endif
 
 endmodule
