@@ -7,10 +7,9 @@ weaknesses found by tests, probes and review. Each line gives its reason.
 Not built or not run yet
 ------------------------
 
-* Formal proofs are not written: the two-copy constant-time proofs of the RM
-  decoder, RS decoder and GMD sequencer, the proofs that no key or response bit
-  reaches PRDATA or HWDATA, and the proof that the vault stays empty after zeroize.
-  The same properties are checked only by simulation and RTL assertions today.
+* The two-copy constant-time proofs of the RM decoder, RS decoder and GMD
+  sequencer are not written. Their properties are checked only by simulation and
+  RTL assertions today.
 * Line, branch and cover-point coverage is not measured, so the 90% coverage target
   has no figure yet.
 * Gate-level simulation runs without timing annotation. Only ``top_reconstruct``
@@ -48,6 +47,19 @@ Limits of the design
 Limits of the tests
 -------------------
 
+* The formal proofs run every unit on the ungated clock. The clock-gate cell and
+  the top-level wake terms are in no proof, and the vault proof shows only that
+  the vault's clock enable is high during a zeroize.
+* No proof shows that the AHB manager makes progress under wait states, or that
+  rows 0 to 267 of the work RAM hold only the record when a store starts. The
+  second rests on the enrollment engine's record-row assertion and on
+  ``top_enroll``.
+* The key and response cone check is structural and stops at the tag match, the
+  GMD failure, the PUF status and the health alert, which the specification makes
+  readable. Timing that reaches the APB outputs through control registers is left
+  to the constant-time proofs.
+* The work RAM mux proof has no cover task, because no grant happens before the
+  512-cycle wipe after reset ends.
 * ``rtl/igp_sg13g2.f`` is not linted, because the lint tools have no model of the
   library's clock-gate cell. Only synthesis reads it.
 * The vault has no unit test of its own. It is covered by the top-level tests and
