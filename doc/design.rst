@@ -141,7 +141,10 @@ Command sequences
 -----------------
 
 The dispatcher in ``igp_regs`` runs one command at a time. A failing step ends the
-command with its status. After an enroll or reconstruct the dispatcher clears every
+command with its status. It is built in two modules. ``igp_dispatch`` holds the
+duplicated one-hot state register, the command context, the zeroize and the posting,
+and ``igp_dispatch_seq`` computes the enroll, reconstruct and derive steps and
+registers every unit start. After an enroll or reconstruct the dispatcher clears every
 unit and wipes the work RAM before the next command starts.
 
 Enroll:

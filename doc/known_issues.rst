@@ -38,8 +38,6 @@ Limits of the design
   building the folded version.
 * Every RM symbol waits 48 cycles in the feed buffer so that the decoder's latency
   is fixed (108 cycles from acceptance to output). Throughput is unchanged.
-* ``igp_dispatch.sv`` holds about 640 lines with its ports and declarations, close to
-  the point where a module should be split.
 * The reset port reaches ``o_pready`` and ``o_pslverr`` through one gate, within the
   time that the two port budgets leave. Layout must drive that gate ahead of the
   reset tree.

@@ -1,6 +1,7 @@
 rtl/pkg/igp_pkg.sv
 rtl/keccak/igp_keccak_pkg.sv
 rtl/rsdec/igp_rs_pkg.sv
+rtl/regs/igp_dispatch_pkg.sv
 rtl/common/igp_flop.sv
 rtl/common/igp_sync.sv
 rtl/common/igp_cg_cell.sv
@@ -13,6 +14,7 @@ rtl/common/igp_entropy.sv
 rtl/regs/igp_cmd_queue.sv
 rtl/regs/igp_result_queue.sv
 rtl/regs/igp_apb_regs.sv
+rtl/regs/igp_dispatch_seq.sv
 rtl/regs/igp_dispatch.sv
 rtl/regs/igp_regs.sv
 rtl/alert/igp_alert_pwr.sv

@@ -2,6 +2,7 @@
 
 module igp_dispatch
   import igp_pkg::*;
+  import igp_dispatch_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -95,68 +96,8 @@ module igp_dispatch
     output logic o_fsm_mismatch
 );
 
-  // State bits
-  localparam int unsigned S_IDLE = 0;
-  localparam int unsigned S_E_DRAW = 1;
-  localparam int unsigned S_E_SEED = 2;
-  localparam int unsigned S_E_READ = 3;
-  localparam int unsigned S_E_KDF = 4;
-  localparam int unsigned S_E_HEADER = 5;
-  localparam int unsigned S_E_DIGEST = 6;
-  localparam int unsigned S_E_HMAC = 7;
-  localparam int unsigned S_E_TAG = 8;
-  localparam int unsigned S_E_STORE = 9;
-  localparam int unsigned S_R_DRAW = 10;
-  localparam int unsigned S_R_SEED = 11;
-  localparam int unsigned S_R_READ = 12;
-  localparam int unsigned S_R_FETCH = 13;
-  localparam int unsigned S_R_DECODE = 14;
-  localparam int unsigned S_R_KDF = 15;
-  localparam int unsigned S_R_HMAC = 16;
-  localparam int unsigned S_R_CHECK = 17;
-  localparam int unsigned S_D_CHECK = 18;
-  localparam int unsigned S_D_RUN = 19;
-  localparam int unsigned S_POST = 20;
-  localparam int unsigned S_CLEAN = 21;
-  localparam int unsigned S_Z_CLEAR = 22;
-  localparam int unsigned S_Z_DRAIN = 23;
-  localparam int unsigned NUM_STATES = 24;
-
-  typedef logic [NUM_STATES-1:0] state_t;
-  localparam state_t STATE_RESET = state_t'(1) << S_IDLE;
-
-  // Done pulses latched per step
-  localparam int unsigned D_PUF = 0;
-  localparam int unsigned D_ENROLL = 1;
-  localparam int unsigned D_ENC = 2;
-  localparam int unsigned D_HLP = 3;
-  localparam int unsigned D_GMD = 4;
-  localparam int unsigned D_KC = 5;
-  localparam int unsigned D_SEED = 6;
-  localparam int unsigned D_DERIVE = 7;
-  localparam int unsigned NUM_DONE = 8;
-
-  typedef logic [NUM_DONE-1:0] done_t;
-
-  localparam int unsigned READOUT_W = $clog2(READOUTS);
-
   function automatic logic is_onehot(input state_t state);
     return (state != '0) && ((state & (state - state_t'(1))) == '0);
-  endfunction
-
-  function automatic done_t done_bit(input int unsigned index);
-    return done_t'(1) << index;
-  endfunction
-
-  function automatic status_e unit_error(input unit_status_e status);
-    case (status)
-      UNIT_OK:     return ST_OK;
-      UNIT_POWER:  return ST_ERR_POWER;
-      UNIT_HEALTH: return ST_ERR_HEALTH;
-      UNIT_BUS:    return ST_ERR_BUS;
-      UNIT_HEADER: return ST_ERR_HEADER;
-      default:     return ST_OK;
-    endcase
   endfunction
 
   // Duplicated state register
@@ -198,44 +139,29 @@ module igp_dispatch
   logic locked_nxt;
   logic [2:0] discarded_r;
   logic [2:0] discarded_nxt;
-  logic [READOUT_W-1:0] readout_r;
-  logic [READOUT_W-1:0] readout_nxt;
   done_t done_seen_r;
   done_t done_seen_nxt;
   done_t done_now;
   done_t done_all;
-  logic gmd_fail_r;
-  logic gmd_fail_nxt;
   logic wipe_seen_r;
   logic wipe_seen_nxt;
 
-  // Unit controls, registered so every pulse lasts exactly one cycle
-  logic puf_start_r, puf_start_nxt;
-  logic puf_store_r, puf_store_nxt;
-  logic enroll_start_r, enroll_start_nxt;
-  logic enroll_majority_r, enroll_majority_nxt;
-  logic enroll_first_r, enroll_first_nxt;
-  logic enc_start_r, enc_start_nxt;
-  encoder_op_e enc_op_r, enc_op_nxt;
-  logic hlp_start_r, hlp_start_nxt;
-  helper_op_e hlp_op_r, hlp_op_nxt;
-  logic gmd_start_r, gmd_start_nxt;
-  logic kc_start_r, kc_start_nxt;
-  keccak_mode_e kc_mode_r, kc_mode_nxt;
-  keccak_client_e kc_client_r, kc_client_nxt;
-  key_dest_e key_dest_r, key_dest_nxt;
-  logic mask_seed_r, mask_seed_nxt;
-  logic root_clear_r, root_clear_nxt;
-  logic root_promote_r, root_promote_nxt;
-  logic derive_start_r, derive_start_nxt;
+  // Step sequences
+  state_t seq_state_nxt;
+  status_e seq_status_nxt;
+  logic seq_step_end;
+  logic step_en;
+  logic draw_start;
+  logic root_clear_req;
+  logic key_release;
+
+  // Clean-up controls, registered so every pulse lasts exactly one cycle
   logic unit_clear_r, unit_clear_nxt;
   logic wram_wipe_r, wram_wipe_nxt;
 
   logic units_busy;
   logic can_start;
   logic step_end;
-  logic puf_fail;
-  logic hlp_fail;
 
   assign done_now = {
     i_derive_done,
@@ -253,54 +179,30 @@ module igp_dispatch
       i_rm_busy | i_kc_busy | i_vault_busy;
 
   assign can_start = !i_cmd_empty && !i_res_full && !i_wipe_busy && !i_zeroize_active && !i_fatal;
-  assign puf_fail = i_puf_done && (i_puf_status != UNIT_OK);
-  assign hlp_fail = i_hlp_done && (i_hlp_status != UNIT_OK);
 
-  function automatic logic step_done(input done_t seen, input done_t need);
-    return (seen & need) == need;
-  endfunction
+  // Hand the step states to the sequencer unless a zeroize starts
+  assign step_en = !i_zeroize_start && !state_r[S_IDLE];
 
-  // Next state and unit controls
+  // Next state, context and clean-up controls
   always_comb begin
-    state_nxt           = state_r;
-    cmd_nxt             = cmd_r;
-    cmd_active_nxt      = cmd_active_r;
-    status_nxt          = status_r;
-    locked_nxt          = locked_r;
-    discarded_nxt       = discarded_r;
-    readout_nxt         = readout_r;
-    gmd_fail_nxt        = gmd_fail_r;
-    wipe_seen_nxt       = wipe_seen_r;
-    step_end            = 1'b0;
+    state_nxt      = state_r;
+    cmd_nxt        = cmd_r;
+    cmd_active_nxt = cmd_active_r;
+    status_nxt     = status_r;
+    locked_nxt     = locked_r;
+    discarded_nxt  = discarded_r;
+    wipe_seen_nxt  = wipe_seen_r;
+    step_end       = 1'b0;
 
-    puf_start_nxt       = 1'b0;
-    puf_store_nxt       = puf_store_r;
-    enroll_start_nxt    = 1'b0;
-    enroll_majority_nxt = enroll_majority_r;
-    enroll_first_nxt    = enroll_first_r;
-    enc_start_nxt       = 1'b0;
-    enc_op_nxt          = enc_op_r;
-    hlp_start_nxt       = 1'b0;
-    hlp_op_nxt          = hlp_op_r;
-    gmd_start_nxt       = 1'b0;
-    kc_start_nxt        = 1'b0;
-    kc_mode_nxt         = kc_mode_r;
-    kc_client_nxt       = kc_client_r;
-    key_dest_nxt        = key_dest_r;
-    mask_seed_nxt       = 1'b0;
-    root_clear_nxt      = 1'b0;
-    root_promote_nxt    = 1'b0;
-    derive_start_nxt    = 1'b0;
-    unit_clear_nxt      = 1'b0;
-    wram_wipe_nxt       = 1'b0;
+    draw_start     = 1'b0;
+    root_clear_req = 1'b0;
+    key_release    = 1'b0;
+    unit_clear_nxt = 1'b0;
+    wram_wipe_nxt  = 1'b0;
 
-    o_cmd_pop           = 1'b0;
-    o_cmd_flush         = 1'b0;
-    o_res_push          = 1'b0;
-
-    if (i_gmd_done) begin
-      gmd_fail_nxt = i_gmd_fail;
-    end
+    o_cmd_pop      = 1'b0;
+    o_cmd_flush    = 1'b0;
+    o_res_push     = 1'b0;
 
     if (i_zeroize_start) begin
       // Abandon the running command and flush the queue
@@ -308,7 +210,7 @@ module igp_dispatch
       o_cmd_flush    = 1'b1;
       discarded_nxt  = 3'(cmd_active_r) + i_cmd_count;
       cmd_active_nxt = 1'b0;
-      key_dest_nxt   = KD_NONE;
+      key_release    = 1'b1;
       unit_clear_nxt = 1'b1;
       step_end       = 1'b1;
     end else begin
@@ -327,13 +229,11 @@ module igp_dispatch
               status_nxt = ST_ERR_LOCKED;
               state_nxt  = state_t'(1) << S_POST;
             end else if (i_cmd_head.opcode == OP_ENROLL) begin
-              enc_start_nxt = 1'b1;
-              enc_op_nxt    = ENC_DRAW;
-              state_nxt     = state_t'(1) << S_E_DRAW;
+              draw_start = 1'b1;
+              state_nxt  = state_t'(1) << S_E_DRAW;
             end else if (i_cmd_head.opcode == OP_RECONSTRUCT) begin
-              root_clear_nxt = 1'b1;
-              enc_start_nxt  = 1'b1;
-              enc_op_nxt     = ENC_DRAW;
+              root_clear_req = 1'b1;
+              draw_start     = 1'b1;
               state_nxt      = state_t'(1) << S_R_DRAW;
             end else begin
               state_nxt = state_t'(1) << S_D_CHECK;
@@ -341,258 +241,18 @@ module igp_dispatch
           end
         end
 
-        // Enroll
-        state_r[S_E_DRAW]: begin
-          if (step_done(done_all, done_bit(D_ENC))) begin
-            mask_seed_nxt = 1'b1;
-            state_nxt     = state_t'(1) << S_E_SEED;
-            step_end      = 1'b1;
-          end
-        end
-
-        state_r[S_E_SEED]: begin
-          if (step_done(done_all, done_bit(D_SEED))) begin
-            enroll_start_nxt    = 1'b1;
-            enroll_majority_nxt = 1'b0;
-            enroll_first_nxt    = 1'b1;
-            puf_start_nxt       = 1'b1;
-            puf_store_nxt       = 1'b0;
-            readout_nxt         = '0;
-            state_nxt           = state_t'(1) << S_E_READ;
-            step_end            = 1'b1;
-          end
-        end
-
-        state_r[S_E_READ]: begin
-          if (puf_fail) begin
-            status_nxt = unit_error(i_puf_status);
-            state_nxt  = state_t'(1) << S_POST;
-            step_end   = 1'b1;
-          end else if (step_done(done_all, done_bit(D_PUF) | done_bit(D_ENROLL))) begin
-            step_end         = 1'b1;
-            enroll_start_nxt = 1'b1;
-            enroll_first_nxt = 1'b0;
-            if (readout_r == READOUT_W'(READOUTS - 1)) begin
-              enroll_majority_nxt = 1'b1;
-              kc_start_nxt        = 1'b1;
-              kc_mode_nxt         = KM_KDF;
-              kc_client_nxt       = KC_ENROLL;
-              key_dest_nxt        = KD_NONE;
-              state_nxt           = state_t'(1) << S_E_KDF;
-            end else begin
-              puf_start_nxt = 1'b1;
-              readout_nxt   = readout_r + READOUT_W'(1'b1);
-            end
-          end
-        end
-
-        state_r[S_E_KDF]: begin
-          if (step_done(done_all, done_bit(D_KC) | done_bit(D_ENROLL))) begin
-            hlp_start_nxt = 1'b1;
-            hlp_op_nxt    = HLP_HEADER;
-            state_nxt     = state_t'(1) << S_E_HEADER;
-            step_end      = 1'b1;
-          end
-        end
-
-        state_r[S_E_HEADER]: begin
-          if (hlp_fail) begin
-            status_nxt = unit_error(i_hlp_status);
-            state_nxt  = state_t'(1) << S_POST;
-            step_end   = 1'b1;
-          end else if (step_done(done_all, done_bit(D_HLP))) begin
-            hlp_start_nxt = 1'b1;
-            hlp_op_nxt    = HLP_DIGEST;
-            kc_start_nxt  = 1'b1;
-            kc_mode_nxt   = KM_DIGEST;
-            kc_client_nxt = KC_HELPER;
-            state_nxt     = state_t'(1) << S_E_DIGEST;
-            step_end      = 1'b1;
-          end
-        end
-
-        state_r[S_E_DIGEST]: begin
-          if (hlp_fail) begin
-            status_nxt = unit_error(i_hlp_status);
-            state_nxt  = state_t'(1) << S_POST;
-            step_end   = 1'b1;
-          end else if (step_done(done_all, done_bit(D_HLP) | done_bit(D_KC))) begin
-            kc_start_nxt = 1'b1;
-            kc_mode_nxt  = KM_HMAC;
-            state_nxt    = state_t'(1) << S_E_HMAC;
-            step_end     = 1'b1;
-          end
-        end
-
-        state_r[S_E_HMAC]: begin
-          if (step_done(done_all, done_bit(D_KC))) begin
-            hlp_start_nxt = 1'b1;
-            hlp_op_nxt    = HLP_TAG_WRITE;
-            state_nxt     = state_t'(1) << S_E_TAG;
-            step_end      = 1'b1;
-          end
-        end
-
-        state_r[S_E_TAG]: begin
-          if (hlp_fail) begin
-            status_nxt = unit_error(i_hlp_status);
-            state_nxt  = state_t'(1) << S_POST;
-            step_end   = 1'b1;
-          end else if (step_done(done_all, done_bit(D_HLP))) begin
-            hlp_start_nxt = 1'b1;
-            hlp_op_nxt    = HLP_STORE;
-            state_nxt     = state_t'(1) << S_E_STORE;
-            step_end      = 1'b1;
-          end
-        end
-
-        state_r[S_E_STORE]: begin
-          if (hlp_fail) begin
-            status_nxt = unit_error(i_hlp_status);
-            state_nxt  = state_t'(1) << S_POST;
-            step_end   = 1'b1;
-          end else if (step_done(done_all, done_bit(D_HLP))) begin
-            state_nxt = state_t'(1) << S_POST;
-            step_end  = 1'b1;
-          end
-        end
-
-        // Reconstruct before the window
-        state_r[S_R_DRAW]: begin
-          if (step_done(done_all, done_bit(D_ENC))) begin
-            mask_seed_nxt = 1'b1;
-            state_nxt     = state_t'(1) << S_R_SEED;
-            step_end      = 1'b1;
-          end
-        end
-
-        state_r[S_R_SEED]: begin
-          if (step_done(done_all, done_bit(D_SEED))) begin
-            puf_start_nxt = 1'b1;
-            puf_store_nxt = 1'b1;
-            state_nxt     = state_t'(1) << S_R_READ;
-            step_end      = 1'b1;
-          end
-        end
-
-        state_r[S_R_READ]: begin
-          if (puf_fail) begin
-            status_nxt     = unit_error(i_puf_status);
-            root_clear_nxt = 1'b1;
-            state_nxt      = state_t'(1) << S_POST;
-            step_end       = 1'b1;
-          end else if (step_done(done_all, done_bit(D_PUF))) begin
-            hlp_start_nxt = 1'b1;
-            hlp_op_nxt    = HLP_FETCH;
-            state_nxt     = state_t'(1) << S_R_FETCH;
-            step_end      = 1'b1;
-          end
-        end
-
-        state_r[S_R_FETCH]: begin
-          if (hlp_fail) begin
-            status_nxt     = unit_error(i_hlp_status);
-            root_clear_nxt = 1'b1;
-            state_nxt      = state_t'(1) << S_POST;
-            step_end       = 1'b1;
-          end else if (step_done(done_all, done_bit(D_HLP))) begin
-            // Window stage 1: decode and digest side by side
-            gmd_start_nxt = 1'b1;
-            enc_start_nxt = 1'b1;
-            enc_op_nxt    = ENC_FEED;
-            hlp_start_nxt = 1'b1;
-            hlp_op_nxt    = HLP_DIGEST;
-            kc_start_nxt  = 1'b1;
-            kc_mode_nxt   = KM_DIGEST;
-            kc_client_nxt = KC_HELPER;
-            state_nxt     = state_t'(1) << S_R_DECODE;
-            step_end      = 1'b1;
-          end
-        end
-
-        // Timed window, left only on done pulses
-        state_r[S_R_DECODE]: begin
-          if (step_done(
-                  done_all, done_bit(D_ENC) | done_bit(D_GMD) | done_bit(D_HLP) | done_bit(D_KC)
-              )) begin
-            kc_start_nxt  = 1'b1;
-            kc_mode_nxt   = KM_KDF;
-            kc_client_nxt = KC_ENCODER;
-            key_dest_nxt  = KD_ROOT;
-            enc_start_nxt = 1'b1;
-            enc_op_nxt    = ENC_REBUILD;
-            state_nxt     = state_t'(1) << S_R_KDF;
-            step_end      = 1'b1;
-          end
-        end
-
-        state_r[S_R_KDF]: begin
-          if (step_done(done_all, done_bit(D_KC) | done_bit(D_ENC))) begin
-            kc_start_nxt  = 1'b1;
-            kc_mode_nxt   = KM_HMAC;
-            kc_client_nxt = KC_HELPER;
-            key_dest_nxt  = KD_NONE;
-            state_nxt     = state_t'(1) << S_R_HMAC;
-            step_end      = 1'b1;
-          end
-        end
-
-        state_r[S_R_HMAC]: begin
-          if (step_done(done_all, done_bit(D_KC))) begin
-            hlp_start_nxt = 1'b1;
-            hlp_op_nxt    = HLP_TAG_CHECK;
-            state_nxt     = state_t'(1) << S_R_CHECK;
-            step_end      = 1'b1;
-          end
-        end
-
-        // Stage 4 takes one cycle whatever the outcome
-        state_r[S_R_CHECK]: begin
-          if (step_done(done_all, done_bit(D_HLP))) begin
-            if (gmd_fail_r) begin
-              status_nxt     = ST_ERR_DECODE;
-              root_clear_nxt = 1'b1;
-            end else if (!i_hlp_tag_match) begin
-              status_nxt     = ST_ERR_TAG;
-              root_clear_nxt = 1'b1;
-            end else begin
-              status_nxt       = ST_OK;
-              root_promote_nxt = 1'b1;
-            end
-            state_nxt = state_t'(1) << S_POST;
-            step_end  = 1'b1;
-          end
-        end
-
-        // Derive
-        state_r[S_D_CHECK]: begin
-          step_end = 1'b1;
-          if (i_derive_check != ST_OK) begin
-            status_nxt = i_derive_check;
-            state_nxt  = state_t'(1) << S_POST;
-          end else begin
-            kc_start_nxt     = 1'b1;
-            kc_mode_nxt      = KM_DERIVE;
-            kc_client_nxt    = KC_VAULT;
-            key_dest_nxt     = KD_SLOT;
-            derive_start_nxt = 1'b1;
-            state_nxt        = state_t'(1) << S_D_RUN;
-          end
-        end
-
-        state_r[S_D_RUN]: begin
-          if (step_done(done_all, done_bit(D_KC) | done_bit(D_DERIVE))) begin
-            key_dest_nxt = KD_NONE;
-            state_nxt    = state_t'(1) << S_POST;
-            step_end     = 1'b1;
-          end
+        // Enroll, reconstruct and derive
+        ((state_r & STEP_STATES) != '0): begin
+          state_nxt  = seq_state_nxt;
+          status_nxt = seq_status_nxt;
+          step_end   = seq_step_end;
         end
 
         // Post the result, then clear and wipe after enroll and reconstruct
         state_r[S_POST]: begin
           o_res_push     = 1'b1;
           cmd_active_nxt = 1'b0;
-          key_dest_nxt   = KD_NONE;
+          key_release    = 1'b1;
           step_end       = 1'b1;
           if ((cmd_r.opcode inside {OP_ENROLL, OP_RECONSTRUCT}) && (status_r != ST_ERR_LOCKED)) begin
             unit_clear_nxt = 1'b1;
@@ -639,100 +299,85 @@ module igp_dispatch
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cmd_r             <= '0;
-      cmd_active_r      <= 1'b0;
-      status_r          <= ST_OK;
-      locked_r          <= 1'b0;
-      discarded_r       <= '0;
-      readout_r         <= '0;
-      done_seen_r       <= '0;
-      gmd_fail_r        <= 1'b0;
-      wipe_seen_r       <= 1'b0;
-      puf_start_r       <= 1'b0;
-      puf_store_r       <= 1'b0;
-      enroll_start_r    <= 1'b0;
-      enroll_majority_r <= 1'b0;
-      enroll_first_r    <= 1'b0;
-      enc_start_r       <= 1'b0;
-      enc_op_r          <= ENC_DRAW;
-      hlp_start_r       <= 1'b0;
-      hlp_op_r          <= HLP_HEADER;
-      gmd_start_r       <= 1'b0;
-      kc_start_r        <= 1'b0;
-      kc_mode_r         <= KM_DIGEST;
-      kc_client_r       <= KC_ENROLL;
-      key_dest_r        <= KD_NONE;
-      mask_seed_r       <= 1'b0;
-      root_clear_r      <= 1'b0;
-      root_promote_r    <= 1'b0;
-      derive_start_r    <= 1'b0;
-      unit_clear_r      <= 1'b0;
-      wram_wipe_r       <= 1'b0;
+      cmd_r        <= '0;
+      cmd_active_r <= 1'b0;
+      status_r     <= ST_OK;
+      locked_r     <= 1'b0;
+      discarded_r  <= '0;
+      done_seen_r  <= '0;
+      wipe_seen_r  <= 1'b0;
+      unit_clear_r <= 1'b0;
+      wram_wipe_r  <= 1'b0;
     end else begin
-      cmd_r             <= cmd_nxt;
-      cmd_active_r      <= cmd_active_nxt;
-      status_r          <= status_nxt;
-      locked_r          <= locked_nxt;
-      discarded_r       <= discarded_nxt;
-      readout_r         <= readout_nxt;
-      done_seen_r       <= done_seen_nxt;
-      gmd_fail_r        <= gmd_fail_nxt;
-      wipe_seen_r       <= wipe_seen_nxt;
-      puf_start_r       <= puf_start_nxt;
-      puf_store_r       <= puf_store_nxt;
-      enroll_start_r    <= enroll_start_nxt;
-      enroll_majority_r <= enroll_majority_nxt;
-      enroll_first_r    <= enroll_first_nxt;
-      enc_start_r       <= enc_start_nxt;
-      enc_op_r          <= enc_op_nxt;
-      hlp_start_r       <= hlp_start_nxt;
-      hlp_op_r          <= hlp_op_nxt;
-      gmd_start_r       <= gmd_start_nxt;
-      kc_start_r        <= kc_start_nxt;
-      kc_mode_r         <= kc_mode_nxt;
-      kc_client_r       <= kc_client_nxt;
-      key_dest_r        <= key_dest_nxt;
-      mask_seed_r       <= mask_seed_nxt;
-      root_clear_r      <= root_clear_nxt;
-      root_promote_r    <= root_promote_nxt;
-      derive_start_r    <= derive_start_nxt;
-      unit_clear_r      <= unit_clear_nxt;
-      wram_wipe_r       <= wram_wipe_nxt;
+      cmd_r        <= cmd_nxt;
+      cmd_active_r <= cmd_active_nxt;
+      status_r     <= status_nxt;
+      locked_r     <= locked_nxt;
+      discarded_r  <= discarded_nxt;
+      done_seen_r  <= done_seen_nxt;
+      wipe_seen_r  <= wipe_seen_nxt;
+      unit_clear_r <= unit_clear_nxt;
+      wram_wipe_r  <= wram_wipe_nxt;
     end
   end
 
-  // Outputs, with every start held back during a zeroize
-  assign o_res_data        = '{opcode: cmd_r.opcode, status: status_r};
-  assign o_running         = !state_r[S_IDLE] && !state_r[S_Z_CLEAR] && !state_r[S_Z_DRAIN];
-  assign o_active          = !state_r[S_IDLE];
-  assign o_locked          = locked_r;
-  assign o_discarded       = discarded_r;
-  assign o_dispatch_idle   = state_r[S_IDLE] && !units_busy;
+  // Outputs, with the wipe held back during a zeroize
+  assign o_res_data      = '{opcode: cmd_r.opcode, status: status_r};
+  assign o_running       = !state_r[S_IDLE] && !state_r[S_Z_CLEAR] && !state_r[S_Z_DRAIN];
+  assign o_active        = !state_r[S_IDLE];
+  assign o_locked        = locked_r;
+  assign o_discarded     = discarded_r;
+  assign o_dispatch_idle = state_r[S_IDLE] && !units_busy;
 
-  assign o_wram_wipe       = wram_wipe_r && !i_zeroize_active;
-  assign o_mask_seed       = mask_seed_r && !i_zeroize_active;
-  assign o_unit_clear      = unit_clear_r;
-  assign o_puf_start       = puf_start_r && !i_zeroize_active;
-  assign o_puf_store       = puf_store_r;
-  assign o_enroll_start    = enroll_start_r && !i_zeroize_active;
-  assign o_enroll_majority = enroll_majority_r;
-  assign o_enroll_first    = enroll_first_r;
-  assign o_enc_start       = enc_start_r && !i_zeroize_active;
-  assign o_enc_op          = enc_op_r;
-  assign o_hlp_start       = hlp_start_r && !i_zeroize_active;
-  assign o_hlp_op          = hlp_op_r;
-  assign o_gmd_start       = gmd_start_r && !i_zeroize_active;
-  assign o_kc_start        = kc_start_r && !i_zeroize_active;
-  assign o_kc_mode         = kc_mode_r;
-  assign o_kc_client       = kc_client_r;
-  assign o_key_dest        = key_dest_r;
-  assign o_root_clear      = root_clear_r && !i_zeroize_active;
-  assign o_root_promote    = root_promote_r && !i_zeroize_active;
-  assign o_derive_start    = derive_start_r && !i_zeroize_active;
-  assign o_derive_slot     = cmd_r.slot;
-  assign o_derive_parent   = cmd_r.parent;
-  assign o_derive_policy   = cmd_r.policy;
-  assign o_derive_label    = cmd_r.label;
+  assign o_wram_wipe     = wram_wipe_r && !i_zeroize_active;
+  assign o_unit_clear    = unit_clear_r;
+  assign o_derive_slot   = cmd_r.slot;
+  assign o_derive_parent = cmd_r.parent;
+  assign o_derive_policy = cmd_r.policy;
+  assign o_derive_label  = cmd_r.label;
+
+  // Enroll, reconstruct and derive steps with the unit controls
+  igp_dispatch_seq u_seq (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_state          (state_r),
+      .i_step_en        (step_en),
+      .i_done_all       (done_all),
+      .i_status         (status_r),
+      .o_state_nxt      (seq_state_nxt),
+      .o_status_nxt     (seq_status_nxt),
+      .o_step_end       (seq_step_end),
+      .i_draw_start     (draw_start),
+      .i_root_clear     (root_clear_req),
+      .i_key_release    (key_release),
+      .i_zeroize_active (i_zeroize_active),
+      .o_mask_seed      (o_mask_seed),
+      .o_puf_start      (o_puf_start),
+      .o_puf_store      (o_puf_store),
+      .i_puf_done       (i_puf_done),
+      .i_puf_status     (i_puf_status),
+      .o_enroll_start   (o_enroll_start),
+      .o_enroll_majority(o_enroll_majority),
+      .o_enroll_first   (o_enroll_first),
+      .o_enc_start      (o_enc_start),
+      .o_enc_op         (o_enc_op),
+      .o_hlp_start      (o_hlp_start),
+      .o_hlp_op         (o_hlp_op),
+      .i_hlp_done       (i_hlp_done),
+      .i_hlp_status     (i_hlp_status),
+      .i_hlp_tag_match  (i_hlp_tag_match),
+      .o_gmd_start      (o_gmd_start),
+      .i_gmd_done       (i_gmd_done),
+      .i_gmd_fail       (i_gmd_fail),
+      .o_kc_start       (o_kc_start),
+      .o_kc_mode        (o_kc_mode),
+      .o_kc_client      (o_kc_client),
+      .o_key_dest       (o_key_dest),
+      .o_root_clear     (o_root_clear),
+      .o_root_promote   (o_root_promote),
+      .o_derive_start   (o_derive_start),
+      .i_derive_check   (i_derive_check)
+  );
 
 `ifndef SYNTHESIS
   // One-hot state in both copies

@@ -3,5 +3,7 @@ rtl/common/igp_flop.sv
 rtl/regs/igp_cmd_queue.sv
 rtl/regs/igp_result_queue.sv
 rtl/regs/igp_apb_regs.sv
+rtl/regs/igp_dispatch_pkg.sv
+rtl/regs/igp_dispatch_seq.sv
 rtl/regs/igp_dispatch.sv
 rtl/regs/igp_regs.sv

@@ -1,0 +1,60 @@
+// Command dispatcher states and step bookkeeping, shared by its two halves
+
+package igp_dispatch_pkg;
+
+  // State bits
+  localparam int unsigned S_IDLE = 0;
+  localparam int unsigned S_E_DRAW = 1;
+  localparam int unsigned S_E_SEED = 2;
+  localparam int unsigned S_E_READ = 3;
+  localparam int unsigned S_E_KDF = 4;
+  localparam int unsigned S_E_HEADER = 5;
+  localparam int unsigned S_E_DIGEST = 6;
+  localparam int unsigned S_E_HMAC = 7;
+  localparam int unsigned S_E_TAG = 8;
+  localparam int unsigned S_E_STORE = 9;
+  localparam int unsigned S_R_DRAW = 10;
+  localparam int unsigned S_R_SEED = 11;
+  localparam int unsigned S_R_READ = 12;
+  localparam int unsigned S_R_FETCH = 13;
+  localparam int unsigned S_R_DECODE = 14;
+  localparam int unsigned S_R_KDF = 15;
+  localparam int unsigned S_R_HMAC = 16;
+  localparam int unsigned S_R_CHECK = 17;
+  localparam int unsigned S_D_CHECK = 18;
+  localparam int unsigned S_D_RUN = 19;
+  localparam int unsigned S_POST = 20;
+  localparam int unsigned S_CLEAN = 21;
+  localparam int unsigned S_Z_CLEAR = 22;
+  localparam int unsigned S_Z_DRAIN = 23;
+  localparam int unsigned NUM_STATES = 24;
+
+  typedef logic [NUM_STATES-1:0] state_t;
+  localparam state_t STATE_RESET = state_t'(1) << S_IDLE;
+
+  // The step states, enroll, reconstruct and derive, which the sequencer runs
+  localparam state_t STEP_STATES = ((state_t'(1) << (S_D_RUN + 1)) - state_t'(1)) &
+      ~(state_t'(1) << S_IDLE);
+
+  // Done pulses latched per step
+  localparam int unsigned D_PUF = 0;
+  localparam int unsigned D_ENROLL = 1;
+  localparam int unsigned D_ENC = 2;
+  localparam int unsigned D_HLP = 3;
+  localparam int unsigned D_GMD = 4;
+  localparam int unsigned D_KC = 5;
+  localparam int unsigned D_SEED = 6;
+  localparam int unsigned D_DERIVE = 7;
+  localparam int unsigned NUM_DONE = 8;
+
+  typedef logic [NUM_DONE-1:0] done_t;
+
+  function automatic done_t done_bit(input int unsigned index);
+    return done_t'(1) << index;
+  endfunction
+
+  function automatic logic step_done(input done_t seen, input done_t need);
+    return (seen & need) == need;
+  endfunction
+
+endpackage

@@ -1,0 +1,499 @@
+// Command dispatcher step sequences
+
+module igp_dispatch_seq
+  import igp_pkg::*;
+  import igp_dispatch_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // State and step bookkeeping
+    input  state_t  i_state,
+    input  logic    i_step_en,
+    input  done_t   i_done_all,
+    input  status_e i_status,
+    output state_t  o_state_nxt,
+    output status_e o_status_nxt,
+    output logic    o_step_end,
+
+    // Command start, zeroize and post requests
+    input logic i_draw_start,
+    input logic i_root_clear,
+    input logic i_key_release,
+    input logic i_zeroize_active,
+
+    // Mask seed
+    output logic o_mask_seed,
+
+    // PUF sequencer
+    output logic         o_puf_start,
+    output logic         o_puf_store,
+    input  logic         i_puf_done,
+    input  unit_status_e i_puf_status,
+
+    // Enrollment engine
+    output logic o_enroll_start,
+    output logic o_enroll_majority,
+    output logic o_enroll_first,
+
+    // Encoder
+    output logic        o_enc_start,
+    output encoder_op_e o_enc_op,
+
+    // Helper-data manager
+    output logic         o_hlp_start,
+    output helper_op_e   o_hlp_op,
+    input  logic         i_hlp_done,
+    input  unit_status_e i_hlp_status,
+    input  logic         i_hlp_tag_match,
+
+    // GMD sequencer
+    output logic o_gmd_start,
+    input  logic i_gmd_done,
+    input  logic i_gmd_fail,
+
+    // Keccak unit
+    output logic           o_kc_start,
+    output keccak_mode_e   o_kc_mode,
+    output keccak_client_e o_kc_client,
+
+    // Vault
+    output key_dest_e o_key_dest,
+    output logic      o_root_clear,
+    output logic      o_root_promote,
+    output logic      o_derive_start,
+    input  status_e   i_derive_check
+);
+
+  localparam int unsigned READOUT_W = $clog2(READOUTS);
+
+  function automatic status_e unit_error(input unit_status_e status);
+    case (status)
+      UNIT_OK:     return ST_OK;
+      UNIT_POWER:  return ST_ERR_POWER;
+      UNIT_HEALTH: return ST_ERR_HEALTH;
+      UNIT_BUS:    return ST_ERR_BUS;
+      UNIT_HEADER: return ST_ERR_HEADER;
+      default:     return ST_OK;
+    endcase
+  endfunction
+
+  state_t state_r;
+  state_t state_nxt;
+  done_t done_all;
+  status_e status_nxt;
+  logic step_end;
+  logic [READOUT_W-1:0] readout_r;
+  logic [READOUT_W-1:0] readout_nxt;
+  logic gmd_fail_r;
+  logic gmd_fail_nxt;
+
+  // Unit controls, registered so every pulse lasts exactly one cycle
+  logic puf_start_r, puf_start_nxt;
+  logic puf_store_r, puf_store_nxt;
+  logic enroll_start_r, enroll_start_nxt;
+  logic enroll_majority_r, enroll_majority_nxt;
+  logic enroll_first_r, enroll_first_nxt;
+  logic enc_start_r, enc_start_nxt;
+  encoder_op_e enc_op_r, enc_op_nxt;
+  logic hlp_start_r, hlp_start_nxt;
+  helper_op_e hlp_op_r, hlp_op_nxt;
+  logic gmd_start_r, gmd_start_nxt;
+  logic kc_start_r, kc_start_nxt;
+  keccak_mode_e kc_mode_r, kc_mode_nxt;
+  keccak_client_e kc_client_r, kc_client_nxt;
+  key_dest_e key_dest_r, key_dest_nxt;
+  logic mask_seed_r, mask_seed_nxt;
+  logic root_clear_r, root_clear_nxt;
+  logic root_promote_r, root_promote_nxt;
+  logic derive_start_r, derive_start_nxt;
+
+  logic puf_fail;
+  logic hlp_fail;
+
+  assign state_r  = i_state;
+  assign done_all = i_done_all;
+  assign puf_fail = i_puf_done && (i_puf_status != UNIT_OK);
+  assign hlp_fail = i_hlp_done && (i_hlp_status != UNIT_OK);
+
+  // Next state and unit controls
+  always_comb begin
+    state_nxt           = state_r;
+    status_nxt          = i_status;
+    readout_nxt         = readout_r;
+    gmd_fail_nxt        = gmd_fail_r;
+    step_end            = 1'b0;
+
+    puf_start_nxt       = 1'b0;
+    puf_store_nxt       = puf_store_r;
+    enroll_start_nxt    = 1'b0;
+    enroll_majority_nxt = enroll_majority_r;
+    enroll_first_nxt    = enroll_first_r;
+    enc_start_nxt       = 1'b0;
+    enc_op_nxt          = enc_op_r;
+    hlp_start_nxt       = 1'b0;
+    hlp_op_nxt          = hlp_op_r;
+    gmd_start_nxt       = 1'b0;
+    kc_start_nxt        = 1'b0;
+    kc_mode_nxt         = kc_mode_r;
+    kc_client_nxt       = kc_client_r;
+    key_dest_nxt        = key_dest_r;
+    mask_seed_nxt       = 1'b0;
+    root_clear_nxt      = 1'b0;
+    root_promote_nxt    = 1'b0;
+    derive_start_nxt    = 1'b0;
+
+    if (i_gmd_done) begin
+      gmd_fail_nxt = i_gmd_fail;
+    end
+
+    // Apply the requests of the command context, which never meet a step
+    if (i_draw_start) begin
+      enc_start_nxt = 1'b1;
+      enc_op_nxt    = ENC_DRAW;
+    end
+    if (i_root_clear) begin
+      root_clear_nxt = 1'b1;
+    end
+    if (i_key_release) begin
+      key_dest_nxt = KD_NONE;
+    end
+
+    if (i_step_en) begin
+      case (1'b1)
+        // Enroll
+        state_r[S_E_DRAW]: begin
+          if (step_done(done_all, done_bit(D_ENC))) begin
+            mask_seed_nxt = 1'b1;
+            state_nxt     = state_t'(1) << S_E_SEED;
+            step_end      = 1'b1;
+          end
+        end
+
+        state_r[S_E_SEED]: begin
+          if (step_done(done_all, done_bit(D_SEED))) begin
+            enroll_start_nxt    = 1'b1;
+            enroll_majority_nxt = 1'b0;
+            enroll_first_nxt    = 1'b1;
+            puf_start_nxt       = 1'b1;
+            puf_store_nxt       = 1'b0;
+            readout_nxt         = '0;
+            state_nxt           = state_t'(1) << S_E_READ;
+            step_end            = 1'b1;
+          end
+        end
+
+        state_r[S_E_READ]: begin
+          if (puf_fail) begin
+            status_nxt = unit_error(i_puf_status);
+            state_nxt  = state_t'(1) << S_POST;
+            step_end   = 1'b1;
+          end else if (step_done(done_all, done_bit(D_PUF) | done_bit(D_ENROLL))) begin
+            step_end         = 1'b1;
+            enroll_start_nxt = 1'b1;
+            enroll_first_nxt = 1'b0;
+            if (readout_r == READOUT_W'(READOUTS - 1)) begin
+              enroll_majority_nxt = 1'b1;
+              kc_start_nxt        = 1'b1;
+              kc_mode_nxt         = KM_KDF;
+              kc_client_nxt       = KC_ENROLL;
+              key_dest_nxt        = KD_NONE;
+              state_nxt           = state_t'(1) << S_E_KDF;
+            end else begin
+              puf_start_nxt = 1'b1;
+              readout_nxt   = readout_r + READOUT_W'(1'b1);
+            end
+          end
+        end
+
+        state_r[S_E_KDF]: begin
+          if (step_done(done_all, done_bit(D_KC) | done_bit(D_ENROLL))) begin
+            hlp_start_nxt = 1'b1;
+            hlp_op_nxt    = HLP_HEADER;
+            state_nxt     = state_t'(1) << S_E_HEADER;
+            step_end      = 1'b1;
+          end
+        end
+
+        state_r[S_E_HEADER]: begin
+          if (hlp_fail) begin
+            status_nxt = unit_error(i_hlp_status);
+            state_nxt  = state_t'(1) << S_POST;
+            step_end   = 1'b1;
+          end else if (step_done(done_all, done_bit(D_HLP))) begin
+            hlp_start_nxt = 1'b1;
+            hlp_op_nxt    = HLP_DIGEST;
+            kc_start_nxt  = 1'b1;
+            kc_mode_nxt   = KM_DIGEST;
+            kc_client_nxt = KC_HELPER;
+            state_nxt     = state_t'(1) << S_E_DIGEST;
+            step_end      = 1'b1;
+          end
+        end
+
+        state_r[S_E_DIGEST]: begin
+          if (hlp_fail) begin
+            status_nxt = unit_error(i_hlp_status);
+            state_nxt  = state_t'(1) << S_POST;
+            step_end   = 1'b1;
+          end else if (step_done(done_all, done_bit(D_HLP) | done_bit(D_KC))) begin
+            kc_start_nxt = 1'b1;
+            kc_mode_nxt  = KM_HMAC;
+            state_nxt    = state_t'(1) << S_E_HMAC;
+            step_end     = 1'b1;
+          end
+        end
+
+        state_r[S_E_HMAC]: begin
+          if (step_done(done_all, done_bit(D_KC))) begin
+            hlp_start_nxt = 1'b1;
+            hlp_op_nxt    = HLP_TAG_WRITE;
+            state_nxt     = state_t'(1) << S_E_TAG;
+            step_end      = 1'b1;
+          end
+        end
+
+        state_r[S_E_TAG]: begin
+          if (hlp_fail) begin
+            status_nxt = unit_error(i_hlp_status);
+            state_nxt  = state_t'(1) << S_POST;
+            step_end   = 1'b1;
+          end else if (step_done(done_all, done_bit(D_HLP))) begin
+            hlp_start_nxt = 1'b1;
+            hlp_op_nxt    = HLP_STORE;
+            state_nxt     = state_t'(1) << S_E_STORE;
+            step_end      = 1'b1;
+          end
+        end
+
+        state_r[S_E_STORE]: begin
+          if (hlp_fail) begin
+            status_nxt = unit_error(i_hlp_status);
+            state_nxt  = state_t'(1) << S_POST;
+            step_end   = 1'b1;
+          end else if (step_done(done_all, done_bit(D_HLP))) begin
+            state_nxt = state_t'(1) << S_POST;
+            step_end  = 1'b1;
+          end
+        end
+
+        // Reconstruct before the window
+        state_r[S_R_DRAW]: begin
+          if (step_done(done_all, done_bit(D_ENC))) begin
+            mask_seed_nxt = 1'b1;
+            state_nxt     = state_t'(1) << S_R_SEED;
+            step_end      = 1'b1;
+          end
+        end
+
+        state_r[S_R_SEED]: begin
+          if (step_done(done_all, done_bit(D_SEED))) begin
+            puf_start_nxt = 1'b1;
+            puf_store_nxt = 1'b1;
+            state_nxt     = state_t'(1) << S_R_READ;
+            step_end      = 1'b1;
+          end
+        end
+
+        state_r[S_R_READ]: begin
+          if (puf_fail) begin
+            status_nxt     = unit_error(i_puf_status);
+            root_clear_nxt = 1'b1;
+            state_nxt      = state_t'(1) << S_POST;
+            step_end       = 1'b1;
+          end else if (step_done(done_all, done_bit(D_PUF))) begin
+            hlp_start_nxt = 1'b1;
+            hlp_op_nxt    = HLP_FETCH;
+            state_nxt     = state_t'(1) << S_R_FETCH;
+            step_end      = 1'b1;
+          end
+        end
+
+        state_r[S_R_FETCH]: begin
+          if (hlp_fail) begin
+            status_nxt     = unit_error(i_hlp_status);
+            root_clear_nxt = 1'b1;
+            state_nxt      = state_t'(1) << S_POST;
+            step_end       = 1'b1;
+          end else if (step_done(done_all, done_bit(D_HLP))) begin
+            // Window stage 1: decode and digest side by side
+            gmd_start_nxt = 1'b1;
+            enc_start_nxt = 1'b1;
+            enc_op_nxt    = ENC_FEED;
+            hlp_start_nxt = 1'b1;
+            hlp_op_nxt    = HLP_DIGEST;
+            kc_start_nxt  = 1'b1;
+            kc_mode_nxt   = KM_DIGEST;
+            kc_client_nxt = KC_HELPER;
+            state_nxt     = state_t'(1) << S_R_DECODE;
+            step_end      = 1'b1;
+          end
+        end
+
+        // Timed window, left only on done pulses
+        state_r[S_R_DECODE]: begin
+          if (step_done(
+                  done_all, done_bit(D_ENC) | done_bit(D_GMD) | done_bit(D_HLP) | done_bit(D_KC)
+              )) begin
+            kc_start_nxt  = 1'b1;
+            kc_mode_nxt   = KM_KDF;
+            kc_client_nxt = KC_ENCODER;
+            key_dest_nxt  = KD_ROOT;
+            enc_start_nxt = 1'b1;
+            enc_op_nxt    = ENC_REBUILD;
+            state_nxt     = state_t'(1) << S_R_KDF;
+            step_end      = 1'b1;
+          end
+        end
+
+        state_r[S_R_KDF]: begin
+          if (step_done(done_all, done_bit(D_KC) | done_bit(D_ENC))) begin
+            kc_start_nxt  = 1'b1;
+            kc_mode_nxt   = KM_HMAC;
+            kc_client_nxt = KC_HELPER;
+            key_dest_nxt  = KD_NONE;
+            state_nxt     = state_t'(1) << S_R_HMAC;
+            step_end      = 1'b1;
+          end
+        end
+
+        state_r[S_R_HMAC]: begin
+          if (step_done(done_all, done_bit(D_KC))) begin
+            hlp_start_nxt = 1'b1;
+            hlp_op_nxt    = HLP_TAG_CHECK;
+            state_nxt     = state_t'(1) << S_R_CHECK;
+            step_end      = 1'b1;
+          end
+        end
+
+        // Stage 4 takes one cycle whatever the outcome
+        state_r[S_R_CHECK]: begin
+          if (step_done(done_all, done_bit(D_HLP))) begin
+            if (gmd_fail_r) begin
+              status_nxt     = ST_ERR_DECODE;
+              root_clear_nxt = 1'b1;
+            end else if (!i_hlp_tag_match) begin
+              status_nxt     = ST_ERR_TAG;
+              root_clear_nxt = 1'b1;
+            end else begin
+              status_nxt       = ST_OK;
+              root_promote_nxt = 1'b1;
+            end
+            state_nxt = state_t'(1) << S_POST;
+            step_end  = 1'b1;
+          end
+        end
+
+        // Derive
+        state_r[S_D_CHECK]: begin
+          step_end = 1'b1;
+          if (i_derive_check != ST_OK) begin
+            status_nxt = i_derive_check;
+            state_nxt  = state_t'(1) << S_POST;
+          end else begin
+            kc_start_nxt     = 1'b1;
+            kc_mode_nxt      = KM_DERIVE;
+            kc_client_nxt    = KC_VAULT;
+            key_dest_nxt     = KD_SLOT;
+            derive_start_nxt = 1'b1;
+            state_nxt        = state_t'(1) << S_D_RUN;
+          end
+        end
+
+        state_r[S_D_RUN]: begin
+          if (step_done(done_all, done_bit(D_KC) | done_bit(D_DERIVE))) begin
+            key_dest_nxt = KD_NONE;
+            state_nxt    = state_t'(1) << S_POST;
+            step_end     = 1'b1;
+          end
+        end
+
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      readout_r         <= '0;
+      gmd_fail_r        <= 1'b0;
+      puf_start_r       <= 1'b0;
+      puf_store_r       <= 1'b0;
+      enroll_start_r    <= 1'b0;
+      enroll_majority_r <= 1'b0;
+      enroll_first_r    <= 1'b0;
+      enc_start_r       <= 1'b0;
+      enc_op_r          <= ENC_DRAW;
+      hlp_start_r       <= 1'b0;
+      hlp_op_r          <= HLP_HEADER;
+      gmd_start_r       <= 1'b0;
+      kc_start_r        <= 1'b0;
+      kc_mode_r         <= KM_DIGEST;
+      kc_client_r       <= KC_ENROLL;
+      key_dest_r        <= KD_NONE;
+      mask_seed_r       <= 1'b0;
+      root_clear_r      <= 1'b0;
+      root_promote_r    <= 1'b0;
+      derive_start_r    <= 1'b0;
+    end else begin
+      readout_r         <= readout_nxt;
+      gmd_fail_r        <= gmd_fail_nxt;
+      puf_start_r       <= puf_start_nxt;
+      puf_store_r       <= puf_store_nxt;
+      enroll_start_r    <= enroll_start_nxt;
+      enroll_majority_r <= enroll_majority_nxt;
+      enroll_first_r    <= enroll_first_nxt;
+      enc_start_r       <= enc_start_nxt;
+      enc_op_r          <= enc_op_nxt;
+      hlp_start_r       <= hlp_start_nxt;
+      hlp_op_r          <= hlp_op_nxt;
+      gmd_start_r       <= gmd_start_nxt;
+      kc_start_r        <= kc_start_nxt;
+      kc_mode_r         <= kc_mode_nxt;
+      kc_client_r       <= kc_client_nxt;
+      key_dest_r        <= key_dest_nxt;
+      mask_seed_r       <= mask_seed_nxt;
+      root_clear_r      <= root_clear_nxt;
+      root_promote_r    <= root_promote_nxt;
+      derive_start_r    <= derive_start_nxt;
+    end
+  end
+
+  // Outputs, with every start held back during a zeroize
+  assign o_state_nxt       = state_nxt;
+  assign o_status_nxt      = status_nxt;
+  assign o_step_end        = step_end;
+
+  assign o_mask_seed       = mask_seed_r && !i_zeroize_active;
+  assign o_puf_start       = puf_start_r && !i_zeroize_active;
+  assign o_puf_store       = puf_store_r;
+  assign o_enroll_start    = enroll_start_r && !i_zeroize_active;
+  assign o_enroll_majority = enroll_majority_r;
+  assign o_enroll_first    = enroll_first_r;
+  assign o_enc_start       = enc_start_r && !i_zeroize_active;
+  assign o_enc_op          = enc_op_r;
+  assign o_hlp_start       = hlp_start_r && !i_zeroize_active;
+  assign o_hlp_op          = hlp_op_r;
+  assign o_gmd_start       = gmd_start_r && !i_zeroize_active;
+  assign o_kc_start        = kc_start_r && !i_zeroize_active;
+  assign o_kc_mode         = kc_mode_r;
+  assign o_kc_client       = kc_client_r;
+  assign o_key_dest        = key_dest_r;
+  assign o_root_clear      = root_clear_r && !i_zeroize_active;
+  assign o_root_promote    = root_promote_r && !i_zeroize_active;
+  assign o_derive_start    = derive_start_r && !i_zeroize_active;
+
+`ifndef SYNTHESIS
+  // Context requests and steps never meet in one cycle
+  a_request_outside_steps :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_draw_start || i_root_clear || i_key_release) |-> !(i_step_en && ((state_r & STEP_STATES) != '0)));
+
+  // A step changes nothing while it is not enabled
+  a_hold_outside_steps :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_step_en |-> (state_nxt == state_r) && (status_nxt == i_status) && !step_end);
+`endif
+
+endmodule
