@@ -189,6 +189,105 @@ then starts Keccak ``KM_DERIVE`` with the vault as client and key destination sl
 and starts the vault, which streams the parent key, the label and the policy lane.
 The vault writes the slot when the key arrives.
 
+Response wipe
+-------------
+
+The response is wiped as soon as the KDF has absorbed it. The Keccak unit takes
+the last of the 88 response lanes from the KDF client, and the client reports done
+one cycle (encoder) or at most four cycles (enrollment engine, which first finishes
+its last record rows) later. On that done the dispatcher pulses a response clear
+and requests a ranged wipe. The clear reaches ``i_clear`` of the PUF sequencer, the
+enrollment engine, the encoder, the RM decoder and the GMD sequencer (which passes
+it on to the RS decoder). All of them are idle by then, so the clear abandons no
+work. The ranged wipe covers the share rows 268 to 443 after a reconstruct and the
+count rows 268 to 511 after an enroll. It holds the work RAM port for 177 or 245
+cycles. A reconstruct's tag check waits for it by a fixed number of cycles, and an
+enroll's header and digest wait for it before the record is stored.
+
+The Keccak state, its key and message registers and the vault keep their contents,
+because the HMAC and the root key need them. The record rows hold only the public
+offsets and classes.
+
+Secret state
+~~~~~~~~~~~~
+
+Every register and work RAM row range that holds the response r, its shares, its
+one-counts, the codeword c, the mask codeword c_m or the decoded word (c XOR c_m)
+is listed here, with its name below ``igp_top``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 38 42
+
+   * - Unit
+     - Names
+     - Content
+   * - PUF sequencer
+     - ``u_puf_seq.raw_r``, ``u_puf_seq.slot_a_r``, ``u_puf_seq.slot_b_r``
+     - Raw PUF word, shares A and B of the buffered words
+   * - Enrollment engine
+     - ``u_enroll.stage_a_r``, ``u_enroll.stage_b_r``, ``u_enroll.carry_r``,
+       ``u_enroll.buffer_r``, ``u_enroll.response_r``, ``u_enroll.tie_r``
+     - Shares of a word pair, the pair rebuilt and its count carry, the five
+       count planes of half a symbol, r of half a symbol, the tie words
+   * - Encoder
+     - ``u_encoder.u_rs_enc.codeword_r``
+     - c during an enroll, c_m during a reconstruct
+   * - Encoder
+     - ``u_encoder.y_r``, ``u_encoder.cand_r``, ``u_encoder.lane_mem_r``
+     - Masked word r' XOR h XOR RM(c_m) of a symbol, decoded symbol, lane A
+       values RM(decoded) XOR h
+   * - RM decoder
+     - ``u_rm_dec.feed_y_r``, ``u_rm_dec.ping_r``, ``u_rm_dec.pong_r``,
+       ``u_rm_dec.u_top_two.low_r``, ``u_rm_dec.u_top_two.high_r``,
+       ``u_rm_dec.u_top_two.sym_r``
+     - Masked word of a symbol, transform values, decided symbol
+   * - GMD sequencer
+     - ``u_gmd.rx_r``, ``u_gmd.cand_r``, ``u_gmd.chosen_r``
+     - Received word, trial candidate, decoded word
+   * - RS decoder
+     - ``u_gmd.u_syndrome.syndrome_r``, ``u_gmd.u_dec.queue_r``,
+       ``u_gmd.u_dec.window_r``, ``u_gmd.u_dec.lambda_r``, ``u_gmd.u_dec.b_r``,
+       ``u_gmd.u_dec.omega_r``, ``u_gmd.u_dec.delta_r``
+     - Syndromes and key equation terms, which carry the error pattern
+   * - Work RAM
+     - ``u_wram.u_ram.rdata_r``
+     - Read data register, the last row read
+   * - Work RAM
+     - ``u_wram.u_ram.mem``, rows 268 to 443
+     - Shares A and B during a reconstruct
+   * - Work RAM
+     - ``u_wram.u_ram.mem``, rows 268 to 511
+     - One-counts above the record during an enroll
+
+The Keccak unit takes a lane in a cycle in which ``u_keccak.i_lane_valid`` and
+``u_keccak.o_lane_ready`` are both high. The last response lane of a KDF is the one
+with ``u_keccak.i_lane_last`` high while ``u_keccak.mode_r`` is ``KM_KDF``. The
+client is ``kc_client`` (``KC_ENROLL`` or ``KC_ENCODER``). The response clear is
+``secret_clear``, the ranged wipe request ``wram_range_wipe`` and its busy flag
+``u_wram.o_range_busy``.
+
+Counting the cycle in which the Keccak unit takes the last response lane as cycle
+0, every register in the table reads zero from the cycle below on, and so do the
+rows of the ranged wipe.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Command
+     - Registers except the read data register
+     - Work RAM rows
+     - Work RAM read data register
+   * - RECONSTRUCT
+     - 3
+     - 268 to 443 from 179
+     - 180
+   * - ENROLL
+     - 6 at the latest
+     - 268 to 511 from 250 at the latest
+     - 251 at the latest
+
 Keccak unit
 -----------
 

@@ -1,8 +1,10 @@
 // Fault injection hooks of the top-level testbench
 
   // This block holds every hierarchical name into the design that the testbench
-  // uses: the vault and dispatcher state flops, the wipe flag and the work RAM
-  // array. The fault test is the only one that forces or peeks through it.
+  // uses: the vault and dispatcher state flops, the wipe flag, the work RAM array,
+  // the registers that hold the response and the Keccak lane handshake. The fault
+  // test forces or peeks through it, and the response wipe peeks are published for
+  // every test.
   igp_fault_if fault (.clk(clk));
 
   localparam int unsigned DISPATCH_CHECK_HOLD = 8;
@@ -16,6 +18,76 @@
     if (u_dut.u_wram.u_ram.mem[row] !== '0) rows++;
     return rows;
   endfunction
+
+  // Secret register groups, one bit each in secret_groups_set()
+  localparam int unsigned SECRET_PUF = 0;
+  localparam int unsigned SECRET_ENROLL = 1;
+  localparam int unsigned SECRET_CODEWORD = 2;
+  localparam int unsigned SECRET_ENCODER = 3;
+  localparam int unsigned SECRET_RM = 4;
+  localparam int unsigned SECRET_GMD = 5;
+  localparam int unsigned SECRET_RS = 6;
+  localparam int unsigned SECRET_RDATA = 7;
+  localparam int unsigned SECRET_GROUPS = 8;
+
+  // Set a group's bit while any of its registers is not all zero, an unknown bit
+  // counting as set
+  function automatic logic [SECRET_GROUPS-1:0] secret_groups_set();
+    logic [SECRET_GROUPS-1:0] set;
+    logic rm_values;
+    set = '0;
+    set[SECRET_PUF] = (u_dut.u_puf_seq.raw_r !== '0) || (u_dut.u_puf_seq.slot_a_r !== '0) ||
+        (u_dut.u_puf_seq.slot_b_r !== '0);
+    set[SECRET_ENROLL] = (u_dut.u_enroll.stage_a_r !== '0) || (u_dut.u_enroll.stage_b_r !== '0) ||
+        (u_dut.u_enroll.carry_r !== '0) || (u_dut.u_enroll.buffer_r !== '0) ||
+        (u_dut.u_enroll.response_r !== '0) || (u_dut.u_enroll.tie_r !== '0);
+    set[SECRET_CODEWORD] = (u_dut.u_encoder.u_rs_enc.codeword_r !== '0);
+    set[SECRET_ENCODER] = (u_dut.u_encoder.y_r !== '0) || (u_dut.u_encoder.cand_r !== '0) ||
+        (u_dut.u_encoder.lane_mem_r !== '0);
+    rm_values = (u_dut.u_rm_dec.feed_y_r !== '0) || (u_dut.u_rm_dec.u_top_two.low_r !== '0) ||
+        (u_dut.u_rm_dec.u_top_two.high_r !== '0) || (u_dut.u_rm_dec.u_top_two.sym_r !== '0);
+    for (int unsigned point = 0; point < RM_N; point++) begin
+      if ((u_dut.u_rm_dec.ping_r[point] !== '0) || (u_dut.u_rm_dec.pong_r[point] !== '0)) begin
+        rm_values = 1'b1;
+      end
+    end
+    set[SECRET_RM] = rm_values;
+    set[SECRET_GMD] = (u_dut.u_gmd.rx_r !== '0) || (u_dut.u_gmd.cand_r !== '0) ||
+        (u_dut.u_gmd.chosen_r !== '0);
+    set[SECRET_RS] = (u_dut.u_gmd.u_syndrome.syndrome_r !== '0) ||
+        (u_dut.u_gmd.u_dec.queue_r !== '0) || (u_dut.u_gmd.u_dec.window_r !== '0) ||
+        (u_dut.u_gmd.u_dec.lambda_r !== '0) || (u_dut.u_gmd.u_dec.b_r !== '0) ||
+        (u_dut.u_gmd.u_dec.omega_r !== '0) || (u_dut.u_gmd.u_dec.delta_r !== '0);
+    set[SECRET_RDATA] = (u_dut.u_wram.u_ram.rdata_r !== '0);
+    return set;
+  endfunction
+
+  // Tell whether one work RAM row is all zero, an unknown bit counting as set
+  function automatic logic wram_row_zero(int unsigned row);
+    return u_dut.u_wram.u_ram.mem[row] === '0;
+  endfunction
+
+  // Count the rows from SECRET_ROW0 up that are not all zero
+  function automatic int unsigned secret_rows_set();
+    int unsigned rows = 0;
+    for (int unsigned row = SECRET_ROW0; row < WRAM_ROWS; row++) begin
+      if (!wram_row_zero(row)) rows++;
+    end
+    return rows;
+  endfunction
+
+  // Tell whether the Keccak unit takes the last response lane of a KDF at the next edge
+  function automatic logic kdf_last_lane_taken();
+    return (u_dut.u_keccak.i_lane_valid === 1'b1) && (u_dut.u_keccak.o_lane_ready === 1'b1) &&
+        (u_dut.u_keccak.i_lane_last === 1'b1) && (u_dut.u_keccak.mode_r === KM_KDF);
+  endfunction
+
+  // Publish the response wipe peeks
+  always @(negedge clk) begin
+    fault.secret_set = secret_groups_set();
+    fault.kdf_last_lane = kdf_last_lane_taken();
+    if (fault.secret_watch === 1'b1) fault.secret_rows_set = secret_rows_set();
+  end
 
   // Force one state register for one cycle, falling edge to falling edge. The
   // dispatcher checks its own two copies every cycle, so that assertion is held

@@ -16,6 +16,15 @@ interface igp_fault_if (
   int unsigned wipe_end_cycle;
   int unsigned rows_after_wipe;
 
+  // Response wipe peeks, refreshed at every falling edge: the secret register groups
+  // that are not all zero, the Keccak unit taking the last response lane of a KDF in
+  // this cycle, and, while secret_watch is set, the work RAM rows from SECRET_ROW0 up
+  // that are not all zero
+  logic [7:0]  secret_set;
+  logic        kdf_last_lane;
+  logic        secret_watch;
+  int unsigned secret_rows_set;
+
   // Set while the fatal alert is expected
   logic        fatal_allowed;
 
@@ -28,6 +37,10 @@ interface igp_fault_if (
     wipes = 0;
     wipe_end_cycle = 0;
     rows_after_wipe = 0;
+    secret_set = '0;
+    kdf_last_lane = 1'b0;
+    secret_watch = 1'b0;
+    secret_rows_set = 0;
     fatal_allowed = 1'b0;
   end
 endinterface

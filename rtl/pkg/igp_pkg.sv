@@ -72,6 +72,11 @@ package igp_pkg;
   localparam int unsigned COUNT_ROW0 = 72;
   localparam int unsigned COUNT_ROWS_PER_SYM = 10;
 
+  // Rows wiped once the KDF has the response: the shares, or the counts above the record
+  localparam int unsigned SECRET_ROW0 = REC_ROWS;
+  localparam int unsigned RECON_SECRET_LAST = SHARE_B_ROW0 + SHARE_ROWS - 1;
+  localparam int unsigned ENROLL_SECRET_LAST = WRAM_ROWS - 1;
+
   // Entropy draws
   localparam int unsigned MSG_WORDS = 8;
   localparam int unsigned SEED_WORDS = 2;
