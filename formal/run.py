@@ -86,7 +86,7 @@ def read_settings(config):
 
 
 def find_jobs(stage):
-    """One job per proof task or cone script, and a failure for each folder with neither."""
+    """One job per proof task or Yosys script, and a failure for each folder with neither."""
     jobs = []
     missing = []
     for folder in sorted(p for p in (stage / "formal").iterdir() if p.is_dir()):
@@ -95,7 +95,7 @@ def find_jobs(stage):
         sby = folder / f"{folder.name}.sby"
         script = folder / f"{folder.name}.ys"
         if not sby.exists() and script.exists():
-            jobs.append((folder.name, script, None, ("cone", "yosys select", "structural")))
+            jobs.append((folder.name, script, None, ("script", "yosys", "structural")))
             continue
         if not sby.exists():
             missing.append(folder.name)
@@ -117,8 +117,8 @@ def run_job(job, build, timeout):
     log_path = build / f"{name.replace(':', '_')}.log"
     # Paths in a proof are relative to the repository root, which the stage copies
     cwd = source.parent.parent.parent
-    if mode == "cone":
-        # A cone script fails on its first select assertion
+    if mode == "script":
+        # A script fails on its first select or sat assertion
         command = ["yosys", "-q", "-l", str(log_path.with_suffix(".yosys.log")), "-s", str(source)]
     else:
         command = ["sby", "-f", "-d", str(workdir), str(source.relative_to(cwd))]
@@ -130,7 +130,7 @@ def run_job(job, build, timeout):
         try:
             returncode = process.wait(timeout=timeout)
             status_file = workdir / "status"
-            if mode == "cone":
+            if mode == "script":
                 result = "PASS" if returncode == 0 else "FAIL"
             elif status_file.exists() and status_file.read_text().split():
                 result = status_file.read_text().split()[0]
@@ -179,8 +179,8 @@ def main():
         say("formal: FAIL (no proof found)")
         return 1
 
-    # Start the cone scripts first, as they take longest
-    jobs.sort(key=lambda job: job[3][0] != "cone")
+    # Start the Yosys scripts first, as the cone check takes longest
+    jobs.sort(key=lambda job: job[3][0] != "script")
     say(f"formal: {len(jobs)} proofs, {args.jobs} at once, {args.timeout} s each")
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:

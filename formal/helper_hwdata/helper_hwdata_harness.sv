@@ -204,4 +204,12 @@ module helper_hwdata_harness
       (u_copy_a.u_reader.rewind_r == u_copy_b.u_reader.rewind_r) &&
       (u_copy_a.u_reader.rewind_row_r == u_copy_b.u_reader.rewind_row_r)));
 
+  // A store beat with data, and a fetched row written to the work RAM
+  always_ff @(posedge i_clk) begin
+    if (checking) begin
+      c_store_beat : cover (hwrite_a && (hwdata_a != '0) && (hwdata_a == hwdata_b));
+      c_fetch_row : cover (ram_req_a && ram_we_a && (u_copy_a.op_r == HLP_FETCH));
+    end
+  end
+
 endmodule
