@@ -45,9 +45,9 @@ Limits of the design
 Limits of the tests
 -------------------
 
-* The formal proofs run every unit on the ungated clock. The clock-gate cell and
-  the top-level wake terms are in no proof, and the vault proof shows only that
-  the vault's clock enable is high during a zeroize.
+* The formal proofs run every unit on the ungated clock. The zeroize wiring check
+  shows that the vault's clock enable is high during a zeroize, but no proof
+  models the clock-gate latch or the other units' wake terms.
 * No proof shows that the AHB manager makes progress under wait states, or that
   rows 0 to 267 of the work RAM hold only the record when a store starts. The
   second rests on the enrollment engine's record-row assertion and on

@@ -20,8 +20,9 @@ Formal proofs
 -------------
 
 ``make formal`` runs every proof under ``formal/``. Each proof is a folder that
-holds one ``.sby`` file named after the folder and its harness files, and a cone
-check holds a Yosys script (``.ys``) in the same way. The runner copies ``rtl/``
+holds one ``.sby`` file named after the folder and its harness files. A structural
+check on the whole block holds a Yosys script (``.ys``) named in the same way
+instead, and passes when Yosys ends without error. The runner copies ``rtl/``
 and ``formal/`` into ``$(BUILD)/formal/src``, runs the proofs in parallel
 (``JOBS``), each in its own folder under ``$(BUILD)/formal`` and under a wall-clock
 limit (``FORMAL_TIMEOUT``, 180 s), and prints the mode, engine, bound and result
@@ -42,7 +43,8 @@ is a k-induction, and the depth given is k, so it is unbounded as well once it
 passes. A ``cover`` task is a bounded search and states its depth. Every harness
 resets the design in its first cycle and leaves reset free afterwards unless the
 table says otherwise. The run times below are those of one ``make formal`` with
-``JOBS=4`` on the 8-core build machine. The whole target took 80 s.
+``JOBS=4`` on the 8-core build machine, in which the 15 proofs of the information
+flow, zeroize and ordering subsection took 58 s together.
 
 Constant time
 ~~~~~~~~~~~~~
@@ -89,7 +91,7 @@ Key and response cone (``key_cone``)
    * - Mode and bound
      - Structural, unbounded
    * - Run time
-     - 59 s
+     - 51 s
    * - Leaves out
      - What the four cut outcomes carry (each is a result code or alert cause of
        the specification), timing that reaches the outputs through control registers
@@ -115,9 +117,10 @@ APB read data (``apb_prdata``)
    * - Engine
      - smtbmc with Yices
    * - Mode and bound
-     - k-induction, k = 4
+     - Prove, k-induction, k = 4. Cover, depth 10, reaches a read with non-zero
+       data and a refused push to a full queue.
    * - Run time
-     - 3 s
+     - 3 s and 2 s
    * - Leaves out
      - Which value each register returns (the ``regs`` test). The harness assumes an
        APB4 manager that holds its transfer until ready.
@@ -140,9 +143,10 @@ Helper write data (``helper_hwdata``)
    * - Engine
      - smtbmc with Yices
    * - Mode and bound
-     - k-induction, k = 3
+     - Prove, k-induction, k = 3. Cover, depth 20, reaches a store beat with
+       non-zero data and a fetched row written to the work RAM.
    * - Run time
-     - 16 s
+     - 14 s and 5 s
    * - Leaves out
      - What rows 0 to 267 hold when a store starts. Enrollment builds the record in
        place over the count rows, and ``top_enroll`` compares the stored record bit
@@ -172,11 +176,36 @@ Zeroize (``vault_zeroize``)
        first flag cycle with a valid root and slot, a root key on the key bus and a
        sideload acknowledge during the flag, and a flag of 8 cycles.
    * - Run time
-     - 34 s and 5 s
+     - 34 s and 4 s
    * - Leaves out
-     - The clock-gate cell (the vault runs on the ungated clock and the proof shows
-       its enable high), a fault that flips vault flops directly, and the end of the
-       zeroize (the wipe and dispatcher inputs are free).
+     - The clock gate (the vault runs on the ungated clock here, and the zeroize
+       wiring check covers its enable), a fault that flips vault flops directly,
+       and the end of the zeroize (the wipe and dispatcher inputs are free).
+
+Zeroize wiring (``zeroize_wiring``)
+
+.. list-table::
+   :widths: 22 78
+
+   * - Unit
+     - ``igp_top``, the whole block
+   * - Size
+     - Full size
+   * - Property
+     - The vault's zeroize input is the flag register of ``igp_alert_pwr``. The
+       vault's flops run on the output of clock gate 8, whose enable is high
+       whenever the flag is set. The start pulse of the flag requests the work RAM
+       wipe.
+   * - Engine
+     - Yosys ``sat`` on the logic between registers and latches
+   * - Mode and bound
+     - Combinational, with every register and latch output free
+   * - Run time
+     - 12 s
+   * - Leaves out
+     - The clock-gate latch itself. Its enable is sampled while the clock is low,
+       and the flag changes only at a rising edge, so the edge that ends the
+       first flag cycle reaches the vault.
 
 Sideload arbiter (``sideload_arb``)
 
@@ -197,7 +226,7 @@ Sideload arbiter (``sideload_arb``)
      - Prove, unbounded. Cover, depth 12, reaches the worst case of 5 cycles and
        three other acknowledges.
    * - Run time
-     - 3 s and 3 s
+     - 2 s and 2 s
    * - Leaves out
      - Which key and error an acknowledge carries (``top_policy``). The harness
        assumes engines that hold a request and its slot until the acknowledge and
@@ -225,7 +254,7 @@ Work RAM mux (``wram_mux``)
      - Prove, unbounded. There is no cover task, because the wipe after reset takes
        512 cycles before any grant.
    * - Run time
-     - 11 s
+     - 14 s
    * - Leaves out
      - The array and its read data (``wram_macro`` and the top-level wipe checks).
 
@@ -280,7 +309,7 @@ Command and result queues (``queue_order``)
      - Prove, k-induction, k = 4. Cover, depth 16, reaches a full queue with the
        picked entry last and its pop in the cycle of a push.
    * - Run time
-     - 26 s and 2 s
+     - 23 s and 2 s
    * - Leaves out
      - A push into a full queue and a pop from an empty one, which the harness
        excludes. The front end refuses such a push (``apb_prdata``), and the
