@@ -44,7 +44,7 @@ passes. A ``cover`` task is a bounded search and states its depth. Every harness
 resets the design in its first cycle and leaves reset free afterwards unless the
 table says otherwise. The run times below are those of one ``make formal`` with
 ``JOBS=4`` on the 8-core build machine, in which the 15 proofs of the information
-flow, zeroize and ordering subsection took 58 s together.
+flow, zeroize and ordering subsection took 64 s together.
 
 Constant time
 ~~~~~~~~~~~~~
