@@ -33,9 +33,8 @@ proof file. You can run some proofs alone with ``FORMAL_ONLY=name,name``.
 Yosys reads the RTL through read_slang, which takes immediate assertions and a
 clocked ``assert property`` of one expression only. The harnesses state each
 property in that form, and most of them define ``SYNTHESIS`` so that the RTL
-assertions stay out of the proof.
-read_slang has no ``$onehot``, so the copied RTL spells it with ``$countones``.
-Each proven property is also written as a concurrent assertion at the end of its
+assertions stay out of the proof. read_slang has no ``$onehot``, so the copied RTL
+spells it with ``$countones``. Each proven property is also written as a concurrent assertion at the end of its
 module and runs in the simulator in the unit and top-level tests.
 
 A ``prove`` task with ``abc pdr`` is unbounded. A ``prove`` task with ``smtbmc``
@@ -43,7 +42,7 @@ is a k-induction, and the depth given is k, so it is unbounded as well once it
 passes. A ``cover`` task is a bounded search and states its depth. Every harness
 resets the design in its first cycle and leaves reset free afterwards unless the
 table says otherwise. The run times below are those of one ``make formal`` with
-``JOBS=4`` on the 8-core build machine, in which the 15 proofs of the information
+``JOBS=4`` on the 8-core build machine, in which the 15 proof tasks of the information
 flow, zeroize and ordering subsection took 64 s together.
 
 Constant time
