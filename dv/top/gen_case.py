@@ -128,14 +128,15 @@ class Case:
         self.set(f"{name}.entropy_at", at)
         return self.entropy[at:at + count]
 
-    def enroll(self, name=None, listname=None):
+    def enroll(self, name=None, listname=None, fault=None):
         name = name or self.step(listname, KIND_ENROLL)
         seed = self.seed64()
         self.set(f"{name}.seed", seed)
         words = self.take_entropy(name, ENROLL_WORDS)
-        result = self.vault.enroll(self.readouts(16, seed), words)
+        result = self.vault.enroll(self.readouts(16, seed), words, fault)
         self.set(f"{name}.status", result["code"])
-        self.set(f"{name}.entropy_used", result["entropy_used"])
+        if result["entropy_used"] is not None:
+            self.set(f"{name}.entropy_used", result["entropy_used"])
         if result["status"] == "OK":
             self.record = list(result["record"])
             self.set(f"{name}.record", self.write_record(self.record))
@@ -302,6 +303,16 @@ def case_bus(case, args):
     case.sideload(1, 1, name="retry.sideload")
     case.set("fail_word", 16 * 7)
     case.reconstruct("fail", fault="ERR_BUS")
+
+    # The same on the write bursts of an enroll. The failed enroll leaves part of
+    # its own record in NVM, so the testbench puts the first one back
+    case.set("wretry.error_word", 16 * 2 + 7)
+    case.enroll("wretry")
+    record = case.record
+    case.set("wfail.error_word", 16 * 20)
+    case.enroll("wfail", fault="ERR_BUS")
+    case.record = record
+    case.reconstruct("wafter")
 
 
 def case_window(case, args):

@@ -100,9 +100,8 @@ class igp_env;
           break;
         end
       end
-      igp_check::require($sformatf({"sideload: acknowledge on port %0d in cycle %0d, ",
-                                    "round-robin after port %0d expects port %0d"}, winner,
-                                   edge_index - 1, last_served, expected), winner == expected);
+      igp_check::require($sformatf("sideload: port %0d acknowledged, port %0d expected after %0d",
+                                   winner, expected, last_served), winner == expected);
       if (sl_outstanding[winner]) begin
         igp_check::require($sformatf("sideload: port %0d waited %0d other acknowledges", winner,
                                      sl_waited[winner]), sl_waited[winner] <= SL_MOST_WAITED);

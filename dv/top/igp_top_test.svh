@@ -379,7 +379,23 @@ class igp_top_test;
     do_reconstruct("fail");
     igp_check::equal("fail: ERROR responses", env.nvm.errors - errors, limit + 1);
     check_alert_irq("fail", RECOV_BUS);
+
+    // One ERROR in a write burst, then too many
+    env.nvm.err_addr = env.nvm_base + 4 * exp.get_int("wretry.error_word");
+    env.nvm.err_addr_left = 1;
+    first = env.nvm.log.size();
+    do_enroll("wretry");
+    env.nvm.check_record_bursts("wretry", env.nvm_base, 1'b1, first, 1);
+    apb.read_check("wretry: ALERT_CAUSE", REG_ALERT_CAUSE, 32'h0);
+    env.nvm.err_addr = env.nvm_base + 4 * exp.get_int("wfail.error_word");
+    env.nvm.err_addr_left = -1;
+    errors = env.nvm.errors;
+    do_enroll("wfail");
+    igp_check::equal("wfail: ERROR responses", env.nvm.errors - errors, limit + 1);
+    check_alert_irq("wfail", RECOV_BUS);
     env.nvm.err_addr_on = 1'b0;
+    load_record("wretry");
+    do_reconstruct("wafter");
   endtask
 
   // 7. The reconstruct window has one length whatever the outcome
@@ -779,15 +795,22 @@ class igp_top_test;
     apb.write(REG_INTR_STATE, 32'h7);
   endtask
 
-  // Reset in the cycle after a LOCK push, then read STATUS in the first cycle after it
+  // Reset 0 to 3 cycles after a LOCK push, then read STATUS in the first cycle after
+  // it. A LOCK takes a few cycles, so the delays are swept to meet it while it runs.
   task reset_in_lock();
+    localparam int unsigned LOCK_DELAYS = 4;
     logic slverr;
     do_reconstruct("rl.recon");
-    env.push(OP_LOCK, 3'd0, 4'd0, 4'd0, slverr);
-    igp_check::equal("rl.lock: push", slverr, 1'b0);
-    reset_release(3);
-    apb.read_check("rl.lock: STATUS in the first cycle after reset", REG_STATUS, 32'h0000_0400);
-    env.wait_wipe();
+    for (int unsigned delay = 0; delay < LOCK_DELAYS; delay++) begin
+      string name = $sformatf("rl.lock, reset %0d cycles after the push", delay);
+      env.push(OP_LOCK, 3'd0, 4'd0, 4'd0, slverr);
+      igp_check::equal({name, ": push"}, slverr, 1'b0);
+      env.cycles(delay);
+      reset_release(3);
+      apb.read_check({name, ": STATUS in the first cycle after reset"}, REG_STATUS,
+                     32'h0000_0400);
+      env.wait_wipe();
+    end
     env.configure();
     env.check_vault("rl.lock: after reset", 32'h0);
     do_reconstruct("rl.after");
