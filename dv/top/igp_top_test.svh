@@ -434,6 +434,22 @@ class igp_top_test;
           end
         join
       end
+
+      // Read STATUS or INTR_STATE as they are in the last cycle before the window
+      // end that the first run measured, or in the cycle of the window end
+      if (i >= 2 && lengths.size() > 0) begin
+        int offset = (i == 3) ? 0 : -1;
+        logic [11:0] addr = (i == 4) ? REG_INTR_STATE : REG_STATUS;
+        logic [31:0] data;
+        logic seen;
+        wait_beats(first, REC_WORDS);
+        wait_cycle(env.nvm.last_read_cycle + lengths[0] + offset - APB_SAMPLE_DELAY);
+        apb.read(addr, data);
+        seen = (i == 4) ? data[INTR_RESULT] : igp_regs::res_count(data) != 0;
+        igp_check::equal($sformatf("%s: %s read %0d cycles from the window end", name,
+                                   i == 4 ? "INTR_STATE.result" : "STATUS.res_count", offset),
+                         seen, offset >= 0);
+      end
       env.wait_result(result);
       igp_check::equal({name, ": status"}, result[7:0], exp.get({name, ".status"}));
       length = window_length(name, first);
@@ -446,6 +462,14 @@ class igp_top_test;
     end
     apb.write(REG_ALERT_CLEAR, 32'hf);
     check_windows("window", lengths);
+  endtask
+
+  // Cycles from the edge at which an APB read starts to the cycle whose register
+  // values it returns, the first cycle of its access phase
+  localparam int unsigned APB_SAMPLE_DELAY = 2;
+
+  task automatic wait_cycle(int unsigned target);
+    while (ctl.cycle < target) @(posedge ctl.clk);
   endtask
 
   // 8. Zeroize in mid-decode, during NVM bursts and before a slot write
