@@ -1,0 +1,16 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang --top ct_rmdec igp_pkg.sv igp_flop.sv igp_rm_top_two.sv igp_rm_dec.sv ct_rmdec.sv
+prep -top ct_rmdec
+
+[files]
+rtl/pkg/igp_pkg.sv
+rtl/common/igp_flop.sv
+rtl/rmdec/igp_rm_top_two.sv
+rtl/rmdec/igp_rm_dec.sv
+formal/ct_rmdec/ct_rmdec.sv

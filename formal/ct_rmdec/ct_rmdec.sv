@@ -1,0 +1,96 @@
+// RM decoder two-copy timing harness
+
+module ct_rmdec #(
+    parameter int unsigned M = 4,
+    parameter int unsigned BUTTERFLIES = 8,
+    parameter int unsigned VALUE_W = M + 4,
+    parameter int unsigned MARGIN_BITS = M + 3
+) (
+    input logic                i_clk,
+    input logic                i_rst_n,
+    input logic                i_clear,
+    input logic                i_feed_valid,
+    input logic [  (1<<M)-1:0] i_feed_y_a,
+    input logic [2*(1<<M)-1:0] i_feed_cls_a,
+    input logic [  (1<<M)-1:0] i_feed_y_b,
+    input logic [2*(1<<M)-1:0] i_feed_cls_b
+);
+
+  logic                   busy_a;
+  logic                   feed_ready_a;
+  logic                   sym_valid_a;
+  logic [            M:0] sym_a;
+  logic [MARGIN_BITS-1:0] margin_a;
+  logic                   fsm_err_a;
+  logic                   busy_b;
+  logic                   feed_ready_b;
+  logic                   sym_valid_b;
+  logic [            M:0] sym_b;
+  logic [MARGIN_BITS-1:0] margin_b;
+  logic                   fsm_err_b;
+
+  // Both copies share the control inputs and see their own data
+  igp_rm_dec #(
+      .M          (M),
+      .BUTTERFLIES(BUTTERFLIES),
+      .VALUE_W    (VALUE_W),
+      .MARGIN_BITS(MARGIN_BITS)
+  ) u_copy_a (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (i_clear),
+      .o_busy      (busy_a),
+      .i_feed_valid(i_feed_valid),
+      .i_feed_y    (i_feed_y_a),
+      .i_feed_cls  (i_feed_cls_a),
+      .o_feed_ready(feed_ready_a),
+      .o_sym_valid (sym_valid_a),
+      .o_sym       (sym_a),
+      .o_margin    (margin_a),
+      .o_fsm_err   (fsm_err_a)
+  );
+
+  igp_rm_dec #(
+      .M          (M),
+      .BUTTERFLIES(BUTTERFLIES),
+      .VALUE_W    (VALUE_W),
+      .MARGIN_BITS(MARGIN_BITS)
+  ) u_copy_b (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (i_clear),
+      .o_busy      (busy_b),
+      .i_feed_valid(i_feed_valid),
+      .i_feed_y    (i_feed_y_b),
+      .i_feed_cls  (i_feed_cls_b),
+      .o_feed_ready(feed_ready_b),
+      .o_sym_valid (sym_valid_b),
+      .o_sym       (sym_b),
+      .o_margin    (margin_b),
+      .o_fsm_err   (fsm_err_b)
+  );
+
+  // Start from a reset. The copies power up in unknown states, so checks begin after it.
+  logic reset_seen_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen_r <= 1'b1;
+  end
+
+  m_reset_first :
+  assume property (@(posedge i_clk) reset_seen_r || !i_rst_n);
+
+  // Handshake and timing outputs match in every cycle
+  a_busy_equal :
+  assert property (@(posedge i_clk) !reset_seen_r || (busy_a == busy_b));
+
+  a_feed_ready_equal :
+  assert property (@(posedge i_clk) !reset_seen_r || (feed_ready_a == feed_ready_b));
+
+  a_sym_valid_equal :
+  assert property (@(posedge i_clk) !reset_seen_r || (sym_valid_a == sym_valid_b));
+
+  a_fsm_err_equal :
+  assert property (@(posedge i_clk) !reset_seen_r || (fsm_err_a == fsm_err_b));
+
+endmodule
