@@ -323,4 +323,57 @@ module igp_gmd
   a_stream_in_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !dec_cand_valid || state_q[ST_RUN]);
 
+`ifndef SYNTHESIS
+  // Trials follow the word's last symbol and each other back to back, so with the
+  // decoder's fixed schedule the word takes a fixed number of cycles
+  logic             word_open_r;
+  logic [INDEX_W:0] symbols_r;
+  logic [TRIAL_W:0] trials_done_r;
+  logic             launch_due_r;
+  logic             done_due_r;
+  logic             symbol_taken;
+  logic             word_last;
+  logic             trials_left;
+
+  assign symbol_taken = i_sym_valid && o_busy && (symbols_r < (INDEX_W + 1)'(N));
+  assign word_last = symbol_taken && (symbols_r == (INDEX_W + 1)'(N - 1));
+  assign trials_left = (trials_done_r != (TRIAL_W + 1)'(TRIALS - 1));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      word_open_r <= 1'b0;
+    end else if (i_start) begin
+      word_open_r <= 1'b1;
+    end else if (o_done) begin
+      word_open_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear || i_start) begin
+      symbols_r <= '0;
+      trials_done_r <= '0;
+      launch_due_r <= 1'b0;
+      done_due_r <= 1'b0;
+    end else begin
+      if (symbol_taken) symbols_r <= symbols_r + 1'b1;
+      if (dec_done) trials_done_r <= trials_done_r + 1'b1;
+      launch_due_r <= word_last || (dec_done && trials_left);
+      done_due_r   <= dec_done && !trials_left;
+    end
+  end
+
+  a_accept_schedule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept == symbol_taken);
+
+  a_busy_schedule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_busy == word_open_r);
+
+  a_launch_schedule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dec_start == launch_due_r);
+
+  a_done_schedule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done == done_due_r);
+`endif
+
 endmodule

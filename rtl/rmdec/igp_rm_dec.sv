@@ -359,6 +359,17 @@ module igp_rm_dec
   a_sym_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sym_valid |=> !o_sym_valid [* SYMBOL_CYCLES - 1]);
 
+  // The feed buffer is held from acceptance until stage 0 reads its last row
+  localparam int unsigned HOLD_CYCLES = WAIT_CYCLES + ROWS - 1;
+
+  a_feed_ready_schedule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_feed_ready == (accept_history_r[HOLD_CYCLES-1:0] == '0));
+
+  // Busy from acceptance until the result leaves
+  a_busy_schedule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_busy == (accept_history_r != '0));
+
   // The unit sizes fit together
   initial begin
     if (POINTS % READS != 0) $error("2^M must be a multiple of twice BUTTERFLIES");

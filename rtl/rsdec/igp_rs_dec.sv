@@ -496,4 +496,32 @@ module igp_rs_dec
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_start || (i_erasure_count <= ERASE_W'(NSYM)));
 
+`ifndef SYNTHESIS
+  // Outputs follow a fixed schedule from the start cycle
+  localparam int unsigned DONE_CYCLES = 5 + 3 * NSYM + CHIEN_LAST;
+  localparam int unsigned STREAM_FIRST = 4 + 3 * NSYM + FORNEY_LAT;
+  localparam int unsigned STREAM_LAST = DONE_CYCLES - 1;
+
+  logic [DONE_CYCLES-1:0] start_history_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      start_history_r <= '0;
+    end else begin
+      start_history_r <= {start_history_r[DONE_CYCLES-2:0], i_start};
+    end
+  end
+
+  a_busy_schedule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_busy == (start_history_r != '0));
+
+  a_done_schedule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_done == start_history_r[DONE_CYCLES-1]);
+
+  a_stream_schedule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_cand_valid == (start_history_r[STREAM_LAST-1:STREAM_FIRST-1] != '0));
+`endif
+
 endmodule
