@@ -5,7 +5,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang --top ct_gmd igp_pkg.sv igp_rs_pkg.sv igp_flop.sv igp_gf_mul.sv igp_gf_inv.sv igp_rs_syndrome.sv igp_rs_forney.sv igp_rs_dec.sv igp_gmd_rank.sv igp_gmd.sv ct_gmd.sv
+read_slang --no-synthesis-define --top ct_gmd igp_pkg.sv igp_rs_pkg.sv igp_flop.sv igp_gf_mul.sv igp_gf_inv.sv igp_rs_syndrome.sv igp_rs_forney.sv igp_rs_dec.sv igp_gmd_rank.sv igp_gmd.sv ct_gmd.sv
 prep -top ct_gmd
 
 [files]

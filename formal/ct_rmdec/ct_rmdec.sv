@@ -93,4 +93,31 @@ module ct_rmdec #(
   a_fsm_err_equal :
   assert property (@(posedge i_clk) !reset_seen_r || (fsm_err_a == fsm_err_b));
 
+  // The decoder's schedule assertions sit in a block the formal reader refuses, so
+  // copy A's schedule is restated here in the same terms
+  localparam int unsigned ROWS = (1 << M) / (2 * BUTTERFLIES);
+  localparam int unsigned WAIT_CYCLES = (M - 1) * ROWS;
+  localparam int unsigned HOLD_CYCLES = WAIT_CYCLES + ROWS - 1;
+  localparam int unsigned LATENCY = 1 + WAIT_CYCLES + M * ROWS + 3;
+
+  logic [LATENCY-1:0] accept_history_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      accept_history_r <= '0;
+    end else begin
+      accept_history_r <= {accept_history_r[LATENCY-2:0], i_feed_valid && feed_ready_a};
+    end
+  end
+
+  a_fixed_latency :
+  assert property (@(posedge i_clk) !reset_seen_r || (sym_valid_a == accept_history_r[LATENCY-1]));
+
+  a_feed_ready_schedule :
+  assert property (@(posedge i_clk)
+      !reset_seen_r || (feed_ready_a == (accept_history_r[HOLD_CYCLES-1:0] == '0)));
+
+  a_busy_schedule :
+  assert property (@(posedge i_clk) !reset_seen_r || (busy_a == (accept_history_r != '0)));
+
 endmodule

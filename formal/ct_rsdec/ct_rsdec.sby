@@ -5,7 +5,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang --top ct_rsdec igp_pkg.sv igp_rs_pkg.sv igp_flop.sv igp_gf_mul.sv igp_gf_inv.sv igp_rs_syndrome.sv igp_rs_forney.sv igp_rs_dec.sv ct_rsdec.sv
+read_slang --no-synthesis-define --top ct_rsdec igp_pkg.sv igp_rs_pkg.sv igp_flop.sv igp_gf_mul.sv igp_gf_inv.sv igp_rs_syndrome.sv igp_rs_forney.sv igp_rs_dec.sv ct_rsdec.sv
 prep -top ct_rsdec
 
 [files]
