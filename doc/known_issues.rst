@@ -7,9 +7,6 @@ weaknesses found by tests, probes and review. Each line gives its reason.
 Not built or not run yet
 ------------------------
 
-* The two-copy constant-time proofs of the RM decoder, RS decoder and GMD
-  sequencer are not written. Their properties are checked only by simulation and
-  RTL assertions today.
 * Line, branch and cover-point coverage is not measured, so the 90% coverage target
   has no figure yet.
 * Gate-level simulation runs without timing annotation. Only ``top_reconstruct``
@@ -60,6 +57,13 @@ Limits of the tests
   512-cycle wipe after reset ends.
 * ``rtl/igp_sg13g2.f`` is not linted, because the lint tools have no model of the
   library's clock-gate cell. Only synthesis reads it.
+* The constant-time proofs run at small sizes only: RM(1,4), and RS over GF(2^4)
+  with N = 12, T = 2 and three GMD trials. At full size the decoders' timing is
+  checked by their schedule assertions in simulation.
+* The formal reader refuses the sequence operators in the RM decoder's assertion
+  block, so the RM proof reads the decoder without its assertions and proves a copy
+  of its three schedule assertions written in the harness. The other assertions of
+  that block are checked in simulation only.
 * The vault has no unit test of its own. It is covered by the top-level tests and
   its assertions.
 * The top-level testbench checks the number of entropy words drawn only for commands
