@@ -1,8 +1,15 @@
+[tasks]
+proof
+cover
+
 [options]
-mode prove
+proof: mode prove
+cover: mode cover
+cover: depth 16
 
 [engines]
-abc pdr
+proof: abc pdr
+cover: smtbmc yices
 
 [script]
 read_slang --top ct_rmdec igp_pkg.sv igp_flop.sv igp_rm_top_two.sv igp_rm_dec.sv ct_rmdec.sv

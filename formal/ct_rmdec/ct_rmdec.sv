@@ -120,4 +120,11 @@ module ct_rmdec #(
   a_busy_schedule :
   assert property (@(posedge i_clk) !reset_seen_r || (busy_a == (accept_history_r != '0)));
 
+  // Reach symbols that differ between the copies, and one leaving as the next arrives
+  c_symbols_differ :
+  cover property (@(posedge i_clk) reset_seen_r && sym_valid_a && (sym_a != sym_b));
+
+  c_back_to_back :
+  cover property (@(posedge i_clk) reset_seen_r && sym_valid_a && i_feed_valid && feed_ready_a);
+
 endmodule

@@ -1,8 +1,15 @@
+[tasks]
+proof
+cover
+
 [options]
-mode prove
+proof: mode prove
+cover: mode cover
+cover: depth 36
 
 [engines]
-abc pdr
+proof: abc pdr
+cover: smtbmc yices
 
 [script]
 read_slang --no-synthesis-define --top ct_rsdec igp_pkg.sv igp_rs_pkg.sv igp_flop.sv igp_gf_mul.sv igp_gf_inv.sv igp_rs_syndrome.sv igp_rs_forney.sv igp_rs_dec.sv ct_rsdec.sv

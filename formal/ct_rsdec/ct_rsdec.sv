@@ -116,4 +116,8 @@ module ct_rsdec #(
   a_fsm_err_equal :
   assert property (@(posedge i_clk) !reset_seen_r || (fsm_err_a == fsm_err_b));
 
+  // Reach results that differ between the copies
+  c_pass_differs :
+  cover property (@(posedge i_clk) reset_seen_r && done_a && pass_a && !pass_b);
+
 endmodule
