@@ -48,70 +48,72 @@ flow, zeroize and ordering subsection took 64 s together.
 Constant time
 ~~~~~~~~~~~~~
 
-Each constant-time proof places two copies of a unit in one harness
-(``formal/ct_*``). The copies share the clock, reset, clear, start and valid
-inputs. Every data input is a separate free input for each copy: the RM spectrum
-bits and classes, the syndromes, erasure positions and erasure count, the received
-symbols and their margins, and the read index of the decoded word. The proof shows
-that every handshake and timing output is equal in both copies in every cycle after
-the first reset. Pass, fail and the trial pass flags are data and are not compared,
-nor are the symbols, margins and candidate symbols.
+Each constant-time proof places two copies of a unit in one harness. The copies
+share the clock, reset, clear, start and valid inputs. Every data input is a
+separate free input for each copy: the RM spectrum bits and classes, the
+syndromes, erasure positions and erasure count, the received symbols and their
+margins, and the read index of the decoded word. The proof shows that every
+handshake and timing output is equal in both copies in every cycle after the first
+reset. Pass, fail and the trial pass flags are data and are not compared, nor are
+the symbols, margins and candidate symbols.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 26 30 12 8 12
+   :widths: 11 20 22 19 8 20
 
    * - Proof
      - Unit and size
      - Outputs compared
-     - Engine and mode
-     - Bound
+     - Engine, mode and bound
      - Run time
+     - Leaves out
    * - ``ct_rmdec``
      - ``igp_rm_dec``, RM(1,4), 8 butterflies
      - ``o_busy``, ``o_feed_ready``, ``o_sym_valid``, ``o_fsm_err``
-     - abc pdr, prove
-     - induction
-     - 4 s
+     - ``abc pdr``, prove, unbounded. Cover, smtbmc with Yices, depth 16.
+     - 3 s and 7 s
+     - ``o_sym``, ``o_margin``, and the decoder's own assertions
    * - ``ct_rsdec``
      - ``igp_rs_dec``, GF(2^4), N = 12, T = 2
      - ``o_busy``, ``o_cand_valid``, ``o_done``, ``o_fsm_err``
-     - abc pdr, prove
-     - induction
-     - 21 s
+     - ``abc pdr``, prove, unbounded. Cover, smtbmc with Yices, depth 36.
+     - 21 s and 11 s
+     - ``o_pass``, ``o_cand_sym``
    * - ``ct_gmd``
      - ``igp_gmd`` with its RS decoder, GF(2^4), N = 12, T = 2, 3 trials, erasure
        step 2
      - ``o_busy``, ``o_done``, ``o_fsm_err``
-     - abc pdr, prove
-     - induction
-     - 75 s
+     - ``abc pdr``, prove, unbounded. Cover, smtbmc with Yices, depth 115.
+     - 51 s and 48 s
+     - ``o_fail``, ``o_trial_pass``, ``o_cand_symbol``
 
-The run times are wall-clock times of ``sby -f formal/<proof>/<proof>.sby`` from
-the repository root, one core each, on the shared build machine.
+The run times are those of ``make formal FORMAL_ONLY=ct_rmdec,ct_rsdec,ct_gmd
+JOBS=2``.
 
-The harnesses start every trace with a reset and keep to the units' input rules,
-which the units' own assertions state. The RS decoder is started only when it is
-idle or cleared, with at most 2T erasures, and the GMD sequencer gets at most N
-symbols in a word.
+Each harness keeps to the unit's input rules, which the unit's own assertions
+state. The RS decoder is started only when it is idle or cleared, with at most 2T
+erasures, and the GMD sequencer gets at most N symbols in a word. The cover tasks
+show that these rules still allow whole decodes with different results in the two
+copies. They reach an RM symbol that differs between the copies, an RS pass flag
+that differs, a GMD trial that passes in one copy only, and the end of a GMD word.
 
 The RS decoder and GMD sequencer are read with their simulation-only assertion
 blocks, so each proof also proves every assertion of both copies. Among them are
-the single-copy schedule assertions that give each timing output from the control
-inputs alone. At the small size the RS decoder raises ``o_done`` 31 cycles after
-``i_start`` (``a_done_schedule``) and streams candidates in cycles 19 to 30 after
-it. The GMD sequencer launches each trial one cycle after the last symbol or after
-the previous trial's done, and raises ``o_done`` one cycle after the last trial
-(``a_launch_schedule``, ``a_done_schedule``), 97 cycles after the last symbol of
-the word. The GMD harness also asserts that the control registers of the two copies
-match. These lemmas are proven with the outputs and let the proof close in about a
-minute instead of several.
+the single-copy schedule assertions, which give each timing output from the
+control inputs alone. At the small size the RS decoder raises ``o_done`` 31 cycles
+after ``i_start`` (``a_done_schedule``) and streams candidates 19 to 30 cycles
+after it. The GMD sequencer launches each trial one cycle after the last symbol of
+the word or after the previous trial's done, and raises ``o_done`` one cycle after
+the last trial's done (``a_launch_schedule``, ``a_done_schedule``). A word
+therefore ends 97 cycles after its last symbol. The GMD harness also asserts that
+the control registers of the two copies match. These lemmas are proven with the
+outputs and let the proof close in under a minute.
 
-The RM decoder's assertion block uses sequence operators that the formal reader
-refuses, so its harness restates the three schedule assertions (``a_fixed_latency``,
-``a_feed_ready_schedule``, ``a_busy_schedule``) for one copy and proves them. At
-RM(1,4) a symbol leaves 11 cycles after it is accepted, and the feed is ready again
-4 cycles after it.
+The formal reader refuses the sequence operators in the RM decoder's assertion
+block, so the RM harness restates the three schedule assertions
+(``a_fixed_latency``, ``a_feed_ready_schedule``, ``a_busy_schedule``) for one copy
+and proves them. At RM(1,4) a symbol leaves 11 cycles after it is accepted, and the
+feed is ready again 4 cycles after it.
 
 The proofs cover the small sizes only. At full size the same schedule assertions
 run in the unit tests and the top-level tests. The proofs compare port timing
