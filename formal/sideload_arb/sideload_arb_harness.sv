@@ -101,12 +101,25 @@ module sideload_arb_harness
     assert property (@(posedge i_clk) init_r || !i_rst_n || !open ||
         (others_r <= 4'(MAX_OTHERS)));
 
+    // A lone request is acknowledged in its third cycle, the cycle after the edge that
+    // follows the one that first sampled it
+    logic lone_r;
+
+    always_ff @(posedge i_clk) begin
+      lone_r <= (u_sideload.pending_r == (NUM_PORTS'(1) << port));
+    end
+
+    a_lone :
+    assert property (@(posedge i_clk) init_r || !i_rst_n || !(open && (wait_r == 4'd2) && lone_r) ||
+        ack[port]);
+
     // One acknowledge per request, and only to a request
     a_ack_open :
     assert property (@(posedge i_clk) init_r || !i_rst_n || !ack[port] || open);
 
     always_ff @(posedge i_clk) begin
       if (!init_r && i_rst_n) begin
+        c_lone : cover (ack[port] && (wait_r == 4'd2) && lone_r);
         c_worst : cover (ack[port] && (wait_r == 4'(MAX_LATENCY)) && (others_r == 4'(MAX_OTHERS)));
       end
     end
