@@ -346,6 +346,19 @@ module igp_ahb_mgr
   // Beats accepted during a clear carry zero write data
   a_drain_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) addr_accept && draining |=> (o_hwdata == '0));
+
+  // Write data only in the data phase of a write
+  a_wdata_in_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_hwdata != '0) |-> data_phase_r && write_r);
+
+  // A transfer ends after the last burst, or after one ERROR more than the retry limit
+  a_done_last_burst :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_done && !o_error |-> (burst_r == LAST_BURST));
+  a_error_after_retries :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_done && o_error |-> (retry_r == i_retry_limit));
 `endif
 
 endmodule

@@ -151,6 +151,12 @@ module igp_vault_sideload
       end
     end
 
+    // A lone request is acknowledged in its third cycle
+    a_lone_ack :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) open && (wait_r == 4'd2) && $past(
+        pending_r == (NUM_PORTS'(1) << port)
+    ) |-> ack_r[port]);
+
     a_wait_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         open |-> (wait_r <= 4'(MAX_WAIT)) && (others_r <= 4'(MAX_OTHERS)));
