@@ -289,12 +289,13 @@ Sideload arbiter (``sideload_arb``)
    * - Property
      - At most one acknowledge per cycle. An acknowledge answers an open request,
        once. A held request is acknowledged at most 5 cycles after its first cycle
-       and after at most three acknowledges of other ports.
+       and after at most three acknowledges of other ports, and a lone request 2
+       cycles after its first cycle.
    * - Engine
      - ``abc pdr``, and smtbmc with Yices for the cover task
    * - Mode and bound
      - Prove, unbounded. Cover, depth 12, reaches the worst case of 5 cycles and
-       three other acknowledges.
+       three other acknowledges, and a lone request.
    * - Run time
      - 2 s and 2 s
    * - Leaves out
