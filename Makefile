@@ -24,6 +24,8 @@ LINT_LISTS := $(sort $(wildcard rtl/*.f rtl/*/*.f))
 VLT_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
              --x-assign unique --x-initial unique -O2 -j 4
 
+include dv/coverage/coverage.mk
+
 .PHONY: all lint test elab clean test-list
 all: lint test elab
 

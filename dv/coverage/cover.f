@@ -1,0 +1,9 @@
+rtl/pkg/igp_pkg.sv
+dv/coverage/igp_cover_regs.sv
+dv/coverage/igp_cover_dispatch.sv
+dv/coverage/igp_cover_alert.sv
+dv/coverage/igp_cover_puf.sv
+dv/coverage/igp_cover_ahb.sv
+dv/coverage/igp_cover_sideload.sv
+dv/coverage/igp_cover_gmd.sv
+dv/coverage/igp_cover_bind.sv

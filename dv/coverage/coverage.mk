@@ -1,0 +1,35 @@
+# Line, branch and cover-point coverage in Verilator
+
+COV_BUILD := $(BUILD)/cov
+COV_MIN   := 90
+
+# The idle test runs its own toggle-coverage build over an idle window and reaches
+# no statement that the other tests miss, so it is left out to save a build.
+COV_TESTS   = $(filter-out idle,$(TESTS))
+COV_VSHARES = $(sort $(foreach t,$(COV_TESTS),$($(t)_VSHARE)))
+
+# Instrument every Verilator build of the sub-make and add the cover points
+ifdef IGP_COVERAGE
+VLT_FLAGS += --coverage-line --coverage-user
+$(foreach t,$(TESTS),$(eval $(t)_FLIST += dv/coverage/cover.f))
+$(foreach v,$(VSHARES),$(eval VSHARE_$(v)_FLIST += dv/coverage/cover.f))
+endif
+
+# Start the longest runs first
+COV_ORDER = $(filter top_agree,$(COV_TESTS)) $(filter-out top_agree,$(COV_TESTS))
+
+.PHONY: coverage
+coverage:
+	@rm -rf $(COV_BUILD)/results $(COV_BUILD)/annotate; mkdir -p $(COV_BUILD)/results
+	@rm -f $(foreach t,$(COV_TESTS),$(COV_BUILD)/$(t)/coverage.dat)
+	@echo "coverage: building and generating $(words $(COV_TESTS)) tests"
+	@$(MAKE) --no-print-directory -k -j$(JOBS) BUILD=$(COV_BUILD) IGP_COVERAGE=1 \
+	  $(addprefix vshare-,$(COV_VSHARES)) $(addprefix gen-,$(COV_ORDER)) ; true
+	@echo "coverage: running $(words $(COV_TESTS)) tests in Verilator"
+	@$(MAKE) --no-print-directory -k -j$(JOBS) BUILD=$(COV_BUILD) IGP_COVERAGE=1 VSHARE_BUILT=1 \
+	  $(addprefix vlt-,$(COV_ORDER)) > $(COV_BUILD)/runs.log 2>&1 ; \
+	  grep -E '^vlt-.*: (PASS|FAIL)' $(COV_BUILD)/runs.log ; true
+	@$(PYTHON) dv/coverage/report.py --flist rtl/igp.f --exclusions dv/coverage/exclusions.txt \
+	  --cover-dir rtl --cover-dir dv/coverage --min $(COV_MIN) --results $(COV_BUILD)/results \
+	  --merged $(COV_BUILD)/merged.dat --annotate $(COV_BUILD)/annotate \
+	  $(foreach t,$(COV_TESTS),$(t)=$(COV_BUILD)/$(t)/coverage.dat)

@@ -1,0 +1,103 @@
+// Cover point binds
+
+bind igp_regs igp_cover_regs u_cover_regs (
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_res_push         (res_push),
+    .i_result           (res_push_data),
+    .i_active           (active),
+    .i_cmd_empty        (cmd_empty),
+    .i_res_full         (res_full),
+    .i_push_refused_full(i_psel && i_penable && i_pwrite && o_pready && o_pslverr && cmd_full &&
+                         ({i_paddr[11:2], 2'b00} == REG_CMD))
+);
+
+bind igp_dispatch igp_cover_dispatch u_cover_dispatch (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_zeroize_start(i_zeroize_start),
+    .i_step         ({
+      state_r[S_D_RUN],
+      state_r[S_D_CHECK],
+      state_r[S_R_CHECK],
+      state_r[S_R_HMAC],
+      state_r[S_R_KDF],
+      state_r[S_R_DECODE],
+      state_r[S_R_FETCH],
+      state_r[S_R_READ],
+      state_r[S_R_SEED],
+      state_r[S_R_DRAW],
+      state_r[S_E_STORE],
+      state_r[S_E_TAG],
+      state_r[S_E_HMAC],
+      state_r[S_E_DIGEST],
+      state_r[S_E_HEADER],
+      state_r[S_E_KDF],
+      state_r[S_E_READ],
+      state_r[S_E_SEED],
+      state_r[S_E_DRAW],
+      state_r[S_IDLE]
+    }),
+    .i_gmd_busy     (i_gmd_busy),
+    .i_cmd_active   (cmd_active_r),
+    .i_opcode       (cmd_r.opcode)
+);
+
+bind igp_alert_pwr igp_cover_alert u_cover_alert (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_recov_event (i_recov_event),
+    .i_fsm_err     (|i_fsm_err),
+    .i_fsm_mismatch(|i_fsm_mismatch)
+);
+
+bind igp_puf_seq igp_cover_puf u_cover_puf (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_wait_rise (fsm_r[P_WAIT_ACK]),
+    .i_wait_fall (fsm_r[P_WAIT_FALL]),
+    .i_timed_out (timed_out),
+    .i_ack       (ack_sync),
+    .i_done      (fsm_r[P_DONE]),
+    .i_power_fail(power_fail_r),
+    .i_bias_fail ((ones_r < i_cfg.health_hw_min) || (ones_r > i_cfg.health_hw_max)),
+    .i_stuck_fail(stuck_r > i_cfg.health_stuck)
+);
+
+bind igp_ahb_mgr igp_cover_ahb u_cover_ahb (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_write      (write_r),
+    .i_error_first(error_first),
+    .i_burst_end  (fsm_r[A_LAST] && i_hready && !draining),
+    .i_retried    (retry_r != '0),
+    .i_limit      (fsm_r[A_ERR] && i_hready && !draining && (retry_r >= i_retry_limit)),
+    .i_clear      (i_clear),
+    .i_in_burst   (fsm_r[A_ADDR] || fsm_r[A_LAST] || fsm_r[A_ERR])
+);
+
+bind igp_vault_sideload igp_cover_sideload u_cover_sideload (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_req       (i_sl_req),
+    .i_ack       (|ack_r),
+    .i_port      (ack_port_r),
+    .i_zeroize   (i_zeroize),
+    .i_slot_valid(i_slot_valid[ack_slot_r]),
+    .i_exportable(ack_exportable),
+    .i_bound_here(ack_bound_port == ack_port_r)
+);
+
+bind igp_gmd igp_cover_gmd #(
+    .T     (T),
+    .TRIALS(TRIALS)
+) u_cover_gmd (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_trial_done(state_q[ST_RUN] && dec_done),
+    .i_trial_pass(dec_pass),
+    .i_first_pass(dec_pass && (pass_r == '0)),
+    .i_trial     (2'(trial_r)),
+    .i_length    (8'(u_dec.len_r)),
+    .i_erasures  (8'(erase_count_r))
+);

@@ -1,0 +1,74 @@
+// Dispatcher cover points
+
+module igp_cover_dispatch
+  import igp_pkg::*;
+(
+    input logic        i_clk,
+    input logic        i_rst_n,
+    input logic        i_zeroize_start,
+    input logic [19:0] i_step,
+    input logic        i_gmd_busy,
+    input logic        i_cmd_active,
+    input opcode_e     i_opcode
+);
+
+  // Step flags in port order: idle, enroll draw, seed, read, KDF, header, digest,
+  // HMAC, tag, store, reconstruct draw, seed, read, fetch, decode, KDF, HMAC,
+  // check, derive check, derive run
+  logic [4:0] step;
+
+  always_comb begin
+    step = 5'd31;
+    for (int unsigned i = 0; i < 20; i++) begin
+      if (i_step[i]) begin
+        step = 5'(i);
+      end
+    end
+  end
+
+  covergroup zeroize_cg @(posedge i_clk);
+    step: coverpoint step iff (i_rst_n && i_zeroize_start) {
+      bins idle = {5'd0};
+      bins enroll_draw = {5'd1};
+      bins enroll_seed = {5'd2};
+      bins enroll_read = {5'd3};
+      bins enroll_kdf = {5'd4};
+      bins enroll_header = {5'd5};
+      bins enroll_digest = {5'd6};
+      bins enroll_hmac = {5'd7};
+      bins enroll_tag = {5'd8};
+      bins enroll_store = {5'd9};
+      bins reconstruct_draw = {5'd10};
+      bins reconstruct_seed = {5'd11};
+      bins reconstruct_read = {5'd12};
+      bins reconstruct_fetch = {5'd13};
+      bins reconstruct_decode = {5'd14};
+      bins reconstruct_kdf = {5'd15};
+      bins reconstruct_hmac = {5'd16};
+      bins reconstruct_check = {5'd17};
+      bins derive_check = {5'd18};
+      bins derive_run = {5'd19};
+    }
+  endgroup
+
+  zeroize_cg zeroize_points = new();
+
+  // Zeroize while the GMD trials run
+  c_zeroize_mid_decode :
+  cover property (@(posedge i_clk) i_rst_n && i_zeroize_start && i_step[14] && i_gmd_busy);
+
+  // A reset that ends each command before its result
+  c_reset_in_enroll :
+  cover property (@(posedge i_clk) i_rst_n && i_cmd_active && (i_opcode == OP_ENROLL) ##1 !i_rst_n);
+
+  c_reset_in_reconstruct :
+  cover property (@(posedge i_clk)
+      i_rst_n && i_cmd_active && (i_opcode == OP_RECONSTRUCT) ##1 !i_rst_n);
+
+  c_reset_in_derive :
+  cover property (@(posedge i_clk) i_rst_n && i_cmd_active && (i_opcode == OP_DERIVE) ##1 !i_rst_n);
+
+  c_reset_in_lock :
+  cover property (@(posedge i_clk) i_rst_n && i_cmd_active && (i_opcode == OP_LOCK) ##1 !i_rst_n);
+
+endmodule

@@ -1,0 +1,261 @@
+#!/usr/bin/env python3
+"""Merge Verilator coverage data and judge it against the coverage targets."""
+import argparse
+import collections
+import os
+import re
+import subprocess
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.dirname(os.path.dirname(HERE))
+sys.path.insert(0, os.path.join(ROOT, "dv", "scripts"))
+from flatten_f import expand  # noqa: E402
+
+LINE_RE = re.compile(r"^C '(.*)' (\d+)$")
+
+
+def fail(message):
+    print(f"coverage: FAIL {message}")
+    sys.exit(1)
+
+
+def shipped_files(flist):
+    files = []
+    expand(ROOT, flist, set(), files)
+    return {os.path.relpath(path, ROOT) for path in files if not path.startswith(("+", "-"))}
+
+
+def parse_key(text):
+    fields = {}
+    for item in text.split("\x01"):
+        if not item:
+            continue
+        if "\x02" not in item:
+            raise ValueError(f"field without value: {item!r}")
+        name, value = item.split("\x02", 1)
+        fields[name] = value
+    return fields
+
+
+def read_dat(path):
+    # Return (fields, count) for every point of one data file
+    points = []
+    with open(path, encoding="utf-8", errors="replace") as handle:
+        for number, raw in enumerate(handle, 1):
+            line = raw.rstrip("\n")
+            if number == 1 and line.startswith("# SystemC::Coverage"):
+                continue
+            match = LINE_RE.match(line)
+            if not match:
+                fail(f"{path}:{number}: line not understood")
+            try:
+                fields = parse_key(match.group(1))
+            except ValueError as error:
+                fail(f"{path}:{number}: {error}")
+            points.append((fields, int(match.group(2))))
+    return points
+
+
+def relative(path):
+    full = os.path.realpath(path if os.path.isabs(path) else os.path.join(ROOT, path))
+    return os.path.relpath(full, ROOT)
+
+
+def statement_lines(fields):
+    lines = set()
+    for part in fields.get("S", "").split(","):
+        if not part:
+            continue
+        if "-" in part:
+            first, last = part.split("-", 1)
+            lines.update(range(int(first), int(last) + 1))
+        else:
+            lines.add(int(part))
+    lines.add(int(fields["l"]))
+    return lines
+
+
+def squash(text):
+    return " ".join(text.split())
+
+
+class Exclusions:
+    """One exclusion a line: file | source text | reason."""
+
+    def __init__(self, path):
+        self.rules = []
+        with open(path) as handle:
+            for number, raw in enumerate(handle, 1):
+                line = raw.strip()
+                if not line or line.startswith("#"):
+                    continue
+                parts = [part.strip() for part in line.split("|")]
+                if len(parts) != 3 or not all(parts):
+                    fail(f"{path}:{number}: expected 'file | source text | reason'")
+                self.rules.append({"where": f"{path}:{number}", "file": parts[0],
+                                   "text": squash(parts[1]), "reason": parts[2], "hits": 0})
+        self.sources = {}
+
+    def source(self, name):
+        if name not in self.sources:
+            with open(os.path.join(ROOT, name)) as handle:
+                self.sources[name] = [squash(line) for line in handle]
+        return self.sources[name]
+
+    def match(self, name, fields):
+        text = self.source(name)
+        lines = statement_lines(fields)
+        for rule in self.rules:
+            if rule["file"] != name:
+                continue
+            if any(0 < line <= len(text) and rule["text"] in text[line - 1] for line in lines):
+                rule["hits"] += 1
+                return rule
+        return None
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--flist", required=True)
+    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--cover-dir", action="append", default=[],
+                        help="folders whose cover points and covergroups are judged")
+    parser.add_argument("--min", type=float, required=True)
+    parser.add_argument("--merged", required=True)
+    parser.add_argument("--results", required=True)
+    parser.add_argument("--verilator-coverage", default="verilator_coverage")
+    parser.add_argument("--annotate")
+    parser.add_argument("runs", nargs="+", help="test=path/to/coverage.dat")
+    args = parser.parse_args()
+
+    ok = True
+    files = shipped_files(args.flist)
+    exclusions = Exclusions(args.exclusions)
+
+    # Check every run passed and left its data
+    paths = []
+    for run in args.runs:
+        test, path = run.split("=", 1)
+        result = os.path.join(args.results, f"vlt-{test}")
+        status = open(result).read().strip() if os.path.exists(result) else "missing"
+        if status != "0":
+            print(f"coverage: {test}: run failed ({status})")
+            ok = False
+        if not os.path.exists(path):
+            print(f"coverage: {test}: no coverage data")
+            ok = False
+            continue
+        print(f"coverage: {test}: reading {path}")
+        paths.append(path)
+    if not paths:
+        fail("no coverage data")
+
+    # Merge with the simulator's own tool, then read the merged file
+    print(f"coverage: merging {len(paths)} files into {args.merged}")
+    merge = subprocess.run([args.verilator_coverage, "--write", args.merged] + paths,
+                           capture_output=True, text=True)
+    if merge.returncode != 0 or not os.path.exists(args.merged):
+        print(merge.stdout + merge.stderr)
+        fail("verilator_coverage could not merge the data")
+    if args.annotate:
+        subprocess.run([args.verilator_coverage, "--annotate", args.annotate, args.merged],
+                       capture_output=True, text=True)
+
+    # Fold every instance of a source point into one point
+    code = collections.defaultdict(int)
+    code_fields = {}
+    covers = collections.defaultdict(int)
+    for fields, count in read_dat(args.merged):
+        kind = fields.get("t")
+        if "f" not in fields or kind is None:
+            fail(f"point without file or type: {fields}")
+        name = relative(fields["f"])
+        if kind in ("line", "branch"):
+            if name not in files:
+                continue
+            key = (name, kind, fields["l"], fields.get("n", ""), fields.get("o", ""))
+            code[key] += count
+            code_fields[key] = fields
+        elif kind in ("user", "covergroup"):
+            if not any(name.startswith(folder.rstrip("/") + "/") for folder in args.cover_dir):
+                continue
+            label = fields.get("o") if kind == "user" else fields.get("h", "").split(".", 1)[-1]
+            group = fields.get("page", "").split("/", 1)[-1]
+            key = (name, int(fields["l"]), group, label)
+            covers[key] += count
+        else:
+            fail(f"unknown point type {kind}")
+    if not code:
+        fail("no line or branch point of the shipped files in the data")
+
+    # Tally lines and branches per unit folder
+    units = collections.defaultdict(lambda: {"line": [0, 0], "branch": [0, 0]})
+    excluded = 0
+    misses = []
+    for key, count in sorted(code.items()):
+        name, kind = key[0], key[1]
+        if exclusions.match(name, code_fields[key]):
+            excluded += 1
+            continue
+        unit = name.split("/")[1] if name.count("/") >= 2 else name
+        units[unit][kind][1] += 1
+        if count > 0:
+            units[unit][kind][0] += 1
+        else:
+            misses.append(f"{name}:{key[2]} {kind} {key[4]}")
+
+    print(f"coverage: {excluded} points excluded")
+    for rule in exclusions.rules:
+        if rule["hits"] == 0:
+            print(f"coverage: exclusion {rule['where']} matches no point")
+            ok = False
+
+    print(f"coverage: {'unit':<10} {'lines':>16} {'branches':>16}")
+    total = {"line": [0, 0], "branch": [0, 0]}
+    for unit in sorted(units):
+        cells = []
+        for kind in ("line", "branch"):
+            hit, count = units[unit][kind]
+            total[kind][0] += hit
+            total[kind][1] += count
+            cells.append(f"{hit:>5}/{count:<5} {percent(hit, count):5.1f}%")
+        print(f"coverage: {unit:<10} {cells[0]:>16} {cells[1]:>16}")
+    cells = [f"{total[k][0]:>5}/{total[k][1]:<5} {percent(*total[k]):5.1f}%" for k in ("line", "branch")]
+    print(f"coverage: {'block':<10} {cells[0]:>16} {cells[1]:>16}")
+
+    if misses:
+        print(f"coverage: {len(misses)} points never reached")
+        for miss in misses:
+            print(f"coverage:   {miss}")
+
+    for kind, label in (("line", "lines"), ("branch", "branches")):
+        figure = percent(*total[kind])
+        if figure < args.min:
+            print(f"coverage: {label} {figure:.1f}% below {args.min:.0f}%")
+            ok = False
+
+    # Every cover point and covergroup bin must be hit at least once
+    if not covers:
+        print("coverage: no cover point in the data")
+        ok = False
+    unhit = 0
+    for key in sorted(covers):
+        name, line, group, label = key
+        state = "hit" if covers[key] else "MISSED"
+        unhit += covers[key] == 0
+        print(f"coverage: cover {group}.{label} ({name}:{line}) {covers[key]} {state}")
+    print(f"coverage: {len(covers) - unhit} of {len(covers)} cover points hit")
+    if unhit:
+        ok = False
+
+    print("coverage: passed" if ok else "coverage: FAILED")
+    sys.exit(0 if ok else 1)
+
+
+if __name__ == "__main__":
+    main()
