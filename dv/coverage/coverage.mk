@@ -12,7 +12,7 @@ COV_VSHARES = $(sort $(foreach t,$(COV_TESTS),$($(t)_VSHARE)))
 ifdef IGP_COVERAGE
 VLT_FLAGS += --coverage-line --coverage-user
 $(foreach t,$(TESTS),$(eval $(t)_FLIST += dv/coverage/cover.f))
-$(foreach v,$(VSHARES),$(eval VSHARE_$(v)_FLIST += dv/coverage/cover.f))
+$(foreach v,$(sort $(foreach t,$(TESTS),$($(t)_VSHARE))),$(eval VSHARE_$(v)_FLIST += dv/coverage/cover.f))
 endif
 
 # Start the longest runs first
@@ -24,11 +24,12 @@ coverage:
 	@rm -f $(foreach t,$(COV_TESTS),$(COV_BUILD)/$(t)/coverage.dat)
 	@echo "coverage: building and generating $(words $(COV_TESTS)) tests"
 	@$(MAKE) --no-print-directory -k -j$(JOBS) BUILD=$(COV_BUILD) IGP_COVERAGE=1 \
-	  $(addprefix vshare-,$(COV_VSHARES)) $(addprefix gen-,$(COV_ORDER)) ; true
+	  $(addprefix vshare-,$(COV_VSHARES)) $(addprefix gen-,$(COV_ORDER)) 2>&1 | \
+	  tee $(COV_BUILD)/prepare.log | grep --line-buffered -E '^vshare-|FAIL|Error' ; true
 	@echo "coverage: running $(words $(COV_TESTS)) tests in Verilator"
 	@$(MAKE) --no-print-directory -k -j$(JOBS) BUILD=$(COV_BUILD) IGP_COVERAGE=1 VSHARE_BUILT=1 \
-	  $(addprefix vlt-,$(COV_ORDER)) > $(COV_BUILD)/runs.log 2>&1 ; \
-	  grep -E '^vlt-.*: (PASS|FAIL)' $(COV_BUILD)/runs.log ; true
+	  $(addprefix vlt-,$(COV_ORDER)) 2>&1 | \
+	  tee $(COV_BUILD)/runs.log | grep --line-buffered -E '^vlt-.*: (PASS|FAIL)' ; true
 	@$(PYTHON) dv/coverage/report.py --flist rtl/igp.f --exclusions dv/coverage/exclusions.txt \
 	  --cover-dir rtl --cover-dir dv/coverage --min $(COV_MIN) --results $(COV_BUILD)/results \
 	  --merged $(COV_BUILD)/merged.dat --annotate $(COV_BUILD)/annotate \

@@ -62,54 +62,77 @@ def relative(path):
     return os.path.relpath(full, ROOT)
 
 
-def statement_lines(fields):
-    lines = set()
-    for part in fields.get("S", "").split(","):
-        if not part:
-            continue
-        if "-" in part:
-            first, last = part.split("-", 1)
-            lines.update(range(int(first), int(last) + 1))
-        else:
-            lines.add(int(part))
-    lines.add(int(fields["l"]))
-    return lines
-
-
 def squash(text):
     return " ".join(text.split())
 
 
 class Exclusions:
-    """One exclusion a line: file | source text | reason."""
+    """One exclusion a line: file | [anchor >>] source text | kind | reason.
+
+    The source text names the first line that contains it, after the first line that
+    contains the anchor if one is given. The kind is the Verilator point kind at that
+    line (if, else, elsif, case, block, cond_then, cond_else), or 'function' for every
+    point up to the next endfunction, or 'ifndef' for every point up to the next endif.
+    """
+
+    RANGE_END = {"function": "endfunction", "ifndef": "`endif"}
 
     def __init__(self, path):
         self.rules = []
+        self.sources = {}
         with open(path) as handle:
             for number, raw in enumerate(handle, 1):
                 line = raw.strip()
                 if not line or line.startswith("#"):
                     continue
                 parts = [part.strip() for part in line.split("|")]
-                if len(parts) != 3 or not all(parts):
-                    fail(f"{path}:{number}: expected 'file | source text | reason'")
-                self.rules.append({"where": f"{path}:{number}", "file": parts[0],
-                                   "text": squash(parts[1]), "reason": parts[2], "hits": 0})
-        self.sources = {}
+                if len(parts) != 4 or not all(parts):
+                    fail(f"{path}:{number}: expected 'file | source text | kind | reason'")
+                where = f"{path}:{number}"
+                name, text, kind, reason = parts
+                first, last = self.locate(where, name, text, kind)
+                self.rules.append({"where": where, "file": name, "kind": kind, "first": first,
+                                   "last": last, "reason": reason, "hits": 0})
 
     def source(self, name):
         if name not in self.sources:
-            with open(os.path.join(ROOT, name)) as handle:
+            path = os.path.join(ROOT, name)
+            if not os.path.exists(path):
+                fail(f"excluded file {name} not found")
+            with open(path) as handle:
                 self.sources[name] = [squash(line) for line in handle]
         return self.sources[name]
 
+    def find(self, lines, text, start):
+        for index in range(start, len(lines)):
+            if text in lines[index]:
+                return index
+        return None
+
+    def locate(self, where, name, text, kind):
+        lines = self.source(name)
+        start = 0
+        if ">>" in text:
+            anchor, text = (squash(part) for part in text.split(">>", 1))
+            start = self.find(lines, anchor, 0)
+            if start is None:
+                fail(f"{where}: anchor not found in {name}")
+        index = self.find(lines, squash(text), start)
+        if index is None:
+            fail(f"{where}: source text not found in {name}")
+        last = index
+        if kind in self.RANGE_END:
+            last = self.find(lines, self.RANGE_END[kind], index)
+            if last is None:
+                fail(f"{where}: no {self.RANGE_END[kind]} after the source text")
+        return index + 1, last + 1
+
     def match(self, name, fields):
-        text = self.source(name)
-        lines = statement_lines(fields)
+        line = int(fields["l"])
         for rule in self.rules:
-            if rule["file"] != name:
+            if rule["file"] != name or not rule["first"] <= line <= rule["last"]:
                 continue
-            if any(0 < line <= len(text) and rule["text"] in text[line - 1] for line in lines):
+            if rule["kind"] in self.RANGE_END or rule["kind"] == fields.get("o"):
                 rule["hits"] += 1
                 return rule
         return None
