@@ -574,6 +574,7 @@ module tb_igp_helper;
   int unsigned  begin_cycle;
   int unsigned  writes_at_clear;
   int unsigned  bursts_at_clear;
+  int unsigned  alerts_before;
 
   initial begin
     $readmemh("rec_a.hex", rec_a);
@@ -717,6 +718,34 @@ module tb_igp_helper;
       end
       check("stored record", bad == 0);
     end
+    clear_errors();
+
+    // One more ERROR than the limit in a store
+    $display("store with ERROR responses over the limit");
+    load_ram(store_a);
+    alerts_before = recov_count;
+    set_errors(2, 4);
+    run_op(HLP_STORE, result, cycles);
+    check("store bus error status", result == UNIT_BUS);
+    check("one alert pulse for the store", recov_count == alerts_before + 1);
+    bursts_at_clear = nonseq_count;
+    repeat (40) @(posedge clk);
+    check("bus quiet after a store bus error", nonseq_count == bursts_at_clear && !busy);
+    clear_errors();
+
+    // Clear while an ERROR response runs: the burst is not restarted
+    $display("clear during an ERROR response");
+    alerts_before = recov_count;
+    set_errors(4, 1);
+    start_op(HLP_FETCH);
+    while (!(hresp && !hready)) @(posedge clk);
+    bursts_at_clear = nonseq_count;
+    pulse_clear();
+    while (busy) @(posedge clk);
+    repeat (40) @(posedge clk);
+    check("no restart after a clear in an ERROR response", nonseq_count == bursts_at_clear);
+    check("no alert after a clear in an ERROR response", recov_count == alerts_before);
+    check("idle after a clear in an ERROR response", !busy && !done && htrans == IDLE);
     clear_errors();
 
     // Clear in the middle of a fetch burst
