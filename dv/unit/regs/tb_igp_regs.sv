@@ -1091,6 +1091,12 @@ module tb_igp_regs;
     write_reg(A_HEALTH_HW, 32'hFFFF_FFFF, 1'b0, 4'b0010);
     expect_reg(A_HEALTH_HW, 32'h0C2C_1FD4, "HEALTH_HW byte 1 only");
     write_reg(A_HEALTH_HW, 32'h0C2C_09D4);
+    write_reg(A_HEALTH_STUCK, 32'hFFFF_FFA5, 1'b0, 4'b1110);
+    expect_reg(A_HEALTH_STUCK, 32'h0000_0001, "HEALTH_STUCK without byte 0 strobe");
+    write_reg(A_HEALTH_STUCK, 32'hFFFF_FFA5);
+    expect_reg(A_HEALTH_STUCK, 32'h0000_00A5, "HEALTH_STUCK bits 7:0 only");
+    check(cfg.health_stuck == 8'hA5, "configuration output follows HEALTH_STUCK");
+    write_reg(A_HEALTH_STUCK, 32'h0000_0001);
     write_reg(A_INTR_ENABLE, 32'h7, 1'b0, 4'b1110);
     expect_reg(A_INTR_ENABLE, 32'h0, "INTR_ENABLE without byte 0 strobe");
 
