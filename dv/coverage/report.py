@@ -73,6 +73,7 @@ class Exclusions:
     contains the anchor if one is given. The kind is the Verilator point kind at that
     line (if, else, elsif, case, block, cond_then, cond_else), or 'function' for every
     point up to the next endfunction, or 'ifndef' for every point up to the next endif.
+    A file of '*' applies a function or ifndef rule to every region of every file.
     """
 
     RANGE_END = {"function": "endfunction", "ifndef": "`endif"}
@@ -90,9 +91,14 @@ class Exclusions:
                     fail(f"{path}:{number}: expected 'file | source text | kind | reason'")
                 where = f"{path}:{number}"
                 name, text, kind, reason = parts
-                first, last = self.locate(where, name, text, kind)
-                self.rules.append({"where": where, "file": name, "kind": kind, "first": first,
-                                   "last": last, "reason": reason, "hits": 0})
+                rule = {"where": where, "file": name, "text": text, "kind": kind,
+                        "reason": reason, "hits": 0, "ranges": {}}
+                if name == "*":
+                    if kind not in self.RANGE_END or ">>" in text:
+                        fail(f"{where}: a rule for every file takes a plain function or ifndef")
+                else:
+                    rule["ranges"][name] = [self.locate(where, name, text, kind)]
+                self.rules.append(rule)
 
     def source(self, name):
         if name not in self.sources:
@@ -127,10 +133,27 @@ class Exclusions:
                 fail(f"{where}: no {self.RANGE_END[kind]} after the source text")
         return index + 1, last + 1
 
+    def every_range(self, name, text, kind):
+        # Every region of one file that starts on a line with the text
+        lines = self.source(name)
+        ranges = []
+        index = self.find(lines, squash(text), 0)
+        while index is not None:
+            last = self.find(lines, self.RANGE_END[kind], index)
+            if last is None:
+                break
+            ranges.append((index + 1, last + 1))
+            index = self.find(lines, squash(text), last + 1)
+        return ranges
+
     def match(self, name, fields):
         line = int(fields["l"])
         for rule in self.rules:
-            if rule["file"] != name or not rule["first"] <= line <= rule["last"]:
+            if rule["file"] not in (name, "*"):
+                continue
+            if name not in rule["ranges"]:
+                rule["ranges"][name] = self.every_range(name, rule["text"], rule["kind"])
+            if not any(first <= line <= last for first, last in rule["ranges"][name]):
                 continue
             if rule["kind"] in self.RANGE_END or rule["kind"] == fields.get("o"):
                 rule["hits"] += 1
@@ -180,8 +203,11 @@ def main():
 
     # Merge with the simulator's own tool, then read the merged file
     print(f"coverage: merging {len(paths)} files into {args.merged}")
-    merge = subprocess.run([args.verilator_coverage, "--write", args.merged] + paths,
-                           capture_output=True, text=True)
+    try:
+        merge = subprocess.run([args.verilator_coverage, "--write", args.merged] + paths,
+                               capture_output=True, text=True)
+    except OSError as error:
+        fail(f"cannot run {args.verilator_coverage}: {error}")
     if merge.returncode != 0 or not os.path.exists(args.merged):
         print(merge.stdout + merge.stderr)
         fail("verilator_coverage could not merge the data")
@@ -234,6 +260,7 @@ def main():
 
     print(f"coverage: {excluded} points excluded")
     for rule in exclusions.rules:
+        print(f"coverage:   {rule['hits']:>3} in {rule['file']}: {rule['text']} ({rule['kind']})")
         if rule["hits"] == 0:
             print(f"coverage: exclusion {rule['where']} matches no point")
             ok = False
