@@ -7,8 +7,13 @@ weaknesses found by tests, probes and review. Each line gives its reason.
 Not built or not run yet
 ------------------------
 
-* Line, branch and cover-point coverage is not measured, so the 90% coverage target
-  has no figure yet.
+* ``make coverage`` fails, because 14 of its 107 cover points are never hit (93 hit,
+  measured by ``make coverage``). All 14 are bins of ``zeroize_cg``: no test starts a
+  zeroize in the enroll draw, seed, KDF, header, digest, HMAC or tag step, in the
+  reconstruct draw, seed, read, KDF, HMAC or check step, or in the derive check
+  step. Line and branch coverage meet the 90% target (98.4% and 99.9%).
+* ``make coverage`` is not part of ``.ci/run`` yet, because it fails on the cover
+  points above.
 * Gate-level simulation runs without timing annotation. Only ``top_reconstruct``
   and the reset test run on the netlists (``make gate``, ``make gate-routed``),
   because the fault test reaches names that a netlist does not keep.
@@ -64,6 +69,13 @@ Limits of the tests
   block, so the RM proof reads the decoder without its assertions and proves a copy
   of its three schedule assertions written in the harness. The other assertions of
   that block are checked in simulation only.
+* Verilator 5.052 never counts a ``case`` arm that ends in ``return``, so the six
+  arms of ``unit_error`` in the dispatcher's step sequencer stay at zero in
+  ``make coverage`` although every status they return is posted. They are counted
+  as misses.
+* No test reaches the mask generator's correction of an all-zero seed, or the
+  ``default`` arm of the dispatcher's state decoder, which only a corrupted state
+  reaches (the fault test corrupts the state copy, not the state).
 * The vault has no unit test of its own. It is covered by the top-level tests and
   its assertions.
 * The top-level testbench checks the number of entropy words drawn only for commands

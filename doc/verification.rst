@@ -10,11 +10,438 @@ never from the design.
 Test plan
 ---------
 
+Every test runs in the simulator and in Verilator from ``make test``. Unit tests
+are named by their make target (``make run-<name>``), and top-level tests start with
+``top_``. The tables below give what each test checks against the transaction-level
+model or its own expected values, the RTL assertions that guard the same behaviour
+in every run, and the formal proofs of the section below. A proof column left empty
+means that no proof covers the feature yet.
+
+Features
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 22 18
+
+   * - Feature
+     - Tests and what they check
+     - Assertions
+     - Proofs
+   * - Reset
+     - ``top_reset``: an APB read started in reset completes after it, ``STATUS``
+       reads its reset value in the first cycle after reset, the wipe lasts at least
+       504 cycles with no power request, and a reset in a fetch, in the third
+       enroll readout, in a derive and 0 to 3 cycles after a LOCK push is followed
+       by an access in the first cycle after reset and by commands equal to the
+       model, with the lock cleared. ``top_fault``: a reset in the sixth enroll
+       readout and inside a reconstruct window leaves every work RAM row zero
+       before the next command, which waits in the queue and then passes. ``regs``: outputs quiet in reset,
+       reset in mid-command, one wait state on the first access after reset.
+       ``helper``: reset in a burst. ``gmd``, ``rsdec`` and ``rmdec``: reset while a
+       word is in flight. ``wram_macro``: reset under traffic and the wipe after it
+     - ``a_quiet_in_reset``, ``a_enables_in_reset``, the testbench's
+       ``a_apb_reset_ready``, ``a_ahb_reset_idle``, ``a_puf_reset``,
+       ``a_ent_reset``, ``a_sl_reset`` and ``a_irq_reset``
+     - ``wram_mux``
+   * - APB4 port
+     - ``regs``: reset values, byte strobes, unprivileged and unmapped accesses,
+       writes to read-only registers, partial strobes on ``CMD`` and ``ZEROIZE``,
+       configuration writes while busy, ``INTR_TEST`` and write-1-to-clear against a
+       set in the same cycle. ``top_backtoback``: partial strobes on ``CMD``, an
+       unprivileged read returning zero and a read outside the map. ``regmap``: the C
+       header, the package and the register table agree
+     - ``a_apb_enable``, ``a_apb_stable``, ``a_ready_pulse``,
+       ``a_error_with_ready``, ``a_prdata_quiet``, ``a_apb_ready_access``
+     - ``apb_prdata``
+   * - Commands and queues
+     - ``top_backtoback``: four results fill the result queue, four commands wait
+       behind it, the fifth push is refused, results pop in push order and an empty
+       queue reads ``valid`` zero. ``regs``: refused opcodes and parents, full
+       command and result queues, start sequences of every command from the design
+       guide. ``top_backtoback`` also holds four commands behind a full result queue
+       for 3,000 cycles with no PUF, entropy or AHB request. ``top_policy``: an
+       enroll, a reconstruct and a derive after LOCK end with ``ERR_LOCKED``
+     - ``a_no_push_full``, ``a_no_pop_empty``, ``a_count_bound``,
+       ``a_pop_when_free``, ``a_push_once``, ``a_push_not_full``
+     - ``queue_order``, ``apb_prdata``
+   * - AHB-Lite bursts, ERROR and retry
+     - ``top_enroll``: two enrolls with fixed and random wait states write the
+       model's record in 33 INCR16 bursts and one INCR8. ``top_bus``: one ERROR in
+       a reconstruct's read burst and in an enroll's write burst restarts the burst
+       and the command passes with the model's record and key, and persistent
+       ERRORs on a read and on a write burst end with ``ERR_BUS`` and the bus
+       alert.
+       ``helper``: every AHB-Lite rule on each cycle, errors within and one over the
+       limit, a limit of zero, store with retries, and garbage on ``i_hrdata``
+       outside read beats
+     - ``a_addr_stable``, ``a_wdata_stable``, ``a_seq_increment``,
+       ``a_no_page_cross``, ``a_no_busy``, ``a_idle_after_error``, and the
+       testbench's ``a_ahb_*`` set
+     - ``ahb_mgr``
+   * - PUF power handshake and readout
+     - ``top_power``: an acknowledge that never rises drops the request within 8
+       cycles of ``PWR_TIMEOUT``, one that never falls fails within 64 cycles of it,
+       both with ``ERR_POWER`` and the power alert. ``enroll``: the same two timeouts,
+       no power-up while the acknowledge is still high, and a clear in a readout
+       drops the request at once
+     - ``a_req_after_ack_low``, ``a_settle_after_ack``, ``a_off_after_fall``,
+       ``a_release_after_last``, ``a_cs_powered``, ``a_no_read_after_drop``,
+       ``a_addr_range``, ``a_puf_cs_powered``, ``a_puf_request_after_off``
+     -
+   * - Health tests
+     - ``top_health``: an all-zero SRAM (both tests), one constant word (stuck-word
+       test alone) and arrays of one-probability 0.25 or 0.75 (bias test alone) give
+       ``ERR_HEALTH`` with the health alert and its interrupt, in a reconstruct or an
+       enroll, and a good SRAM then passes. ``enroll``: a constant readout (stuck words only) and a sparse readout
+       (bias) against the model's verdict
+     -
+     -
+   * - Enrollment and record
+     - ``top_enroll``: the record in NVM equals the model's bit for bit, with the
+       model's entropy count and 16 power-ups, and no key is loaded. ``enroll``:
+       count planes, majority, classes and record rows against the model, and the
+       store-mode shares recombining to the raw words
+     - ``a_word_order``, ``a_record_below_frontier``, ``a_count_rows``,
+       ``a_store_rows``
+     -
+   * - Decoding
+     - ``rmdec`` and ``rmdec_small``: symbol, sign and margin of every vector against
+       the model, with random gaps, clears and resets. ``rsdec`` and
+       ``rsdec_small``: candidate word, Lambda and Omega against the model.
+       ``gmd``, ``gmd_small`` and ``gmd_three``: decoded word and the pass flag of
+       every trial against the model, ranking ties and miscorrection. ``model``: RS
+       arithmetic against ``galois`` and ``reedsolo``
+     - ``a_fixed_latency``, ``a_sym_spacing``, ``a_sorted``,
+       ``a_decoder_done_in_run``, ``a_erasure_count``
+     -
+   * - Reconstruct, tag and keys
+     - ``top_reconstruct``: enroll, reconstruct and a derive for every port and
+       through a non-exportable parent, each key fetched by its engine and equal to
+       the model's. ``top_agree``: 500 responses at mean p_b 0.22 and 250 drifted
+       ones (mean p_b 0.36) give the model's status, vault state and derived key for
+       each, with one window length for every response. ``keccak`` and
+       ``model``: SHA3-256, SHAKE256 and HMAC-SHA3-256 against ``hashlib`` and
+       ``cryptography``
+     - ``a_key_dest_root``, ``a_key_dest_slot``, ``a_key_quiet``,
+       ``a_key_with_done``
+     -
+   * - Derive and sideload
+     - ``top_policy``: the derive order of checks, every outcome on every port
+       (key, empty slot, non-exportable slot, slot of another port) with the
+       sideload alert for each error, all four engines at once and in a 200-cycle
+       loop with the round-robin order and the spacing of every acknowledge, and a
+       slot replaced while an engine fetches it, each acknowledge carrying the old
+       or the new key. ``top_zeroize``: every engine requests during a zeroize and
+       gets an error acknowledge
+     - ``a_one_ack``, ``a_key_on_ack``, ``a_ack_had_req``, ``a_ack_port``,
+       ``a_pending_or_ack``, ``a_key_only_on_ack``, the testbench's ``a_sl_*`` set
+     - ``sideload_arb``
+   * - Zeroize
+     - ``top_zeroize``: in idle with four slots filled, in mid-decode with three
+       results and four queued commands
+       (vault empty within 64 cycles, ``DISCARDED`` 5, result queue kept), in an
+       enroll write burst (the burst ends with zero data), in a fetch read burst,
+       and a sweep of zeroizes a few cycles before a derive writes its slot.
+       ``regs``: a second request ignored, a zeroize inside the timed window and a
+       late, long wipe. ``top_fault``: a fatal alert starts a zeroize
+     - ``a_zeroize_clears``, ``a_zeroize_stays_empty``, ``a_zeroize_only_empties``,
+       ``a_no_start_in_zeroize``, ``a_end_after_wipe``, ``a_enables_in_zeroize``
+     - ``vault_zeroize``, ``zeroize_wiring``
+   * - No key or response bit on ``o_prdata`` or ``o_hwdata``
+     - ``helper`` checks every store beat against the model's record, and zero
+       write data after a clear. No simulation test looks for key bits on
+       ``o_prdata``
+     - ``a_prdata_quiet``, ``a_store_data``
+     - ``key_cone``, ``apb_prdata``, ``helper_hwdata``
+   * - Alerts and interrupt
+     - ``regs``: each recoverable cause, the new-cause interrupt, a cause still set
+       winning over its clear, a fatal alert that stays until reset. ``top_fault``:
+       a vault state with no bit set and a differing state copy of the dispatcher or
+       vault give the fatal alert within 64 cycles and an empty vault.
+       ``top_health``, ``top_power`` and ``top_bus``: the recoverable alert and its
+       interrupt
+     - ``a_fatal_sticky``, ``a_fatal_cause_sticky``, ``a_fatal_zeroizes``,
+       ``a_copies_agree``, ``a_state_onehot``
+     -
+   * - Timed window
+     - ``top_window``: one window length for ``OK`` and ``ERR_TAG`` with engines and
+       APB reads busy inside one window, at most 6,000 cycles, no entropy inside.
+       ``regs``: equal windows for ``OK``, ``ERR_DECODE`` and ``ERR_TAG`` from the
+       responder. ``encoder`` and ``helper``: schedules that depend on no data
+     - ``a_window_decode``, ``a_window_kdf``, ``a_window_hmac``,
+       ``a_window_check``, ``a_window_post``, ``a_window_stage_order``
+     -
+   * - Work RAM and clock gates
+     - ``wram_macro``: every client, wipe requests in traffic and read data kept
+       through a wipe, on a model of the SRAM macro's pins. ``idle``: fewer than 5%
+       of flops toggle over 10,000 idle cycles
+     - ``a_gnt_onehot``, ``a_gnt_to_req``, ``a_no_gnt_wipe``, ``a_wipe_step``
+     - ``wram_mux``
+
+Corner cases of the requirements
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Case
+     - Tests
+     - Cover points
+   * - Exactly 2 tau + delta = 12 at a trial boundary
+     - ``gmd`` decodes, for each of the four trials, words with 2 tau + delta = 12
+       where none, half or all of the erased symbols are also in error, and checks
+       the word and the pass flags against the model
+     - ``gmd_limit_cg``
+   * - A single flipped helper-data bit
+     - ``top_flip`` flips one offset, class, tag or header bit and expects
+       ``ERR_TAG`` or ``ERR_HEADER``, no root key, a refused derive and no key on
+       any port. ``helper`` checks a tag with one bit off in the same time as a
+       matching one
+     - ``status_cg``
+   * - An all-zero or stuck SRAM
+     - ``top_health`` and ``enroll``
+     - ``c_health_both``, ``c_health_stuck``, ``c_health_bias``
+   * - Zeroize in mid-decode
+     - ``top_zeroize`` zeroizes 600 cycles after the last record beat, and ``regs``
+       while the GMD sequencer is busy
+     - ``c_zeroize_mid_decode``, ``zeroize_cg``
+   * - A power-switch acknowledge that never comes
+     - ``top_power`` and ``enroll``
+     - ``c_ack_never_rises``
+
 Cover points
 ------------
 
+The cover points are SystemVerilog covergroups and ``cover property`` statements in
+``dv/coverage``. ``igp_cover_bind.sv`` binds each one into the module that holds the
+signals it samples, so the RTL carries none of them, and every test that
+instantiates that module counts towards it. Verilator records them with
+``--coverage-user`` in the same data files as lines and branches. Covergroups use
+plain bins and plain crosses only, because Verilator 5.052 ignores ``binsof`` and
+returns zero from ``get_coverage()``. ``make coverage`` fails when any bin or cover
+property is never hit over the merged runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 18 56
+
+   * - Point
+     - Bound into
+     - Hit when
+   * - ``gmd_first_pass_cg``
+     - ``igp_gmd``
+     - The first passing trial of a word is trial 0, 1, 2 or 3 (one bin each).
+       Sampled in the four-trial, t = 6 configuration only
+   * - ``gmd_limit_cg``
+     - ``igp_gmd``
+     - Trial 0, 1, 2 or 3 passes with 2L - delta = 12, where L is the degree the
+       Berlekamp-Massey recursion ends with. On a correct decode L = tau + delta, so
+       this is 2 tau + delta = 12 at the limit of that trial
+   * - ``status_cg``
+     - ``igp_regs``
+     - A result is posted with each status the block can post: ``OK``,
+       ``ERR_POWER``, ``ERR_HEALTH``, ``ERR_BUS``, ``ERR_HEADER``, ``ERR_TAG``,
+       ``ERR_NO_ROOT``, ``ERR_SLOT_LOCKED``, ``ERR_PARENT`` and ``ERR_LOCKED``
+   * - ``locked_cg``
+     - ``igp_regs``
+     - An enroll, a reconstruct and a derive each end with ``ERR_LOCKED``
+   * - ``c_cmd_full_refuses_push``
+     - ``igp_regs``
+     - A ``CMD`` write completes with ``o_pslverr`` while the command queue is full
+   * - ``c_res_full_holds_dispatch``
+     - ``igp_regs``
+     - A command waits in the queue with the dispatcher idle because the result
+       queue is full
+   * - ``c_recov_power``, ``c_recov_health``, ``c_recov_bus``,
+       ``c_recov_sideload``
+     - ``igp_alert_pwr``
+     - Each recoverable cause is raised
+   * - ``c_fatal_fsm``, ``c_fatal_mismatch``
+     - ``igp_alert_pwr``
+     - A state check fails, and two state copies differ
+   * - ``ahb_event_cg``
+     - ``igp_ahb_mgr``
+     - In a read and in a write burst: an ERROR response, a restarted burst that
+       completes, and an ERROR at the retry limit
+   * - ``c_clear_in_read_burst``, ``c_clear_in_write_burst``
+     - ``igp_ahb_mgr``
+     - A zeroize clears the manager with a read or a write burst in flight
+   * - ``c_ack_never_rises``, ``c_ack_never_falls``
+     - ``igp_puf_seq``
+     - The power acknowledge times out while the sequencer waits for it to rise,
+       and while it waits for it to fall
+   * - ``c_health_bias``, ``c_health_stuck``, ``c_health_both``
+     - ``igp_puf_seq``
+     - A readout fails the bias test alone, the stuck-word test alone, and both
+   * - ``zeroize_cg``
+     - ``igp_dispatch``
+     - A zeroize starts in idle, in each of the nine enroll steps, the eight
+       reconstruct steps and the two derive steps
+   * - ``c_zeroize_mid_decode``
+     - ``igp_dispatch``
+     - A zeroize starts in the decode step while the GMD sequencer is busy
+   * - ``c_reset_in_enroll``, ``c_reset_in_reconstruct``, ``c_reset_in_derive``,
+       ``c_reset_in_lock``
+     - ``igp_dispatch``
+     - Reset is asserted while each kind of command runs, before its result
+   * - ``sideload_cg``
+     - ``igp_vault_sideload``
+     - Every port acknowledges each outcome: a key, an empty slot, a
+       non-exportable slot, a slot of another port, and a request during a zeroize
+       (a cross of 4 ports by 5 outcomes)
+   * - ``c_four_requests``
+     - ``igp_vault_sideload``
+     - All four engines request in the same cycle
+
 Coverage
 --------
+
+``make coverage`` measures line and branch coverage of the shipped RTL (the files of
+``rtl/igp.f``) in Verilator, together with the cover points above. You run it
+with::
+
+    make coverage JOBS=8
+
+It builds each distinct testbench once with ``--coverage-line`` and
+``--coverage-user`` under ``$(BUILD)/cov``, one shared build for every top-level
+test and one build for each unit test, runs every test of ``make test`` in Verilator
+with the same seeds and inputs, and merges the data files with
+``verilator_coverage``. The idle power test is left out because it runs its own
+toggle-coverage build over an idle window. ``dv/coverage/report.py`` then folds the
+points of every instance of a source line into one, prints the figures of each unit
+folder and of the whole block, lists every point never reached, and prints the count
+of each cover point. The run fails when a test fails, when a data file is missing or
+holds a line it cannot read, when an exclusion matches no point, when lines or
+branches of the whole block are below 90%, or when a cover point is never hit. The
+merged data is kept in ``$(BUILD)/cov/merged.dat`` and an annotated copy of every
+source file in ``$(BUILD)/cov/annotate``.
+
+Verilator 5.052 counts a statement block as a line point and each arm of an ``if``
+or ``?:`` as a branch point. It counts a ``case`` arm as a line point. Testbench files
+and the cover point files are not counted.
+
+Exclusions
+~~~~~~~~~~
+
+Every exclusion is a line of ``dv/coverage/exclusions.txt`` with its reason. A line
+names the file, the source text of the excluded statement (after an optional anchor
+line, written ``anchor >> text``) and the kind of point, so the exclusion follows
+the statement when lines move. Only code that the design cannot reach, and
+simulation-only code, is excluded.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Excluded
+     - Reason
+   * - Constant functions in ``igp_rs_enc``, ``igp_rs_dec`` and ``igp_gf_inv``
+     - They compute constant tables while the model is built and are never called
+       in simulation
+   * - ``default`` arms of the encoder and helper operation decoders
+     - The dispatcher drives ``i_op`` only with the named values of
+       ``encoder_op_e`` and ``helper_op_e``
+   * - ``default`` arm of the Keccak client mux in ``igp_top``
+     - The four ``keccak_client_e`` values fill its two bits
+   * - Helper errors in the enroll header, digest and tag steps of the dispatcher
+     - The helper reports an error only from a bus operation (fetch or store)
+   * - Every ```ifndef SYNTHESIS`` block
+     - Assertions and their support logic, which synthesis never reads
+
+Figures
+~~~~~~~
+
+The figures below were measured by ``make coverage`` on the RTL and tests of this
+commit. Points are counted once per source statement, whatever the number of
+instances and tests that reach them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 40
+
+   * - Unit folder
+     - Lines
+     - Branches
+     - Points never reached
+   * - ``alert``
+     - 4 of 4
+     - 10 of 10
+     -
+   * - ``common``
+     - 31 of 31
+     - 61 of 62
+     - The zero-seed correction of the mask generator
+   * - ``encoder``
+     - 22 of 22
+     - 60 of 60
+     -
+   * - ``enroll``
+     - 36 of 36
+     - 70 of 70
+     -
+   * - ``gmd``
+     - 18 of 18
+     - 34 of 34
+     -
+   * - ``helper``
+     - 32 of 32
+     - 90 of 90
+     -
+   * - ``keccak``
+     - 41 of 41
+     - 54 of 54
+     -
+   * - ``puf``
+     - 24 of 24
+     - 70 of 70
+     -
+   * - ``regs``
+     - 78 of 85
+     - 128 of 128
+     - The six arms of ``unit_error`` in ``igp_dispatch_seq`` (see below) and the
+       ``default`` arm of the dispatcher state decoder, which only a corrupted state
+       reaches
+   * - ``rmdec``
+     - 46 of 46
+     - 82 of 82
+     -
+   * - ``rsdec``
+     - 50 of 50
+     - 52 of 52
+     -
+   * - ``top``
+     - 7 of 7
+     - none
+     -
+   * - ``vault``
+     - 32 of 32
+     - 40 of 40
+     -
+   * - Whole block
+     - 421 of 428 (98.4%)
+     - 751 of 752 (99.9%)
+     -
+
+Verilator 5.052 never counts a ``case`` arm that ends in ``return``. The function
+``unit_error`` maps unit codes to statuses with such arms, and its six arms stay at
+zero although ``status_cg`` shows every status they return posted. A small model
+with the same construct gives the same result. They are counted as misses, not
+excluded.
+
+The cover points are hit as follows in the same run: 93 of the 107 bins and cover
+properties. The 14 misses are bins of ``zeroize_cg``: a zeroize in the enroll draw,
+seed, KDF, header, digest, HMAC and tag steps, in the reconstruct draw, seed, read,
+KDF, HMAC and check steps, and in the derive check step. No test zeroizes in these
+steps yet, so ``make coverage`` fails.
+
+``make coverage`` took 8 min 28 s with ``JOBS=3`` on the 8-core build machine while
+other jobs shared it, and used 20 min 11 s of processor time, most of it in the
+Verilator builds of the unit testbenches and in ``top_agree``. The top-level build
+and ``top_agree``, which runs after it on one processor, took about 5 min together
+in an earlier run under the same load, and this pair bounds the run from below at
+any ``JOBS``. A run with ``JOBS=8`` on an idle machine was not measured.
 
 Formal proofs
 -------------
