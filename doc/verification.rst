@@ -461,16 +461,17 @@ Yosys reads the RTL through read_slang, which takes immediate assertions and a
 clocked ``assert property`` of one expression only. The harnesses state each
 property in that form, and most of them define ``SYNTHESIS`` so that the RTL
 assertions stay out of the proof. read_slang has no ``$onehot``, so the copied RTL
-spells it with ``$countones``. Each proven property is also written as a concurrent assertion at the end of its
-module and runs in the simulator in the unit and top-level tests.
+spells it with ``$countones``. Each proven property is also written as a
+concurrent assertion at the end of its module and runs in the simulator in the
+unit and top-level tests.
 
 A ``prove`` task with ``abc pdr`` is unbounded. A ``prove`` task with ``smtbmc``
 is a k-induction, and the depth given is k, so it is unbounded as well once it
 passes. A ``cover`` task is a bounded search and states its depth. Every harness
 resets the design in its first cycle and leaves reset free afterwards unless the
-table says otherwise. The run times below are those of one ``make formal`` with
-``JOBS=4`` on the 8-core build machine, in which the 15 proof tasks of the information
-flow, zeroize and ordering subsection took 64 s together.
+table says otherwise. One ``make formal`` with ``JOBS=4`` on the 8-core build
+machine ran all 21 proof tasks in 84 s, and the run times of the information flow,
+zeroize and ordering proofs below come from that run.
 
 Constant time
 ~~~~~~~~~~~~~
@@ -588,7 +589,7 @@ Key and response cone (``key_cone``)
    * - Mode and bound
      - Structural, unbounded
    * - Run time
-     - 51 s
+     - 32 s
    * - Leaves out
      - What the four cut outcomes carry (each is a result code or alert cause of
        the specification), timing that reaches the outputs through control registers
@@ -617,7 +618,7 @@ APB read data (``apb_prdata``)
      - Prove, k-induction, k = 4. Cover, depth 10, reaches a read with non-zero
        data and a refused push to a full queue.
    * - Run time
-     - 3 s and 2 s
+     - 2 s and 2 s
    * - Leaves out
      - Which value each register returns (the ``regs`` test). The harness assumes an
        APB4 manager that holds its transfer until ready.
@@ -643,7 +644,7 @@ Helper write data (``helper_hwdata``)
      - Prove, k-induction, k = 3. Cover, depth 20, reaches a store beat with
        non-zero data and a fetched row written to the work RAM.
    * - Run time
-     - 14 s and 5 s
+     - 11 s and 4 s
    * - Leaves out
      - What rows 0 to 267 hold when a store starts. Enrollment builds the record in
        place over the count rows, and ``top_enroll`` compares the stored record bit
@@ -673,7 +674,7 @@ Zeroize (``vault_zeroize``)
        first flag cycle with a valid root and slot, a root key on the key bus and a
        sideload acknowledge during the flag, and a flag of 8 cycles.
    * - Run time
-     - 34 s and 4 s
+     - 30 s and 3 s
    * - Leaves out
      - The clock gate (the vault runs on the ungated clock here, and the zeroize
        wiring check covers its enable), a fault that flips vault flops directly,
@@ -698,7 +699,7 @@ Zeroize wiring (``zeroize_wiring``)
    * - Mode and bound
      - Combinational, with every register and latch output free
    * - Run time
-     - 12 s
+     - 9 s
    * - Leaves out
      - The clock-gate latch itself. Its enable is sampled while the clock is low,
        and the flag changes only at a rising edge, so the edge that ends the
@@ -752,7 +753,7 @@ Work RAM mux (``wram_mux``)
      - Prove, unbounded. There is no cover task, because the wipe after reset takes
        512 cycles before any grant.
    * - Run time
-     - 14 s
+     - 9 s
    * - Leaves out
      - The array and its read data (``wram_macro`` and the top-level wipe checks).
 
@@ -781,7 +782,7 @@ AHB-Lite manager (``ahb_mgr``)
      - Prove, k-induction, k = 4. Cover, depth 40, reaches a restart after two
        ERRORs, a failed transfer, the second burst and a drained write.
    * - Run time
-     - 2 s and 3 s
+     - 1 s and 2 s
    * - Leaves out
      - Progress under wait states, since a subordinate may hold ``i_hready`` low
        for ever. The harness assumes a subordinate that answers IDLE at once and
@@ -807,7 +808,7 @@ Command and result queues (``queue_order``)
      - Prove, k-induction, k = 4. Cover, depth 16, reaches a full queue with the
        picked entry last and its pop in the cycle of a push.
    * - Run time
-     - 23 s and 2 s
+     - 13 s and 1 s
    * - Leaves out
      - A push into a full queue and a pop from an empty one, which the harness
        excludes. The front end refuses such a push (``apb_prdata``), and the
