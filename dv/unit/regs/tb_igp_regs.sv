@@ -998,6 +998,29 @@ module tb_igp_regs;
     };
   endfunction
 
+  // Zeroize once the start line of a step appears, and check that the step was the last
+  task automatic zeroize_in_step(input logic [31:0] word, input int unsigned line,
+                                 input string what);
+    int unsigned polls;
+    events.delete();
+    push(word);
+    polls = 0;
+    while (events.size() <= line) begin
+      wait_cycles(1);
+      polls++;
+      if (polls > POLL_LIMIT) $fatal(1, "%s: step never started", what);
+    end
+    write_reg(A_ZEROIZE, 32'h1);
+    wait_quiet();
+    for (int i = line + 1; i < events.size(); i++) begin
+      check(events[i] == "clear", $sformatf("%s: start after the zeroize: %s", what, events[i]));
+    end
+    expect_reg(A_DISCARDED, 32'd1, {what, ": DISCARDED counts the running command"});
+    expect_reg(A_RESULT, 32'h0, {what, ": no result"});
+    expect_field(A_INTR_STATE, 32'h2, 32'h2, {what, ": INTR_STATE.zeroize_done"});
+    write_reg(A_INTR_STATE, 32'h7);
+  endtask
+
   // Run one reconstruct with the current responder settings
   task automatic run_reconstruct(input logic [7:0] status, input string finish, input string what);
     string expected[$];
@@ -1450,6 +1473,36 @@ module tb_igp_regs;
     write_reg(A_INTR_STATE, 32'h7);
     default_delays();
     run_reconstruct(R_OK, "root_promote", "reconstruct after a zeroize");
+
+    $display("phase: zeroize in every step");
+    // Slow units keep the dispatcher in each step while the zeroize write completes
+    puf_delay = 40;
+    enroll_delay = 40;
+    enc_delay = 40;
+    hlp_delay = 40;
+    gmd_delay = 40;
+    kc_delay = 40;
+    seed_delay = 40;
+    derive_delay = 40;
+    begin
+      // Start lines of the enroll steps in the design guide's sequence
+      int unsigned enroll_lines[9] = '{0, 1, 2, 2 + READOUTS, 3 + READOUTS, 4 + READOUTS,
+                                       5 + READOUTS, 6 + READOUTS, 7 + READOUTS};
+      foreach (enroll_lines[i]) begin
+        zeroize_in_step(cmd_word(C_ENROLL, 3'd0, 4'd0, 4'd0), enroll_lines[i],
+                        $sformatf("zeroize in enroll line %0d", enroll_lines[i]));
+      end
+    end
+    for (int unsigned line = 0; line < 8; line++) begin
+      zeroize_in_step(cmd_word(C_RECONSTRUCT, 3'd0, 4'd0, 4'd0), line,
+                      $sformatf("zeroize in reconstruct line %0d", line));
+    end
+    default_delays();
+    run_reconstruct(R_OK, "root_promote", "reconstruct before a zeroized derive");
+    kc_delay = 40;
+    derive_delay = 40;
+    zeroize_in_step(cmd_word(C_DERIVE, 3'd2, 4'd8, 4'b0000), 0, "zeroize in a derive");
+    default_delays();
 
     $display("phase: zeroize with a late and long wipe");
     wait_quiet();
