@@ -1021,6 +1021,30 @@ module tb_igp_regs;
     write_reg(A_INTR_STATE, 32'h7);
   endtask
 
+  // Queue a derive behind the wipe that ends an enroll, and zeroize as that wipe is
+  // about to end. The derive is either still queued or running, so it is discarded.
+  task automatic zeroize_at_derive_start(input int unsigned wipe_cycles_left);
+    string what;
+    int unsigned polls;
+    what = $sformatf("zeroize %0d cycles before a queued derive", wipe_cycles_left);
+    events.delete();
+    push(cmd_word(C_ENROLL, 3'd0, 4'd0, 4'd0));
+    polls = 0;
+    while ((events.size() == 0) || (events[events.size()-1] != "clear + wipe")) begin
+      wait_cycles(1);
+      polls++;
+      if (polls > POLL_LIMIT) $fatal(1, "%s: enroll never ended", what);
+    end
+    push(cmd_word(C_DERIVE, 3'd2, 4'd8, 4'b0000));
+    while (!wipe_busy || (wipe_left > wipe_cycles_left)) wait_cycles(1);
+    write_reg(A_ZEROIZE, 32'h1);
+    wait_quiet();
+    expect_reg(A_DISCARDED, 32'd1, {what, ": DISCARDED counts the derive"});
+    pop_result(C_ENROLL, R_OK, {what, ": enroll result kept"});
+    expect_reg(A_RESULT, 32'h0, {what, ": no derive result"});
+    write_reg(A_INTR_STATE, 32'h7);
+  endtask
+
   // Run one reconstruct with the current responder settings
   task automatic run_reconstruct(input logic [7:0] status, input string finish, input string what);
     string expected[$];
@@ -1502,6 +1526,14 @@ module tb_igp_regs;
     kc_delay = 40;
     derive_delay = 40;
     zeroize_in_step(cmd_word(C_DERIVE, 3'd2, 4'd8, 4'b0000), 0, "zeroize in a derive");
+    default_delays();
+
+    // The derive check lasts one cycle, so sweep the zeroize across the derive's start
+    kc_delay = 40;
+    derive_delay = 40;
+    for (int unsigned left = 1; left <= 8; left++) begin
+      zeroize_at_derive_start(left);
+    end
     default_delays();
 
     $display("phase: zeroize with a late and long wipe");
