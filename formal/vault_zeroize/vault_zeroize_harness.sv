@@ -34,6 +34,7 @@ module vault_zeroize_harness
   logic zeroize_start;
   logic zeroize_active;
   logic [NUM_PORTS-1:0] sl_ack;
+  logic [NUM_PORTS-1:0] sl_err;
   logic [NUM_PORTS-1:0][KEY_W-1:0] sl_key;
 
   // Zeroize flag
@@ -86,7 +87,7 @@ module vault_zeroize_harness
       .i_sl_req        (i_sl_req),
       .i_sl_slot       (i_sl_slot),
       .o_sl_ack        (sl_ack),
-      .o_sl_err        (),
+      .o_sl_err        (sl_err),
       .o_sl_key        (sl_key),
       .o_root_valid    (),
       .o_slot_valid    (),
@@ -137,6 +138,11 @@ module vault_zeroize_harness
   // No sideload key while the flag is set
   a_no_key :
   assert property (@(posedge i_clk) init_r || !i_rst_n || !zeroize_active || (sl_key == '0));
+
+  // Every acknowledge during the flag is an error acknowledge
+  a_error_ack :
+  assert property (@(posedge i_clk) init_r || !i_rst_n || !zeroize_active ||
+      ((sl_ack & ~sl_err) == '0));
 
   // Every clock runs while the flag is set
   a_clock_on :
