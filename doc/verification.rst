@@ -664,9 +664,9 @@ Zeroize (``vault_zeroize``)
      - From the second cycle of the zeroize flag until it drops, the root key, its
        pending and valid bits and the eight slot keys, policies and valid bits are
        all zero, under any other inputs. This meets the 64-cycle bound with 63 cycles
-       to spare. No sideload port carries a non-zero key while the flag is set, every
-       clock enable is high while the flag is set, and the start pulse marks the
-       first flag cycle.
+       to spare. While the flag is set, no sideload port carries a non-zero key, every
+       sideload acknowledge is an error acknowledge and every clock enable is high.
+       The start pulse marks the first flag cycle.
    * - Engine
      - ``abc pdr``, and smtbmc with Yices for the cover task
    * - Mode and bound

@@ -370,9 +370,11 @@ module igp_vault
       o_lane
   )));
 
-  // No sideload key leaves the vault during a zeroize
+  // No sideload key leaves the vault during a zeroize, and every acknowledge is an error
   a_no_key_in_zeroize :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_zeroize |-> (o_sl_key == '0));
+  a_error_in_zeroize :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_zeroize |-> ((o_sl_ack & ~o_sl_err) == '0));
 `endif
 
 endmodule
