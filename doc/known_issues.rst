@@ -7,13 +7,6 @@ weaknesses found by tests, probes and review. Each line gives its reason.
 Not built or not run yet
 ------------------------
 
-* ``make coverage`` fails, because 14 of its 107 cover points are never hit (93 hit,
-  measured by ``make coverage``). All 14 are bins of ``zeroize_cg``: no test starts a
-  zeroize in the enroll draw, seed, KDF, header, digest, HMAC or tag step, in the
-  reconstruct draw, seed, read, KDF, HMAC or check step, or in the derive check
-  step. Line and branch coverage meet the 90% target (98.4% and 99.9%).
-* ``make coverage`` is not part of ``.ci/run`` yet, because it fails on the cover
-  points above.
 * Gate-level simulation runs without timing annotation. Only ``top_reconstruct``
   and the reset test run on the netlists (``make gate``, ``make gate-routed``),
   because the fault test reaches names that a netlist does not keep.
@@ -76,6 +69,10 @@ Limits of the tests
 * No test reaches the mask generator's correction of an all-zero seed, or the
   ``default`` arm of the dispatcher's state decoder, which only a corrupted state
   reaches (the fault test corrupts the state copy, not the state).
+* Only the register unit test, with behavioural units behind the dispatcher, starts
+  a zeroize in every enroll and reconstruct step. At the top level a zeroize is
+  started only in idle, in an enroll readout and store, in a reconstruct fetch and
+  decode, and in a derive run.
 * The vault has no unit test of its own. It is covered by the top-level tests and
   its assertions.
 * The top-level testbench checks the number of entropy words drawn only for commands

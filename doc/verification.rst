@@ -143,8 +143,10 @@ Features
        (vault empty within 64 cycles, ``DISCARDED`` 5, result queue kept), in an
        enroll write burst (the burst ends with zero data), in a fetch read burst,
        and a sweep of zeroizes a few cycles before a derive writes its slot.
-       ``regs``: a second request ignored, a zeroize inside the timed window and a
-       late, long wipe. ``top_fault``: a fatal alert starts a zeroize
+       ``regs``: a second request ignored, a zeroize inside the timed window, a
+       zeroize in each enroll and reconstruct step and in a derive (no later step
+       starts, no result, ``DISCARDED`` 1), a sweep of zeroizes across the start of
+       a queued derive, and a late, long wipe. ``top_fault``: a fatal alert starts a zeroize
      - ``a_zeroize_clears``, ``a_zeroize_stays_empty``, ``a_zeroize_only_empties``,
        ``a_no_start_in_zeroize``, ``a_end_after_wipe``, ``a_enables_in_zeroize``
      - ``vault_zeroize``, ``zeroize_wiring``
@@ -205,7 +207,7 @@ Corner cases of the requirements
      - ``c_health_both``, ``c_health_stuck``, ``c_health_bias``
    * - Zeroize in mid-decode
      - ``top_zeroize`` zeroizes 600 cycles after the last record beat, and ``regs``
-       while the GMD sequencer is busy
+       while the GMD sequencer is busy and in every other step
      - ``c_zeroize_mid_decode``, ``zeroize_cg``
    * - A power-switch acknowledge that never comes
      - ``top_power`` and ``enroll``
@@ -318,9 +320,10 @@ branches of the whole block are below 90%, or when a cover point is never hit. T
 merged data is kept in ``$(BUILD)/cov/merged.dat`` and an annotated copy of every
 source file in ``$(BUILD)/cov/annotate``.
 
-Verilator 5.052 counts a statement block as a line point and each arm of an ``if``
-or ``?:`` as a branch point. It counts a ``case`` arm as a line point. Testbench files
-and the cover point files are not counted.
+Verilator 5.052 sorts its points into line points (statement blocks, ``case`` arms
+and the arms of some ``if`` chains) and branch points (the other ``if`` and ``else``
+arms, and both arms of ``?:``). The figures keep its sorting. Testbench files and
+the cover point files are not counted.
 
 Exclusions
 ~~~~~~~~~~
@@ -430,14 +433,13 @@ zero although ``status_cg`` shows every status they return posted. A small model
 with the same construct gives the same result. They are counted as misses, not
 excluded.
 
-The cover points are hit as follows in the same run: 93 of the 107 bins and cover
-properties. The 14 misses are bins of ``zeroize_cg``: a zeroize in the enroll draw,
-seed, KDF, header, digest, HMAC and tag steps, in the reconstruct draw, seed, read,
-KDF, HMAC and check steps, and in the derive check step. No test zeroizes in these
-steps yet, so ``make coverage`` fails.
+Every one of the 107 bins and cover properties is hit in the same run. The
+zeroize bins of the enroll, reconstruct and derive steps are hit by ``regs``, and
+those of the enroll read and store, the reconstruct fetch and decode and the derive
+run by the top-level tests too.
 
-``make coverage`` took 8 min 28 s with ``JOBS=3`` on the 8-core build machine while
-other jobs shared it, and used 20 min 11 s of processor time, most of it in the
+``make coverage`` took 7 min 39 s with ``JOBS=3`` on the 8-core build machine while
+other jobs shared it, and used 21 min 27 s of processor time, most of it in the
 Verilator builds of the unit testbenches and in ``top_agree``. The top-level build
 and ``top_agree``, which runs after it on one processor, took about 5 min together
 in an earlier run under the same load, and this pair bounds the run from below at
