@@ -28,10 +28,13 @@ module igp_cover_ahb (
 
   covergroup ahb_event_cg @(posedge i_clk);
     direction: coverpoint i_write iff (i_rst_n && (event_code != 2'd0)) {
-      bins read = {1'b0}; bins write = {1'b1};
+      bins read = {1'b0};
+      bins write = {1'b1};
     }
     bus_event: coverpoint event_code iff (i_rst_n && (event_code != 2'd0)) {
-      bins error = {2'd1}; bins retry_ok = {2'd2}; bins retry_limit = {2'd3};
+      bins error = {2'd1};
+      bins retry_ok = {2'd2};
+      bins retry_limit = {2'd3};
     }
     direction_event: cross direction, bus_event;
   endgroup

@@ -1,22 +1,22 @@
 // Cover point binds
 
 bind igp_regs igp_cover_regs u_cover_regs (
-    .i_clk              (i_clk),
-    .i_rst_n            (i_rst_n),
-    .i_res_push         (res_push),
-    .i_result           (res_push_data),
-    .i_active           (active),
-    .i_cmd_empty        (cmd_empty),
-    .i_res_full         (res_full),
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_res_push(res_push),
+    .i_result(res_push_data),
+    .i_active(active),
+    .i_cmd_empty(cmd_empty),
+    .i_res_full(res_full),
     .i_push_refused_full(i_psel && i_penable && i_pwrite && o_pready && o_pslverr && cmd_full &&
                          ({i_paddr[11:2], 2'b00} == REG_CMD))
 );
 
 bind igp_dispatch igp_cover_dispatch u_cover_dispatch (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
     .i_zeroize_start(i_zeroize_start),
-    .i_step         ({
+    .i_step({
       state_r[S_D_RUN],
       state_r[S_D_CHECK],
       state_r[S_R_CHECK],
@@ -38,9 +38,9 @@ bind igp_dispatch igp_cover_dispatch u_cover_dispatch (
       state_r[S_E_DRAW],
       state_r[S_IDLE]
     }),
-    .i_gmd_busy     (i_gmd_busy),
-    .i_cmd_active   (cmd_active_r),
-    .i_opcode       (cmd_r.opcode)
+    .i_gmd_busy(i_gmd_busy),
+    .i_cmd_active(cmd_active_r),
+    .i_opcode(cmd_r.opcode)
 );
 
 bind igp_alert_pwr igp_cover_alert u_cover_alert (

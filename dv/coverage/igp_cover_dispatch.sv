@@ -3,13 +3,13 @@
 module igp_cover_dispatch
   import igp_pkg::*;
 (
-    input logic        i_clk,
-    input logic        i_rst_n,
-    input logic        i_zeroize_start,
-    input logic [19:0] i_step,
-    input logic        i_gmd_busy,
-    input logic        i_cmd_active,
-    input opcode_e     i_opcode
+    input logic           i_clk,
+    input logic           i_rst_n,
+    input logic           i_zeroize_start,
+    input logic    [19:0] i_step,
+    input logic           i_gmd_busy,
+    input logic           i_cmd_active,
+    input opcode_e        i_opcode
 );
 
   // Step flags in port order: idle, enroll draw, seed, read, KDF, header, digest,
