@@ -73,8 +73,9 @@ Features
        ERRORs on a read and on a write burst end with ``ERR_BUS`` and the bus
        alert.
        ``helper``: every AHB-Lite rule on each cycle, errors within and one over the
-       limit, a limit of zero, store with retries, and garbage on ``i_hrdata``
-       outside read beats
+       limit in a fetch and in a store, a limit of zero, store with retries, a
+       clear during an ERROR response (no restart, no alert), and garbage on
+       ``i_hrdata`` outside read beats
      - ``a_addr_stable``, ``a_wdata_stable``, ``a_seq_increment``,
        ``a_no_page_cross``, ``a_no_busy``, ``a_idle_after_error``, and the
        testbench's ``a_ahb_*`` set
@@ -172,8 +173,9 @@ Features
        ``regs``: equal windows for ``OK``, ``ERR_DECODE`` and ``ERR_TAG`` from the
        responder. ``encoder`` and ``helper``: schedules that depend on no data
      - ``a_window_decode``, ``a_window_kdf``, ``a_window_hmac``,
-       ``a_window_check``, ``a_window_post``, ``a_window_stage_order``
-     -
+       ``a_window_check``, ``a_window_post``, ``a_window_stage_order``, and the
+       ``a_*_schedule`` assertions of the RM decoder, RS decoder and GMD sequencer
+     - ``ct_rmdec``, ``ct_rsdec``, ``ct_gmd``
    * - Work RAM and clock gates
      - ``wram_macro``: every client, wipe requests in traffic and read data kept
        through a wipe, on a model of the SRAM macro's pins. ``idle``: fewer than 5%
