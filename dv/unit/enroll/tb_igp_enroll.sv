@@ -49,6 +49,7 @@ module tb_igp_enroll;
   logic [NUM_ENT_CLIENTS-1:0] client_ent_ack;
   logic [31:0] client_ent_data;
   logic seed = 1'b0;
+  logic ent_zero = 1'b0;
   logic seed_done;
   logic ent_busy;
   logic ent_fsm_err;
@@ -247,7 +248,7 @@ module tb_igp_enroll;
   end
 
   assign ent_ack = ent_req && ent_allow;
-  assign ent_data = (ent_count < ENT_WORDS) ? ent_mem[ent_count] : 32'hdead_beef;
+  assign ent_data = ent_zero ? '0 : (ent_count < ENT_WORDS) ? ent_mem[ent_count] : 32'hdead_beef;
   assign cw_bits = (cw_index < RS_N) ? cw_mem[cw_index] : '0;
   assign lane_ready = lane_allow;
 
@@ -581,6 +582,34 @@ module tb_igp_enroll;
     // A readout after the clear starts once the acknowledge is low again
     readout(STORE_CASE, 1'b1, 1'b0, 1'b0, status);
     check(status == UNIT_OK, $sformatf("readout after clear: status %0d", status));
+
+    // An all-zero seed still gives masks that change the shares
+    @(negedge clk);
+    ent_zero = 1'b1;
+    pulse(seed);
+    while (!seed_done) begin
+      @(posedge clk);
+    end
+    @(negedge clk);
+    ent_zero = 1'b0;
+    readout(STORE_CASE, 1'b1, 1'b0, 1'b0, status);
+    check(status == UNIT_OK, $sformatf("readout after a zero seed: status %0d", status));
+    masked_words = 0;
+    for (int unsigned w = 0; w < PUF_WORDS; w++) begin
+      read_row(SHARE_A_ROW0 + w / 2, row_a);
+      read_row(SHARE_B_ROW0 + w / 2, row);
+      share_a = row_a[PUF_WORD_W*(w%2)+:PUF_WORD_W];
+      share_b = row[PUF_WORD_W*(w%2)+:PUF_WORD_W];
+      raw = readout_mem[STORE_CASE*PUF_WORDS+w];
+      check((share_a ^ share_b) === raw, $sformatf(
+            "zero seed, word %0d: shares %h %h, raw %h", w, share_a, share_b, raw));
+      if (share_a != raw) begin
+        masked_words++;
+      end
+    end
+    check(masked_words > PUF_WORDS - 4, $sformatf("zero seed: only %0d words masked",
+                                                  masked_words));
+    $display("zero seed: %0d words masked", masked_words);
 
     repeat (4) @(posedge clk);
     checks += monitor_checks;
