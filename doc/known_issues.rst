@@ -66,9 +66,9 @@ Limits of the tests
   arms of ``unit_error`` in the dispatcher's step sequencer stay at zero in
   ``make coverage`` although every status they return is posted. They are counted
   as misses.
-* No test reaches the mask generator's correction of an all-zero seed, or the
-  ``default`` arm of the dispatcher's state decoder, which only a corrupted state
-  reaches (the fault test corrupts the state copy, not the state).
+* No test reaches the ``default`` arm of the dispatcher's state decoder, which only
+  a corrupted state reaches (the fault test corrupts the state copy, not the
+  state).
 * Only the register unit test, with behavioural units behind the dispatcher, starts
   a zeroize in every enroll and reconstruct step. At the top level a zeroize is
   started only in idle, in an enroll readout and store, in a reconstruct fetch and

@@ -102,7 +102,8 @@ Features
      - ``top_enroll``: the record in NVM equals the model's bit for bit, with the
        model's entropy count and 16 power-ups, and no key is loaded. ``enroll``:
        count planes, majority, classes and record rows against the model, and the
-       store-mode shares recombining to the raw words
+       store-mode shares recombining to the raw words and masking nearly every
+       word, also after a seed of two zero words
      - ``a_word_order``, ``a_record_below_frontier``, ``a_count_rows``,
        ``a_store_rows``
      -
@@ -376,8 +377,8 @@ instances and tests that reach them.
      -
    * - ``common``
      - 31 of 31
-     - 61 of 62
-     - The zero-seed correction of the mask generator
+     - 62 of 62
+     -
    * - ``encoder``
      - 22 of 22
      - 60 of 60
@@ -426,7 +427,7 @@ instances and tests that reach them.
      -
    * - Whole block
      - 421 of 428 (98.4%)
-     - 751 of 752 (99.9%)
+     - 752 of 752 (100%)
      -
 
 Verilator 5.052 never counts a ``case`` arm that ends in ``return``. The function
@@ -440,8 +441,8 @@ zeroize bins of the enroll, reconstruct and derive steps are hit by ``regs``, an
 those of the enroll read and store, the reconstruct fetch and decode and the derive
 run by the top-level tests too.
 
-``make coverage`` took 7 min 39 s with ``JOBS=3`` on the 8-core build machine while
-other jobs shared it, and used 21 min 27 s of processor time, most of it in the
+``make coverage`` took 9 min 45 s with ``JOBS=3`` on the 8-core build machine while
+other jobs shared it, and used 22 min 45 s of processor time, most of it in the
 Verilator builds of the unit testbenches and in ``top_agree``. The top-level build
 and ``top_agree``, which runs after it on one processor, took about 5 min together
 in an earlier run under the same load, and this pair bounds the run from below at
