@@ -248,7 +248,8 @@ property is never hit over the merged runs.
      - ``igp_regs``
      - A result is posted with each status the block can post: ``OK``,
        ``ERR_POWER``, ``ERR_HEALTH``, ``ERR_BUS``, ``ERR_HEADER``, ``ERR_TAG``,
-       ``ERR_NO_ROOT``, ``ERR_SLOT_LOCKED``, ``ERR_PARENT`` and ``ERR_LOCKED``
+       ``ERR_NO_ROOT``, ``ERR_SLOT_LOCKED``, ``ERR_PARENT`` and ``ERR_LOCKED``.
+       ``ERR_DECODE`` has no bin, because the four-trial block cannot post it
    * - ``locked_cg``
      - ``igp_regs``
      - An enroll, a reconstruct and a derive each end with ``ERR_LOCKED``
@@ -335,7 +336,9 @@ Every exclusion is a line of ``dv/coverage/exclusions.txt`` with its reason. A l
 names the file, the source text of the excluded statement (after an optional anchor
 line, written ``anchor >> text``) and the kind of point, so the exclusion follows
 the statement when lines move. Only code that the design cannot reach, and
-simulation-only code, is excluded.
+simulation-only code, is excluded. The dispatcher's ``ERR_DECODE`` arm needs no
+exclusion. The four-trial block never takes it, but ``regs`` reaches it through a
+behavioural GMD unit that reports a failed decode.
 
 .. list-table::
    :header-rows: 1
