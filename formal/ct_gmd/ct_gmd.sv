@@ -1,14 +1,16 @@
 // GMD sequencer two-copy timing harness
 
-module ct_gmd #(
-    parameter int unsigned M = 4,
-    parameter int unsigned POLY = 'h13,
-    parameter int unsigned N = 12,
-    parameter int unsigned T = 2,
-    parameter int unsigned TRIALS = 3,
-    parameter int unsigned ERASE_STEP = 2,
-    parameter int unsigned MARGIN_BITS = 7,
-    parameter int unsigned INDEX_W = 4
+module ct_gmd
+  import igp_pkg::*;
+#(
+    parameter int unsigned M = GF_M,
+    parameter int unsigned POLY = GF_POLY,
+    parameter int unsigned N = RS_N,
+    parameter int unsigned T = RS_T,
+    parameter int unsigned TRIALS = GMD_TRIALS,
+    parameter int unsigned ERASE_STEP = GMD_ERASE_STEP,
+    parameter int unsigned MARGIN_BITS = MARGIN_W,
+    parameter int unsigned INDEX_W = SYM_INDEX_W
 ) (
     input logic                   i_clk,
     input logic                   i_rst_n,

@@ -1,7 +1,9 @@
 // RM decoder two-copy timing harness
 
-module ct_rmdec #(
-    parameter int unsigned M = 4,
+module ct_rmdec
+  import igp_pkg::*;
+#(
+    parameter int unsigned M = RM_M,
     parameter int unsigned BUTTERFLIES = 8,
     parameter int unsigned VALUE_W = M + 4,
     parameter int unsigned MARGIN_BITS = M + 3

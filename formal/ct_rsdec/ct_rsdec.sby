@@ -1,18 +1,20 @@
 [tasks]
-proof
+small prove
 cover
+full prove
 
 [options]
-proof: mode prove
+prove: mode prove
 cover: mode cover
 cover: depth 36
 
 [engines]
-proof: abc pdr
+prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang --no-synthesis-define --top ct_rsdec igp_pkg.sv igp_rs_pkg.sv igp_flop.sv igp_gf_mul.sv igp_gf_inv.sv igp_rs_syndrome.sv igp_rs_forney.sv igp_rs_dec.sv ct_rsdec.sv
+~full: read_slang --no-synthesis-define -G M=4 -G POLY=19 -G N=12 -G T=2 -G INDEX_W=4 --top ct_rsdec igp_pkg.sv igp_rs_pkg.sv igp_flop.sv igp_gf_mul.sv igp_gf_inv.sv igp_rs_syndrome.sv igp_rs_forney.sv igp_rs_dec.sv ct_rsdec.sv
+full: read_slang --top ct_rsdec igp_pkg.sv igp_rs_pkg.sv igp_flop.sv igp_gf_mul.sv igp_gf_inv.sv igp_rs_syndrome.sv igp_rs_forney.sv igp_rs_dec.sv ct_rsdec.sv
 prep -top ct_rsdec
 
 [files]

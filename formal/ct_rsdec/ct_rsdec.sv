@@ -1,11 +1,13 @@
 // RS decoder two-copy timing harness
 
-module ct_rsdec #(
-    parameter int unsigned M = 4,
-    parameter int unsigned POLY = 'h13,
-    parameter int unsigned N = 12,
-    parameter int unsigned T = 2,
-    parameter int unsigned INDEX_W = 4,
+module ct_rsdec
+  import igp_pkg::*;
+#(
+    parameter int unsigned M = GF_M,
+    parameter int unsigned POLY = GF_POLY,
+    parameter int unsigned N = RS_N,
+    parameter int unsigned T = RS_T,
+    parameter int unsigned INDEX_W = SYM_INDEX_W,
     localparam int unsigned NSYM = 2 * T,
     localparam int unsigned ERASE_W = $clog2(NSYM + 1)
 ) (
