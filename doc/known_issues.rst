@@ -55,9 +55,10 @@ Limits of the tests
   512-cycle wipe after reset ends.
 * ``rtl/igp_sg13g2.f`` is not linted, because the lint tools have no model of the
   library's clock-gate cell. Only synthesis reads it.
-* The constant-time proofs run at small sizes only: RM(1,4), and RS over GF(2^4)
-  with N = 12, T = 2 and three GMD trials. At full size the decoders' timing is
-  checked by their schedule assertions in simulation.
+* The decoders' schedule assertions are proven at the small sizes only: RM(1,4),
+  and RS over GF(2^4) with N = 12, T = 2 and three GMD trials. At full size the
+  solver did not finish within five minutes, so they are checked in simulation
+  there. The two-copy constant-time property is proven at both sizes.
 * The formal reader refuses the sequence operators in the RM decoder's assertion
   block, so the RM proof reads the decoder without its assertions and proves a copy
   of its three schedule assertions written in the harness. The other assertions of

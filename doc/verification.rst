@@ -495,7 +495,7 @@ the symbols, margins and candidate symbols.
 
 .. list-table::
    :header-rows: 1
-   :widths: 11 20 22 19 8 20
+   :widths: 10 22 18 20 10 20
 
    * - Proof
      - Unit and size
@@ -504,27 +504,33 @@ the symbols, margins and candidate symbols.
      - Run time
      - Leaves out
    * - ``ct_rmdec``
-     - ``igp_rm_dec``, RM(1,4), 8 butterflies
+     - ``igp_rm_dec`` with 8 butterflies, at RM(1,4) (``small``, ``cover``) and
+       RM(1,7) (``full``)
      - ``o_busy``, ``o_feed_ready``, ``o_sym_valid``, ``o_fsm_err``
-     - ``abc pdr``, prove, unbounded. Cover, smtbmc with Yices, depth 16.
-     - 3 s and 7 s
-     - ``o_sym``, ``o_margin``, and the decoder's own assertions
+     - ``abc pdr``, prove, unbounded. Cover with smtbmc and Yices, depth 16.
+     - 3 s, 16 s and 8 s
+     - ``o_sym``, ``o_margin``, the decoder's own assertions, and at RM(1,7) the
+       restated schedule
    * - ``ct_rsdec``
-     - ``igp_rs_dec``, GF(2^4), N = 12, T = 2
+     - ``igp_rs_dec``, GF(2^4) with N = 12 and T = 2 (``small``, ``cover``), and
+       GF(2^8) with N = 44 and T = 6 (``full``)
      - ``o_busy``, ``o_cand_valid``, ``o_done``, ``o_fsm_err``
-     - ``abc pdr``, prove, unbounded. Cover, smtbmc with Yices, depth 36.
-     - 21 s and 11 s
-     - ``o_pass``, ``o_cand_sym``
+     - ``abc pdr``, prove, unbounded. Cover with smtbmc and Yices, depth 36.
+     - 16 s, 34 s and 12 s
+     - ``o_pass``, ``o_cand_sym``, and at full size the schedule assertions
    * - ``ct_gmd``
-     - ``igp_gmd`` with its RS decoder, GF(2^4), N = 12, T = 2, 3 trials, erasure
-       step 2
+     - ``igp_gmd`` with its RS decoder, at the RS decoder's two sizes with 3
+       trials of erasure step 2 (``small``, ``cover``) and 4 trials of step 4
+       (``full``)
      - ``o_busy``, ``o_done``, ``o_fsm_err``
-     - ``abc pdr``, prove, unbounded. Cover, smtbmc with Yices, depth 115.
-     - 51 s and 48 s
-     - ``o_fail``, ``o_trial_pass``, ``o_cand_symbol``
+     - ``abc pdr``, prove, unbounded. Cover with smtbmc and Yices, depth 115.
+     - 31 s, 25 s and 63 s
+     - ``o_fail``, ``o_trial_pass``, ``o_cand_symbol``. At the small size the
+       decoder's schedule assertions, which ``ct_rsdec`` proves. At full size all
+       schedule assertions and the rank's sorting assertions.
 
 The run times are those of ``make formal FORMAL_ONLY=ct_rmdec,ct_rsdec,ct_gmd
-JOBS=2``.
+JOBS=2``, in the order of the tasks named in the table.
 
 Each harness keeps to the unit's input rules, which the unit's own assertions
 state. The RS decoder is started only when it is idle or cleared, with at most 2T
@@ -533,8 +539,9 @@ show that these rules still allow whole decodes with different results in the tw
 copies. They reach an RM symbol that differs between the copies, an RS pass flag
 that differs, a GMD trial that passes in one copy only, and the end of a GMD word.
 
-The RS decoder and GMD sequencer are read with their simulation-only assertion
-blocks, so each proof also proves every assertion of both copies. Among them are
+At the small size the RS decoder and GMD sequencer are read with their
+simulation-only assertion blocks, so the proofs also prove the units' assertions in
+both copies, except those the table names. Among them are
 the single-copy schedule assertions, which give each timing output from the
 control inputs alone. At the small size the RS decoder raises ``o_done`` 31 cycles
 after ``i_start`` (``a_done_schedule``) and streams candidates 19 to 30 cycles
@@ -551,9 +558,11 @@ block, so the RM harness restates the three schedule assertions
 and proves them. At RM(1,4) a symbol leaves 11 cycles after it is accepted, and the
 feed is ready again 4 cycles after it.
 
-The proofs cover the small sizes only. At full size the same schedule assertions
-run in the unit tests and the top-level tests. The proofs compare port timing
-cycle by cycle and say nothing about power, glitches or the clock gates.
+The two-copy property is proven at both sizes. The schedule assertions are proven
+at the small sizes only, because at full size the solver did not finish within five
+minutes. At full size they run in the unit tests and the top-level tests. The
+proofs compare port timing cycle by cycle and say nothing about power, glitches or
+the clock gates.
 
 Information flow, zeroize and ordering
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
