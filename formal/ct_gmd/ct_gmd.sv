@@ -153,7 +153,7 @@ module ct_gmd
       !reset_seen_r || (received_r == (INDEX_W + 1)'(u_copy_a.position_r)));
 
   // Reach a trial result that differs between the copies, and the end of a word
-  c_first_trial_differs :
+  c_trial_differs :
   cover property (@(posedge i_clk)
       reset_seen_r && u_copy_a.dec_done && (u_copy_a.dec_pass != u_copy_b.dec_pass));
 
