@@ -558,6 +558,10 @@ block, so the RM harness restates the three schedule assertions
 and proves them. At RM(1,4) a symbol leaves 11 cycles after it is accepted, and the
 feed is ready again 4 cycles after it.
 
+On copies of the RTL in which busy, done or a state change was made to depend on a
+data input, the ``small`` and ``full`` tasks of each proof failed with a
+counterexample.
+
 The two-copy property is proven at both sizes. The schedule assertions are proven
 at the small sizes only, because at full size the solver did not finish within five
 minutes. At full size they run in the unit tests and the top-level tests. The
