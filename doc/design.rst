@@ -71,7 +71,9 @@ operation select (``i_op``, ``i_mode``) stable until the unit's one-cycle
 ``o_done``. A unit reports its status with ``o_done``. A one-cycle ``i_clear`` pulse
 returns a unit to idle and zeroes every datapath register, so a unit holds no
 secret once cleared. The dispatcher pulses ``i_clear`` to every datapath unit at
-the end of each enroll and reconstruct and at the start of a zeroize.
+the end of each enroll and reconstruct and at the start of a zeroize. It also
+pulses it to the units that hold the response as soon as the KDF has it (see
+Response wipe).
 
 Work RAM
 ~~~~~~~~
@@ -81,7 +83,10 @@ holds them until ``i_ram_gnt``. A granted read returns its row on ``i_ram_rdata`
 the cycle after the grant. The mux grants one client per cycle by fixed priority
 (PUF sequencer, enrollment engine, encoder, helper manager), and grants nothing
 while a wipe runs. A wipe writes zeros to all 512 rows, one per cycle. It starts by
-itself when reset ends and on request.
+itself when reset ends and on request. A ranged wipe writes zeros to the rows from
+``i_range_first`` to ``i_range_last``, one per cycle, and then reads its last row
+back so that the read data register holds zeros. A full wipe request takes over
+from a ranged wipe.
 
 Lane stream
 ~~~~~~~~~~~
@@ -159,7 +164,8 @@ Enroll:
    and the enrollment engine in majority mode. The engine reads each symbol's count
    rows, draws the tie words, forms r and the classes, reads RM(c_j) from the
    encoder, writes the six record rows and streams r to the Keccak unit. K_tag stays
-   in the Keccak unit.
+   in the Keccak unit. When the engine is done, the response clear and the wipe of
+   rows 268 to 511 follow.
 5. Helper ``HLP_HEADER``, then ``HLP_DIGEST`` with Keccak ``KM_DIGEST``.
 6. Keccak ``KM_HMAC``, then helper ``HLP_TAG_WRITE`` and ``HLP_STORE``.
 
@@ -176,7 +182,8 @@ Reconstruct:
 5. Stage 2: Keccak ``KM_KDF`` with the encoder as client and key destination root,
    encoder ``ENC_REBUILD``. The encoder re-encodes the decoded word and sends
    RM(decoded) XOR h as lane A and RM(c_m) as lane B. The vault holds K_root as
-   pending.
+   pending. When the encoder is done, the response clear and the wipe of rows 268
+   to 443 follow.
 6. Stage 3: Keccak ``KM_HMAC``, then helper ``HLP_TAG_CHECK``.
 7. Stage 4: promote the root on a pass and a match, otherwise clear it, and post
    ``OK``, ``ERR_DECODE`` or ``ERR_TAG``.

@@ -152,3 +152,20 @@ it.
        simulators, lint and ``make elab`` keep the latch model.
      - ``make synth`` fails unless the netlist holds 11 integrated clock gates and
        no latch, and reports the gating check of their enables.
+   * - DR-15
+     - The reconstructed response outlived the KDF. After window stage 2 shares A
+       and B stayed in work RAM rows 268 to 443, and the decoded word and c_m in
+       unit registers, through stages 3 and 4 and the post. After an enroll's
+       majority pass the unmasked counts in rows 268 to 511 and the codeword c
+       stayed through the header, digest, HMAC, tag and NVM store, for as long as
+       the NVM's wait states and retries made it.
+     - high
+     - When the KDF client is done, the dispatcher clears every unit that holds
+       r, its shares, its counts, c, c_m or the decoded word and starts a ranged
+       wipe of the share or count rows, which reads a wiped row back at its end.
+       Unit assertions check that a clear zeroes those registers, the work RAM
+       asserts that a ranged wipe writes every row of its range, and the top level
+       asserts both bounds and that no NVM write starts during the wipe.
+     - ``top_wipe`` (*planned*) checks every register and row of the design
+       guide's secret state table against the bounds in the interface
+       specification. Until then the assertions run in every top-level test.

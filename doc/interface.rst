@@ -556,6 +556,38 @@ is a constant that depends on no response bit, record bit, error pattern or
 outcome, and is at most 6,000 cycles. ``OK``, ``ERR_DECODE`` and ``ERR_TAG`` close
 the window at the same cycle. Sideload requests and APB accesses do not change it.
 
+Response wipe
+~~~~~~~~~~~~~
+
+An enroll or reconstruct wipes the response as soon as the KDF has absorbed it.
+Take the cycle in which the Keccak unit accepts the last of the 88 response lanes
+as cycle 0. From the cycle in the table on, every register copy of the response r,
+its shares, its one-counts, the codeword c, the mask codeword c_m and the decoded
+word reads zero, and so does every work RAM row that held shares or counts. The
+work RAM's read data register is zeroed one cycle after the rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Command
+     - Registers
+     - Work RAM rows
+     - Read data register
+   * - RECONSTRUCT
+     - 3
+     - 179 (rows 268 to 443)
+     - 180
+   * - ENROLL
+     - 6 at the latest
+     - 250 at the latest (rows 268 to 511)
+     - 251 at the latest
+
+In a reconstruct the wipe runs at a fixed point inside the timed window, which
+keeps one length. In an enroll it ends before the first NVM write of the record.
+The Keccak unit's state and key registers and the vault are not wiped, because the
+HMAC and the keys need them. A zeroize or reset wipes the whole work RAM instead.
+
 Response and code
 -----------------
 

@@ -16,20 +16,25 @@ module wram_mux_harness
   logic wipe_busy;
   logic [NUM_WRAM_CLIENTS-1:0] gnt;
 
+  // The ranged wipe is held off, so the proof covers the mux and the full wipe only
   igp_wram u_wram (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_wipe     (i_wipe),
-      .o_wipe_busy(wipe_busy),
-      .i_req      (i_req),
-      .i_we       (i_we),
-      .i_addr     (i_addr),
-      .i_wdata    (i_wdata),
-      .i_wmask    (i_wmask),
-      .o_gnt      (gnt),
-      .o_rdata    (),
-      .o_busy     (),
-      .o_fsm_err  ()
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_wipe       (i_wipe),
+      .o_wipe_busy  (wipe_busy),
+      .i_range_wipe (1'b0),
+      .i_range_first('0),
+      .i_range_last ('0),
+      .o_range_busy (),
+      .i_req        (i_req),
+      .i_we         (i_we),
+      .i_addr       (i_addr),
+      .i_wdata      (i_wdata),
+      .i_wmask      (i_wmask),
+      .o_gnt        (gnt),
+      .o_rdata      (),
+      .o_busy       (),
+      .o_fsm_err    ()
   );
 
   // Reset in the first cycle, free afterwards

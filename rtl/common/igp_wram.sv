@@ -7,6 +7,10 @@ module igp_wram
     input  logic                                         i_rst_n,
     input  logic                                         i_wipe,
     output logic                                         o_wipe_busy,
+    input  logic                                         i_range_wipe,
+    input  logic [     WRAM_ADDR_W-1:0]                  i_range_first,
+    input  logic [     WRAM_ADDR_W-1:0]                  i_range_last,
+    output logic                                         o_range_busy,
     input  logic [NUM_WRAM_CLIENTS-1:0]                  i_req,
     input  logic [NUM_WRAM_CLIENTS-1:0]                  i_we,
     input  logic [NUM_WRAM_CLIENTS-1:0][WRAM_ADDR_W-1:0] i_addr,
@@ -19,19 +23,27 @@ module igp_wram
 );
 
   typedef enum int unsigned {
-    W_IDLE = 0,
-    W_WIPE = 1
+    W_IDLE  = 0,
+    W_WIPE  = 1,
+    W_RANGE = 2,
+    W_FLUSH = 3
   } wipe_state_e;
-  localparam int unsigned NUM_W = 2;
+  localparam int unsigned NUM_W = 4;
   localparam logic [NUM_W-1:0] FSM_IDLE = NUM_W'(1) << W_IDLE;
   localparam logic [NUM_W-1:0] FSM_WIPE = NUM_W'(1) << W_WIPE;
+  localparam logic [NUM_W-1:0] FSM_RANGE = NUM_W'(1) << W_RANGE;
+  localparam logic [NUM_W-1:0] FSM_FLUSH = NUM_W'(1) << W_FLUSH;
   localparam logic [WRAM_ADDR_W-1:0] LAST_ROW = WRAM_ADDR_W'(WRAM_ROWS - 1);
 
   logic [NUM_W-1:0] fsm_r;
   logic [NUM_W-1:0] fsm_nxt;
   logic [WRAM_ADDR_W-1:0] wipe_row_r;
   logic [WRAM_ADDR_W-1:0] wipe_row_nxt;
+  logic [WRAM_ADDR_W-1:0] range_last_r;
+  logic [WRAM_ADDR_W-1:0] range_last_nxt;
   logic wiping;
+  logic ranging;
+  logic flushing;
 
   logic [NUM_WRAM_CLIENTS-1:0] gnt;
   logic ram_req;
@@ -51,35 +63,54 @@ module igp_wram
       .o_q    (fsm_r)
   );
 
-  assign wiping = fsm_r[W_WIPE];
+  assign wiping   = fsm_r[W_WIPE];
+  assign ranging  = fsm_r[W_RANGE];
+  assign flushing = fsm_r[W_FLUSH];
 
-  // Restart from row 0 on every request, so each row is cleared after it
+  // Restart from row 0 on every request, so each row is cleared after it. A ranged
+  // wipe gives way to a full one, and ends by reading its last row back so that the
+  // read data register no longer holds a row from before the wipe.
   always_comb begin
     fsm_nxt = fsm_r;
     wipe_row_nxt = wipe_row_r;
+    range_last_nxt = range_last_r;
     if (i_wipe) begin
       fsm_nxt = FSM_WIPE;
       wipe_row_nxt = '0;
+    end else if (i_range_wipe && !wiping) begin
+      fsm_nxt = FSM_RANGE;
+      wipe_row_nxt = i_range_first;
+      range_last_nxt = i_range_last;
     end else if (wiping) begin
       wipe_row_nxt = wipe_row_r + 1'b1;
       if (wipe_row_r == LAST_ROW) begin
         fsm_nxt = FSM_IDLE;
       end
+    end else if (ranging) begin
+      if (wipe_row_r == range_last_r) begin
+        fsm_nxt = FSM_FLUSH;
+      end else begin
+        wipe_row_nxt = wipe_row_r + 1'b1;
+      end
+    end else if (flushing) begin
+      fsm_nxt = FSM_IDLE;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wipe_row_r <= '0;
+      wipe_row_r   <= '0;
+      range_last_r <= '0;
     end else begin
-      wipe_row_r <= wipe_row_nxt;
+      wipe_row_r   <= wipe_row_nxt;
+      range_last_r <= range_last_nxt;
     end
   end
 
   // Grant the lowest requesting client
   always_comb begin
     gnt = '0;
-    if (!wiping) begin
+    if (fsm_r[W_IDLE]) begin
       for (int client = NUM_WRAM_CLIENTS - 1; client >= 0; client--) begin
         if (i_req[client]) begin
           gnt = '0;
@@ -91,8 +122,8 @@ module igp_wram
 
   // Select the RAM access
   always_comb begin
-    ram_req = wiping;
-    ram_we = 1'b1;
+    ram_req = !fsm_r[W_IDLE];
+    ram_we = !flushing;
     ram_addr = wipe_row_r;
     ram_wdata = '0;
     ram_wmask = '1;
@@ -120,7 +151,8 @@ module igp_wram
   // Outputs
   assign o_gnt = gnt;
   assign o_wipe_busy = wiping;
-  assign o_busy = wiping || (|i_req);
+  assign o_range_busy = ranging || flushing;
+  assign o_busy = !fsm_r[W_IDLE] || (|i_req);
   assign o_fsm_err = !$onehot(fsm_r);
 
 `ifndef SYNTHESIS
@@ -134,6 +166,37 @@ module igp_wram
   // Nothing is granted during a wipe
   a_no_gnt_wipe :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wiping |-> (o_gnt == '0));
+  a_no_gnt_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_range_busy |-> (o_gnt == '0));
+
+  // A ranged wipe starts at its first row, writes zero to every row up to its last,
+  // one per cycle, and then reads its last row back as zero
+  a_range_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_range_wipe && !i_wipe && !wiping |=> ranging && (wipe_row_r == $past(
+      i_range_first
+  )));
+  a_range_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ranging |-> ram_req && ram_we && (ram_addr == wipe_row_r) && (ram_wdata == '0) &&
+      (ram_wmask == '1));
+  a_range_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ranging && !i_wipe && !i_range_wipe && (wipe_row_r != range_last_r) |=>
+      ranging && (wipe_row_r == $past(
+      wipe_row_r
+  ) + 1'b1));
+  a_range_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ranging && !i_wipe && !i_range_wipe && (wipe_row_r == range_last_r) |=>
+      flushing && (wipe_row_r == $past(
+      range_last_r
+  )));
+  a_range_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      flushing |-> ram_req && !ram_we && (ram_addr == range_last_r));
+  a_range_read_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flushing |=> (o_rdata == '0));
 
   // A wipe covers every row once, in order. The sampled reset is part of the
   // trigger, so a reset released on the clock edge does not start a false attempt.
@@ -160,13 +223,13 @@ module igp_wram
     ))));
   end
 
-  // Fixed priority, and a grant whenever a client asks outside a wipe
+  // Fixed priority, and a grant whenever a client asks outside a full or ranged wipe
   a_gnt_priority :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_gnt != '0) |-> ((i_req & (o_gnt - 1'b1)) == '0));
   a_gnt_progress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !wiping && (i_req != '0) |-> (o_gnt != '0));
+      !wiping && !o_range_busy && (i_req != '0) |-> (o_gnt != '0));
 
   // A wipe writes zeros to its row, and it starts in the cycle after a request
   a_wipe_write :

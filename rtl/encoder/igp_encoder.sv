@@ -414,6 +414,11 @@ module igp_encoder
   assign o_fsm_err = (fsm_r == '0) || ((fsm_r & (fsm_r - 1'b1)) != '0);
 
 `ifndef SYNTHESIS
+  // A clear leaves no codeword, masked word, decoded symbol or lane behind
+  a_clear_zeroes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_clear |=> (codeword == '0) && (y_r == '0) && (cand_r == '0) && (lane_mem_r == '0));
+
   // Feed and lane handshakes hold while stalled
   a_feed_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)

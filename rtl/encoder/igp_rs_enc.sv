@@ -129,6 +129,9 @@ module igp_rs_enc
   assign o_codeword = codeword_r;
 
 `ifndef SYNTHESIS
+  a_clear_zeroes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |=> (codeword_r == '0));
+
   a_single_action :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_init && i_word_valid));
 `endif

@@ -570,6 +570,12 @@ module igp_enroll
     end
   end
 
+  // A clear leaves no share, count, response or tie word behind
+  a_clear_zeroes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_clear |=> (stage_a_r == '0) && (stage_b_r == '0) && (carry_r == '0) && (buffer_r == '0) &&
+      (response_r == '0) && (tie_r == '0));
+
   // Words arrive in index order
   a_word_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) accept |-> (i_word_index == words_seen_r));

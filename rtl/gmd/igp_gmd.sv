@@ -292,6 +292,13 @@ module igp_gmd
   a_state_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_onehot);
 
+  // A clear zeroes the received word, the candidate and the decoded word. The check
+  // is on the next values, so that it holds in every state and costs the timing
+  // proofs nothing.
+  a_clear_zeroes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_clear || ((rx_nxt == '0) && (cand_nxt == '0) && (chosen_nxt == '0)));
+
   // Done comes from the last trial, and the sequencer then waits idle for the next word
   a_done_after_trials :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_done || $past(state_q[ST_RUN]));

@@ -455,6 +455,11 @@ module igp_puf_seq
   end
 
 `ifndef SYNTHESIS
+  // A clear leaves no response word or share behind
+  a_clear_zeroes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_clear |=> (raw_r == '0) && (slot_a_r == '0) && (slot_b_r == '0));
+
   // The request rises only after the acknowledge was low, and the readout
   // starts only after the acknowledge rose
   a_req_after_ack_low :

@@ -36,6 +36,12 @@ module igp_dispatch
     input  logic i_mask_seed_done,
     output logic o_unit_clear,
 
+    // Response wipe once the KDF has the response
+    output logic                   o_secret_clear,
+    output logic                   o_range_wipe,
+    output logic [WRAM_ADDR_W-1:0] o_range_first,
+    output logic [WRAM_ADDR_W-1:0] o_range_last,
+
     // PUF sequencer
     output logic         o_puf_start,
     output logic         o_puf_store,
@@ -342,6 +348,7 @@ module igp_dispatch
       .i_rst_n          (i_rst_n),
       .i_state          (state_r),
       .i_step_en        (step_en),
+      .i_done_now       (done_now),
       .i_done_all       (done_all),
       .i_status         (status_r),
       .o_state_nxt      (seq_state_nxt),
@@ -352,6 +359,10 @@ module igp_dispatch
       .i_key_release    (key_release),
       .i_zeroize_active (i_zeroize_active),
       .o_mask_seed      (o_mask_seed),
+      .o_secret_clear   (o_secret_clear),
+      .o_range_wipe     (o_range_wipe),
+      .o_range_first    (o_range_first),
+      .o_range_last     (o_range_last),
       .o_puf_start      (o_puf_start),
       .o_puf_store      (o_puf_store),
       .i_puf_done       (i_puf_done),
@@ -430,6 +441,14 @@ module igp_dispatch
   a_window_stage_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r[S_R_DECODE] && !i_zeroize_start && !state_nxt[S_R_DECODE] |-> state_nxt[S_R_KDF]);
+
+  // The response clear and its ranged wipe follow the KDF client's done
+  a_secret_clear_in_kdf :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_secret_clear |-> $past(
+      state_r[S_E_KDF] || state_r[S_R_KDF]
+  ));
+  a_range_wipe_with_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_range_wipe |-> o_secret_clear);
 
   // Nothing starts while a zeroize runs
   a_no_start_in_zeroize :

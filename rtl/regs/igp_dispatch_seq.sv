@@ -10,6 +10,7 @@ module igp_dispatch_seq
     // State and step bookkeeping
     input  state_t  i_state,
     input  logic    i_step_en,
+    input  done_t   i_done_now,
     input  done_t   i_done_all,
     input  status_e i_status,
     output state_t  o_state_nxt,
@@ -24,6 +25,12 @@ module igp_dispatch_seq
 
     // Mask seed
     output logic o_mask_seed,
+
+    // Response wipe
+    output logic                   o_secret_clear,
+    output logic                   o_range_wipe,
+    output logic [WRAM_ADDR_W-1:0] o_range_first,
+    output logic [WRAM_ADDR_W-1:0] o_range_last,
 
     // PUF sequencer
     output logic         o_puf_start,
@@ -107,6 +114,9 @@ module igp_dispatch_seq
   logic root_clear_r, root_clear_nxt;
   logic root_promote_r, root_promote_nxt;
   logic derive_start_r, derive_start_nxt;
+  logic secret_clear_r, secret_clear_nxt;
+  logic range_wipe_r, range_wipe_nxt;
+  logic [WRAM_ADDR_W-1:0] range_last_r, range_last_nxt;
 
   logic puf_fail;
   logic hlp_fail;
@@ -142,6 +152,9 @@ module igp_dispatch_seq
     root_clear_nxt      = 1'b0;
     root_promote_nxt    = 1'b0;
     derive_start_nxt    = 1'b0;
+    secret_clear_nxt    = 1'b0;
+    range_wipe_nxt      = 1'b0;
+    range_last_nxt      = range_last_r;
 
     if (i_gmd_done) begin
       gmd_fail_nxt = i_gmd_fail;
@@ -206,7 +219,13 @@ module igp_dispatch_seq
           end
         end
 
+        // Wipe the response once the last lane of it has gone to the KDF
         state_r[S_E_KDF]: begin
+          if (i_done_now[D_ENROLL]) begin
+            secret_clear_nxt = 1'b1;
+            range_wipe_nxt   = 1'b1;
+            range_last_nxt   = WRAM_ADDR_W'(ENROLL_SECRET_LAST);
+          end
           if (step_done(done_all, done_bit(D_KC) | done_bit(D_ENROLL))) begin
             hlp_start_nxt = 1'b1;
             hlp_op_nxt    = HLP_HEADER;
@@ -347,6 +366,11 @@ module igp_dispatch_seq
         end
 
         state_r[S_R_KDF]: begin
+          if (i_done_now[D_ENC]) begin
+            secret_clear_nxt = 1'b1;
+            range_wipe_nxt   = 1'b1;
+            range_last_nxt   = WRAM_ADDR_W'(RECON_SECRET_LAST);
+          end
           if (step_done(done_all, done_bit(D_KC) | done_bit(D_ENC))) begin
             kc_start_nxt  = 1'b1;
             kc_mode_nxt   = KM_HMAC;
@@ -436,6 +460,9 @@ module igp_dispatch_seq
       root_clear_r      <= 1'b0;
       root_promote_r    <= 1'b0;
       derive_start_r    <= 1'b0;
+      secret_clear_r    <= 1'b0;
+      range_wipe_r      <= 1'b0;
+      range_last_r      <= '0;
     end else begin
       readout_r         <= readout_nxt;
       gmd_fail_r        <= gmd_fail_nxt;
@@ -457,6 +484,9 @@ module igp_dispatch_seq
       root_clear_r      <= root_clear_nxt;
       root_promote_r    <= root_promote_nxt;
       derive_start_r    <= derive_start_nxt;
+      secret_clear_r    <= secret_clear_nxt;
+      range_wipe_r      <= range_wipe_nxt;
+      range_last_r      <= range_last_nxt;
     end
   end
 
@@ -483,6 +513,10 @@ module igp_dispatch_seq
   assign o_root_clear      = root_clear_r && !i_zeroize_active;
   assign o_root_promote    = root_promote_r && !i_zeroize_active;
   assign o_derive_start    = derive_start_r && !i_zeroize_active;
+  assign o_secret_clear    = secret_clear_r;
+  assign o_range_wipe      = range_wipe_r && !i_zeroize_active;
+  assign o_range_first     = WRAM_ADDR_W'(SECRET_ROW0);
+  assign o_range_last      = range_last_r;
 
 `ifndef SYNTHESIS
   // Context requests and steps never meet in one cycle

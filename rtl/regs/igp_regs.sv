@@ -47,6 +47,12 @@ module igp_regs
     input  logic i_mask_seed_done,
     output logic o_unit_clear,
 
+    // Response wipe once the KDF has the response
+    output logic                   o_secret_clear,
+    output logic                   o_range_wipe,
+    output logic [WRAM_ADDR_W-1:0] o_range_first,
+    output logic [WRAM_ADDR_W-1:0] o_range_last,
+
     // PUF sequencer
     output logic         o_puf_start,
     output logic         o_puf_store,
@@ -233,6 +239,10 @@ module igp_regs
       .o_mask_seed      (o_mask_seed),
       .i_mask_seed_done (i_mask_seed_done),
       .o_unit_clear     (o_unit_clear),
+      .o_secret_clear   (o_secret_clear),
+      .o_range_wipe     (o_range_wipe),
+      .o_range_first    (o_range_first),
+      .o_range_last     (o_range_last),
       .o_puf_start      (o_puf_start),
       .o_puf_store      (o_puf_store),
       .i_puf_done       (i_puf_done),
@@ -286,7 +296,8 @@ module igp_regs
   // Nothing waits for a clock edge while the clock may be stopped
   a_quiet_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !o_busy |-> !o_unit_clear && !o_wram_wipe && !res_push && !cmd_pop);
+      !o_busy |-> !o_unit_clear && !o_wram_wipe && !res_push && !cmd_pop && !o_secret_clear &&
+      !o_range_wipe);
 `endif
 
 endmodule

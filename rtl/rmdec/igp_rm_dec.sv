@@ -324,6 +324,20 @@ module igp_rm_dec
   localparam int unsigned SYMBOL_CYCLES = M * ROWS;
   localparam int unsigned LATENCY = 1 + WAIT_CYCLES + SYMBOL_CYCLES + 3;
 
+  // A clear leaves no received word or transform value behind
+  logic values_set;
+
+  always_comb begin
+    values_set = 1'b0;
+    for (int unsigned point = 0; point < POINTS; point++) begin
+      if ((ping_r[point] != '0) || (pong_r[point] != '0)) values_set = 1'b1;
+    end
+  end
+
+  a_clear_zeroes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_clear |=> (feed_y_r == '0) && (feed_cls_r == '0) && !values_set);
+
   // State is one-hot
   a_state_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(state_q));

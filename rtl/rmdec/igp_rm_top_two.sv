@@ -225,6 +225,11 @@ module igp_rm_top_two #(
   assign o_margin = margin_r;
 
 `ifndef SYNTHESIS
+  // A clear leaves no transform value or decided symbol behind
+  a_clear_zeroes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_clear |=> (low_r == '0) && (high_r == '0) && (sym_r == '0) && (margin_r == '0));
+
   // A new symbol starts only after the last row of the one before
   a_first_before_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) i_valid && i_first |-> !in_valid_r || in_last_r);

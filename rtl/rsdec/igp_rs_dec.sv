@@ -483,6 +483,12 @@ module igp_rs_dec
   a_state_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_onehot);
 
+  // A clear zeroes the syndromes and the key equation terms, checked on the next values
+  a_clear_zeroes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_clear || ((queue_nxt == '0) && (window_nxt == '0) && (lambda_nxt == '0) &&
+      (b_nxt == '0) && (omega_nxt == '0) && (gamma_nxt == '0) && (delta_nxt == '0)));
+
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) !i_start || state_q[ST_IDLE]);
 

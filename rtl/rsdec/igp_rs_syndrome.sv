@@ -53,4 +53,8 @@ module igp_rs_syndrome
 
   assign o_syndromes = syndrome_r;
 
+  // A clear zeroes the syndromes, checked on the next values
+  a_clear_zeroes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_clear || (syndrome_nxt == '0));
+
 endmodule

@@ -75,6 +75,8 @@ module igp_top
   // Configuration and control from the register front end
   config_t cfg;
   logic unit_clear;
+  logic secret_clear;
+  logic datapath_clear;
   logic regs_busy;
   logic dispatch_idle;
   logic zeroize_req;
@@ -99,6 +101,10 @@ module igp_top
   logic [WRAM_DATA_W-1:0] wram_rdata;
   logic wram_wipe;
   logic wram_wipe_busy;
+  logic wram_range_wipe;
+  logic [WRAM_ADDR_W-1:0] wram_range_first;
+  logic [WRAM_ADDR_W-1:0] wram_range_last;
+  logic wram_range_busy;
   logic wram_busy;
 
   // Entropy clients
@@ -247,6 +253,10 @@ module igp_top
       .o_mask_seed        (mask_seed),
       .i_mask_seed_done   (mask_seed_done),
       .o_unit_clear       (unit_clear),
+      .o_secret_clear     (secret_clear),
+      .o_range_wipe       (wram_range_wipe),
+      .o_range_first      (wram_range_first),
+      .o_range_last       (wram_range_last),
       .o_puf_start        (puf_start),
       .o_puf_store        (puf_store),
       .i_puf_done         (puf_done),
@@ -320,20 +330,27 @@ module igp_top
 
   // Work RAM
   igp_wram u_wram (
-      .i_clk      (unit_clk[CG_WRAM]),
-      .i_rst_n    (i_rst_n),
-      .i_wipe     (wram_wipe | zeroize_start),
-      .o_wipe_busy(wram_wipe_busy),
-      .i_req      (wram_req),
-      .i_we       (wram_we),
-      .i_addr     (wram_addr),
-      .i_wdata    (wram_wdata),
-      .i_wmask    (wram_wmask),
-      .o_gnt      (wram_gnt),
-      .o_rdata    (wram_rdata),
-      .o_busy     (wram_busy),
-      .o_fsm_err  (fsm_err[FS_WRAM])
+      .i_clk        (unit_clk[CG_WRAM]),
+      .i_rst_n      (i_rst_n),
+      .i_wipe       (wram_wipe | zeroize_start),
+      .o_wipe_busy  (wram_wipe_busy),
+      .i_range_wipe (wram_range_wipe),
+      .i_range_first(wram_range_first),
+      .i_range_last (wram_range_last),
+      .o_range_busy (wram_range_busy),
+      .i_req        (wram_req),
+      .i_we         (wram_we),
+      .i_addr       (wram_addr),
+      .i_wdata      (wram_wdata),
+      .i_wmask      (wram_wmask),
+      .o_gnt        (wram_gnt),
+      .o_rdata      (wram_rdata),
+      .o_busy       (wram_busy),
+      .o_fsm_err    (fsm_err[FS_WRAM])
   );
+
+  // The response clear reaches every unit that may hold r, its shares, its counts or a codeword
+  assign datapath_clear = unit_clear | secret_clear;
 
   // Entropy port and share mask generator
   igp_entropy u_entropy (
@@ -359,7 +376,7 @@ module igp_top
       .i_clk          (unit_clk[CG_PUF]),
       .i_rst_n        (i_rst_n),
       .i_cfg          (cfg),
-      .i_clear        (unit_clear),
+      .i_clear        (datapath_clear),
       .i_start        (puf_start),
       .i_store        (puf_store),
       .o_busy         (puf_busy),
@@ -392,7 +409,7 @@ module igp_top
   igp_enroll u_enroll (
       .i_clk         (unit_clk[CG_ENROLL]),
       .i_rst_n       (i_rst_n),
-      .i_clear       (unit_clear),
+      .i_clear       (datapath_clear),
       .i_start       (enroll_start),
       .i_majority    (enroll_majority),
       .i_first       (enroll_first),
@@ -426,7 +443,7 @@ module igp_top
   igp_encoder u_encoder (
       .i_clk          (unit_clk[CG_ENCODER]),
       .i_rst_n        (i_rst_n),
-      .i_clear        (unit_clear),
+      .i_clear        (datapath_clear),
       .i_start        (enc_start),
       .i_op           (enc_op),
       .o_busy         (enc_busy),
@@ -500,7 +517,7 @@ module igp_top
   igp_rm_dec u_rm_dec (
       .i_clk        (unit_clk[CG_RM]),
       .i_rst_n      (i_rst_n),
-      .i_clear      (unit_clear),
+      .i_clear      (datapath_clear),
       .o_busy       (rm_busy),
       .i_feed_valid (feed_valid),
       .i_feed_y     (feed_y),
@@ -516,7 +533,7 @@ module igp_top
   igp_gmd u_gmd (
       .i_clk         (unit_clk[CG_GMD]),
       .i_rst_n       (i_rst_n),
-      .i_clear       (unit_clear),
+      .i_clear       (datapath_clear),
       .i_start       (gmd_start),
       .o_busy        (gmd_busy),
       .i_sym_valid   (sym_valid),
@@ -638,22 +655,22 @@ module igp_top
     unit_wake[CG_REGS] = i_psel | zeroize_start | zeroize_active | recov_new | fatal;
 
     unit_busy[CG_PUF] = puf_busy;
-    unit_wake[CG_PUF] = puf_start | unit_clear;
+    unit_wake[CG_PUF] = puf_start | datapath_clear;
 
     unit_busy[CG_ENROLL] = enroll_busy;
-    unit_wake[CG_ENROLL] = enroll_start | unit_clear;
+    unit_wake[CG_ENROLL] = enroll_start | datapath_clear;
 
     unit_busy[CG_ENCODER] = enc_busy;
-    unit_wake[CG_ENCODER] = enc_start | unit_clear;
+    unit_wake[CG_ENCODER] = enc_start | datapath_clear;
 
     unit_busy[CG_HELPER] = hlp_busy;
     unit_wake[CG_HELPER] = hlp_start | unit_clear;
 
     unit_busy[CG_RM] = rm_busy;
-    unit_wake[CG_RM] = feed_valid | unit_clear;
+    unit_wake[CG_RM] = feed_valid | datapath_clear;
 
     unit_busy[CG_GMD] = gmd_busy;
-    unit_wake[CG_GMD] = gmd_start | sym_valid | unit_clear;
+    unit_wake[CG_GMD] = gmd_start | sym_valid | datapath_clear;
 
     unit_busy[CG_KECCAK] = kc_busy;
     unit_wake[CG_KECCAK] = kc_start | unit_clear;
@@ -663,7 +680,7 @@ module igp_top
         zeroize_active;
 
     unit_busy[CG_WRAM] = wram_busy;
-    unit_wake[CG_WRAM] = (|wram_req) | wram_wipe | zeroize_start;
+    unit_wake[CG_WRAM] = (|wram_req) | wram_wipe | wram_range_wipe | zeroize_start;
 
     unit_busy[CG_ENTROPY] = entropy_busy;
     unit_wake[CG_ENTROPY] = (|ent_req) | mask_seed | mask_next | unit_clear;
@@ -690,6 +707,50 @@ module igp_top
     a_key_only_on_ack :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_sl_ack[port] |-> (o_sl_key[port] == '0));
   end
+
+  // Count the cycles since the KDF took the last response lane
+  localparam int unsigned CLEAR_LIMIT = 5;
+  localparam int unsigned RANGE_LIMIT = 250;
+  localparam int unsigned SINCE_W = 9;
+
+  logic kdf_last_lane;
+  logic clear_wait_r;
+  logic [SINCE_W-1:0] since_lane_r;
+
+  assign kdf_last_lane = kc_lane_valid && kc_lane_ready && kc_lane_last && (kc_mode == KM_KDF);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || zeroize_active) begin
+      clear_wait_r <= 1'b0;
+      since_lane_r <= '1;
+    end else if (kdf_last_lane) begin
+      clear_wait_r <= 1'b1;
+      since_lane_r <= SINCE_W'(1);
+    end else begin
+      if (secret_clear) clear_wait_r <= 1'b0;
+      if (since_lane_r != '1) since_lane_r <= since_lane_r + 1'b1;
+    end
+  end
+
+  // The response clear comes within its bound, with the ranged wipe, and finds every
+  // unit that holds the response idle
+  a_clear_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || zeroize_active)
+      clear_wait_r |-> (since_lane_r <= SINCE_W'(CLEAR_LIMIT)));
+  a_clear_with_wipe :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || zeroize_active)
+      secret_clear |-> wram_range_wipe);
+  a_clear_units_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      secret_clear |-> !(puf_busy || enroll_busy || enc_busy || rm_busy || gmd_busy));
+
+  // The ranged wipe is over within its bound, and before the record goes to the NVM
+  a_range_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || zeroize_active)
+      wram_range_busy |-> (since_lane_r <= SINCE_W'(RANGE_LIMIT)));
+  a_store_after_wipe :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_hwrite && (o_htrans != 2'b00) |-> !wram_range_busy);
 `endif
 
 endmodule

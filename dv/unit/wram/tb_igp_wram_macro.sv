@@ -32,7 +32,9 @@ module tb_igp_wram_macro;
     NO_EVENT    = 0,
     WIPE_EVENT  = 1,
     RESET_EVENT = 2,
-    DOUBLE_WIPE = 3
+    DOUBLE_WIPE = 3,
+    RANGE_EVENT = 4,
+    RANGE_WIPE  = 5
   } event_e;
 
   logic clk;
@@ -45,6 +47,10 @@ module tb_igp_wram_macro;
 
   logic wipe = 1'b0;
   logic wipe_busy;
+  logic range_wipe = 1'b0;
+  logic [WRAM_ADDR_W-1:0] range_first = '0;
+  logic [WRAM_ADDR_W-1:0] range_last = '0;
+  logic range_busy;
   logic [NUM_WRAM_CLIENTS-1:0] req = '0;
   logic [NUM_WRAM_CLIENTS-1:0] we = '0;
   logic [NUM_WRAM_CLIENTS-1:0][WRAM_ADDR_W-1:0] addr = '0;
@@ -56,19 +62,23 @@ module tb_igp_wram_macro;
   logic fsm_err;
 
   igp_wram dut (
-      .i_clk      (clk),
-      .i_rst_n    (rst_n),
-      .i_wipe     (wipe),
-      .o_wipe_busy(wipe_busy),
-      .i_req      (req),
-      .i_we       (we),
-      .i_addr     (addr),
-      .i_wdata    (wdata),
-      .i_wmask    (wmask),
-      .o_gnt      (gnt),
-      .o_rdata    (rdata),
-      .o_busy     (busy),
-      .o_fsm_err  (fsm_err)
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_wipe       (wipe),
+      .o_wipe_busy  (wipe_busy),
+      .i_range_wipe (range_wipe),
+      .i_range_first(range_first),
+      .i_range_last (range_last),
+      .o_range_busy (range_busy),
+      .i_req        (req),
+      .i_we         (we),
+      .i_addr       (addr),
+      .i_wdata      (wdata),
+      .i_wmask      (wmask),
+      .o_gnt        (gnt),
+      .o_rdata      (rdata),
+      .o_busy       (busy),
+      .o_fsm_err    (fsm_err)
   );
 
   // Reference memory and expected state
@@ -81,6 +91,10 @@ module tb_igp_wram_macro;
   addr_t read_addr = '0;
   logic dout_known = 1'b0;
   data_t dout_expect = '0;
+  logic range_active = 1'b0;
+  logic range_flush = 1'b0;
+  addr_t range_row = '0;
+  addr_t range_end = '0;
 
   // Client state
   mode_e mode = QUIET;
@@ -98,6 +112,8 @@ module tb_igp_wram_macro;
   int unsigned contended = 0;
   int unsigned waiting_in_wipe = 0;
   int unsigned wipes_done = 0;
+  int unsigned waiting_in_range = 0;
+  int unsigned ranges_done = 0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -232,9 +248,15 @@ module tb_igp_wram_macro;
       end
     end
 
+    // Follow the ranged wipe
+    checks++;
+    if (range_busy !== range_active) begin
+      fail($sformatf("range busy is %b, expected %b", range_busy, range_active));
+    end
+
     // Grant the lowest requesting client, and nobody while wiping
     expect_gnt = '0;
-    if (!wipe_active) begin
+    if (!wipe_active && !range_active) begin
       expect_gnt = req & (~req + 1'b1);
     end
     checks++;
@@ -242,8 +264,14 @@ module tb_igp_wram_macro;
       fail($sformatf("requests %b: grant %b, expected %b", req, gnt, expect_gnt));
     end
     checks++;
-    if (busy !== (wipe_active || (|req))) begin
-      fail($sformatf("busy %b with requests %b and wipe %b", busy, req, wipe_active));
+    if (busy !== (wipe_active || range_active || (|req))) begin
+      fail($sformatf(
+           "busy %b with requests %b, wipe %b and ranged wipe %b",
+           busy,
+           req,
+           wipe_active,
+           range_active
+           ));
     end
     checks++;
     if (fsm_err !== 1'b0) begin
@@ -256,6 +284,9 @@ module tb_igp_wram_macro;
     end
     if (wipe_active && (|req)) begin
       waiting_in_wipe++;
+    end
+    if (range_active && (|req)) begin
+      waiting_in_range++;
     end
 
     // Apply the granted access to the reference memory
@@ -283,16 +314,45 @@ module tb_igp_wram_macro;
       end
     end
 
-    // Count the row written this cycle, then start a wipe on reset or request
+    // Write the ranged wipe's row this cycle, or read its last row back at its end
+    if (range_active && rst_n) begin
+      if (range_flush) begin
+        read_pending = 1'b1;
+        read_expect = ref_mem[range_end];
+        read_client = NUM_WRAM_CLIENTS;
+        read_addr = range_end;
+        range_active = 1'b0;
+        range_flush = 1'b0;
+        ranges_done++;
+        $display("[%0d] ranged wipe %0d finished", cycle, ranges_done);
+      end else begin
+        ref_mem[range_row] = '0;
+        if (range_row == range_end) begin
+          range_flush = 1'b1;
+        end else begin
+          range_row++;
+        end
+      end
+    end
+
+    // Count the row written this cycle, then start a wipe on reset or request. A full
+    // wipe takes over from a ranged one, and a ranged one waits for nothing else.
     if (wipe_active && rst_n && !wipe) begin
       wipe_rows++;
     end
     if (!rst_n || wipe) begin
       wipe_active = 1'b1;
-      wipe_rows   = 0;
+      wipe_rows = 0;
+      range_active = 1'b0;
+      range_flush = 1'b0;
       for (int unsigned row = 0; row < WRAM_ROWS; row++) begin
         ref_mem[row] = '0;
       end
+    end else if (range_wipe && !wipe_active) begin
+      range_active = 1'b1;
+      range_flush = 1'b0;
+      range_row = range_first;
+      range_end = range_last;
     end
   endfunction
 
@@ -331,7 +391,7 @@ module tb_igp_wram_macro;
 
   task automatic wait_quiet();
     mode = QUIET;
-    while ((|req) || wipe_active) begin
+    while ((|req) || wipe_active || range_active) begin
       drive();
       step();
     end
@@ -345,7 +405,7 @@ module tb_igp_wram_macro;
     mode = sweep_mode;
     forever begin
       drive();
-      if ((req == '0) && !wipe_active) begin
+      if ((req == '0) && !wipe_active && !range_active) begin
         break;
       end
       step();
@@ -388,6 +448,17 @@ module tb_igp_wram_macro;
     end
   endtask
 
+  // Request a ranged wipe of random rows while the clients keep requesting
+  task automatic range_now();
+    range_first = addr_t'($urandom_range(WRAM_ROWS - 1));
+    range_last  = addr_t'($urandom_range(WRAM_ROWS - 1, range_first));
+    range_wipe  = 1'b1;
+    drive();
+    step();
+    range_wipe = 1'b0;
+    $display("[%0d] ranged wipe of rows %0d to %0d requested", cycle, range_first, range_last);
+  endtask
+
   // Random traffic from all clients with one event in the middle
   task automatic traffic(event_e traffic_event);
     int unsigned event_cycle;
@@ -422,6 +493,21 @@ module tb_igp_wram_macro;
             drive();
             reset_now();
             $display("[%0d] reset released in mid-traffic", cycle);
+          end
+          RANGE_EVENT: begin
+            range_now();
+          end
+          RANGE_WIPE: begin
+            range_now();
+            for (int unsigned wait_count = $urandom_range(8, 2); wait_count > 0; wait_count--) begin
+              drive();
+              step();
+            end
+            wipe = 1'b1;
+            drive();
+            step();
+            wipe = 1'b0;
+            $display("[%0d] full wipe requested during the ranged wipe", cycle);
           end
           default: ;
         endcase
@@ -482,6 +568,14 @@ module tb_igp_wram_macro;
     traffic(DOUBLE_WIPE);
     check_sweep("after traffic and a restarted wipe");
 
+    // Traffic with a ranged wipe, then with a full wipe taking over from one
+    fill();
+    traffic(RANGE_EVENT);
+    check_sweep("after traffic and a ranged wipe");
+    fill();
+    traffic(RANGE_WIPE);
+    check_sweep("after a full wipe during a ranged wipe");
+
     // Plain traffic
     traffic(NO_EVENT);
     check_sweep("after plain traffic");
@@ -495,7 +589,9 @@ module tb_igp_wram_macro;
     end
     $display("%0d reads, %0d masked writes, %0d contended cycles, %0d waiting in a wipe, %0d wipes",
              reads, masked_writes, contended, waiting_in_wipe, wipes_done);
-    if (contended == 0 || waiting_in_wipe == 0 || masked_writes == 0 || wipes_done < 4) begin
+    $display("%0d ranged wipes, %0d cycles waiting in one", ranges_done, waiting_in_range);
+    if (contended == 0 || waiting_in_wipe == 0 || masked_writes == 0 || wipes_done < 5 ||
+        ranges_done < 1 || waiting_in_range == 0) begin
       fail("traffic missed a case the checks rely on");
     end
 
