@@ -14,7 +14,7 @@ import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv", "mutants", "table.csv")
-FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
 
 # Unit folders and the test that runs each unit's mutants
 UNIT_TESTS = {
