@@ -6,6 +6,9 @@ module wram_mux_harness
     input logic                                         i_clk,
     input logic                                         i_rst_n,
     input logic                                         i_wipe,
+    input logic                                         i_range_wipe,
+    input logic [     WRAM_ADDR_W-1:0]                  i_range_first,
+    input logic [     WRAM_ADDR_W-1:0]                  i_range_last,
     input logic [NUM_WRAM_CLIENTS-1:0]                  i_req,
     input logic [NUM_WRAM_CLIENTS-1:0]                  i_we,
     input logic [NUM_WRAM_CLIENTS-1:0][WRAM_ADDR_W-1:0] i_addr,
@@ -14,18 +17,18 @@ module wram_mux_harness
 );
 
   logic wipe_busy;
+  logic range_busy;
   logic [NUM_WRAM_CLIENTS-1:0] gnt;
 
-  // The ranged wipe is held off, so the proof covers the mux and the full wipe only
   igp_wram u_wram (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_wipe       (i_wipe),
       .o_wipe_busy  (wipe_busy),
-      .i_range_wipe (1'b0),
-      .i_range_first('0),
-      .i_range_last ('0),
-      .o_range_busy (),
+      .i_range_wipe (i_range_wipe),
+      .i_range_first(i_range_first),
+      .i_range_last (i_range_last),
+      .o_range_busy (range_busy),
       .i_req        (i_req),
       .i_we         (i_we),
       .i_addr       (i_addr),
@@ -67,7 +70,7 @@ module wram_mux_harness
     wipe_prev_r <= i_wipe;
     if (!i_rst_n || i_wipe) begin
       wipe_row_r <= '0;
-      wiping_r <= 1'b1;
+      wiping_r   <= 1'b1;
     end else if (wiping_r) begin
       wipe_row_r <= wipe_row_r + 1'b1;
       if (wipe_row_r == (WRAM_ADDR_W + 1)'(WRAM_ROWS - 1)) begin
@@ -75,6 +78,44 @@ module wram_mux_harness
       end
     end
   end
+
+  // Expected ranged wipe: rows from the first to the last, then one read of the last row.
+  // A full wipe request takes over.
+  logic ranging_r;
+  logic flushing_r;
+  logic [WRAM_ADDR_W-1:0] range_row_r;
+  logic [WRAM_ADDR_W-1:0] range_last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_wipe) begin
+      ranging_r  <= 1'b0;
+      flushing_r <= 1'b0;
+    end else if (i_range_wipe && !wiping_r) begin
+      ranging_r    <= 1'b1;
+      flushing_r   <= 1'b0;
+      range_row_r  <= i_range_first;
+      range_last_r <= i_range_last;
+    end else if (ranging_r) begin
+      if (range_row_r == range_last_r) begin
+        ranging_r  <= 1'b0;
+        flushing_r <= 1'b1;
+      end else begin
+        range_row_r <= range_row_r + 1'b1;
+      end
+    end else begin
+      flushing_r <= 1'b0;
+    end
+  end
+
+  a_range_flag :
+  assert property (@(posedge i_clk) init_r || !i_rst_n ||
+      (range_busy == (ranging_r || flushing_r)));
+  a_range_write :
+  assert property (@(posedge i_clk) init_r || !i_rst_n || !ranging_r || (ram_req && ram_we &&
+      (ram_addr == range_row_r) && (ram_wdata == '0) && (ram_wmask == '1)));
+  a_range_flush :
+  assert property (@(posedge i_clk) init_r || !i_rst_n || !flushing_r || (ram_req && !ram_we &&
+      (ram_addr == range_last_r)));
 
   // One grant per cycle, to a requester, by fixed priority
   a_one_grant :
@@ -85,12 +126,13 @@ module wram_mux_harness
   assert property (@(posedge i_clk) init_r || !i_rst_n || (gnt == '0) ||
       ((i_req & (gnt - 1'b1)) == '0));
 
-  // No grant during a wipe, and a grant whenever a client asks outside one
+  // No grant during a full or ranged wipe, and a grant whenever a client asks outside one
   a_no_grant_in_wipe :
-  assert property (@(posedge i_clk) init_r || !i_rst_n || !wipe_busy || (gnt == '0));
+  assert property (@(posedge i_clk) init_r || !i_rst_n || !(wipe_busy || range_busy) ||
+      (gnt == '0));
   a_progress :
-  assert property (@(posedge i_clk) init_r || !i_rst_n || wipe_busy || (i_req == '0) ||
-      (gnt != '0));
+  assert property (@(posedge i_clk) init_r || !i_rst_n || wipe_busy || range_busy ||
+      (i_req == '0) || (gnt != '0));
 
   // The wipe writes zeros to every row once, in order, and then ends
   a_wipe_flag :
@@ -113,6 +155,7 @@ module wram_mux_harness
 
   // No RAM access without a grant or a wipe
   a_quiet :
-  assert property (@(posedge i_clk) init_r || !i_rst_n || wipe_busy || (gnt != '0) || !ram_req);
+  assert property (@(posedge i_clk) init_r || !i_rst_n || wipe_busy || range_busy || (gnt != '0) ||
+      !ram_req);
 
 endmodule
