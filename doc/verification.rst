@@ -478,8 +478,8 @@ is a k-induction, and the depth given is k, so it is unbounded as well once it
 passes. A ``cover`` task is a bounded search and states its depth. Every harness
 resets the design in its first cycle and leaves reset free afterwards unless the
 table says otherwise. One ``make formal`` with ``JOBS=4`` on the 8-core build
-machine ran all 21 proof tasks in 84 s, and the run times of the information flow,
-zeroize and ordering proofs below come from that run.
+machine ran all 24 proof tasks in 127 s, and the run times of the information
+flow, zeroize and ordering proofs below come from that run.
 
 Constant time
 ~~~~~~~~~~~~~
@@ -610,7 +610,7 @@ Key and response cone (``key_cone``)
    * - Mode and bound
      - Structural, unbounded
    * - Run time
-     - 32 s
+     - 40 s
    * - Leaves out
      - What the four cut outcomes carry (each is a result code or alert cause of
        the specification), timing that reaches the outputs through control registers
@@ -665,7 +665,7 @@ Helper write data (``helper_hwdata``)
      - Prove, k-induction, k = 3. Cover, depth 20, reaches a store beat with
        non-zero data and a fetched row written to the work RAM.
    * - Run time
-     - 11 s and 4 s
+     - 16 s and 5 s
    * - Leaves out
      - What rows 0 to 267 hold when a store starts. Enrollment builds the record in
        place over the count rows, and ``top_enroll`` compares the stored record bit
@@ -695,7 +695,7 @@ Zeroize (``vault_zeroize``)
        first flag cycle with a valid root and slot, a root key on the key bus and a
        sideload acknowledge during the flag, and a flag of 8 cycles.
    * - Run time
-     - 30 s and 3 s
+     - 32 s and 4 s
    * - Leaves out
      - The clock gate (the vault runs on the ungated clock here, and the zeroize
        wiring check covers its enable), a fault that flips vault flops directly,
@@ -720,7 +720,7 @@ Zeroize wiring (``zeroize_wiring``)
    * - Mode and bound
      - Combinational, with every register and latch output free
    * - Run time
-     - 9 s
+     - 11 s
    * - Leaves out
      - The clock-gate latch itself. Its enable is sampled while the clock is low,
        and the flag changes only at a rising edge, so the edge that ends the
@@ -746,7 +746,7 @@ Sideload arbiter (``sideload_arb``)
      - Prove, unbounded. Cover, depth 12, reaches the worst case of 5 cycles and
        three other acknowledges, and a lone request.
    * - Run time
-     - 2 s and 2 s
+     - 2 s and 3 s
    * - Leaves out
      - Which key and error an acknowledge carries (``top_policy``). The harness
        assumes engines that hold a request and its slot until the acknowledge and
@@ -763,18 +763,20 @@ Work RAM mux (``wram_mux``)
      - Four clients, 512 rows
    * - Property
      - At most one grant per cycle, only to a requester, and the lowest requesting
-       client wins. No grant during a wipe, and a grant whenever a client requests
-       outside one. A wipe starts in the cycle after its request, writes zeros under
-       a full mask to rows 0 to 511 in order, one per cycle, and ends. Only the
-       granted client reaches the RAM port, and the port is idle without a grant or
-       a wipe.
+       client wins. No grant during a full or ranged wipe, and a grant whenever a
+       client requests outside one. A full wipe starts in the cycle after its
+       request, writes zeros under a full mask to rows 0 to 511 in order, one per
+       cycle, and ends. A ranged wipe writes zeros to the rows from its first to its
+       last in the same way, reads its last row once and ends, and a full wipe
+       request takes over from it. Only the granted client reaches the RAM port, and
+       the port is idle without a grant or a wipe.
    * - Engine
      - ``abc pdr``
    * - Mode and bound
      - Prove, unbounded. There is no cover task, because the wipe after reset takes
        512 cycles before any grant.
    * - Run time
-     - 9 s
+     - 19 s
    * - Leaves out
      - The array and its read data (``wram_macro`` and the top-level wipe checks).
 
@@ -803,7 +805,7 @@ AHB-Lite manager (``ahb_mgr``)
      - Prove, k-induction, k = 4. Cover, depth 40, reaches a restart after two
        ERRORs, a failed transfer, the second burst and a drained write.
    * - Run time
-     - 1 s and 2 s
+     - 1 s and 1 s
    * - Leaves out
      - Progress under wait states, since a subordinate may hold ``i_hready`` low
        for ever. The harness assumes a subordinate that answers IDLE at once and
@@ -829,7 +831,7 @@ Command and result queues (``queue_order``)
      - Prove, k-induction, k = 4. Cover, depth 16, reaches a full queue with the
        picked entry last and its pop in the cycle of a push.
    * - Run time
-     - 13 s and 1 s
+     - 23 s and 2 s
    * - Leaves out
      - A push into a full queue and a pop from an empty one, which the harness
        excludes. The front end refuses such a push (``apb_prdata``), and the
