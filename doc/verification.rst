@@ -508,7 +508,7 @@ the symbols, margins and candidate symbols.
        RM(1,7) (``full``)
      - ``o_busy``, ``o_feed_ready``, ``o_sym_valid``, ``o_fsm_err``
      - ``abc pdr``, prove, unbounded. Cover with smtbmc and Yices, depth 16.
-     - 3 s, 16 s and 8 s
+     - 3 s, 18 s and 8 s
      - ``o_sym``, ``o_margin``, the decoder's own assertions, and at RM(1,7) the
        restated schedule
    * - ``ct_rsdec``
@@ -516,7 +516,7 @@ the symbols, margins and candidate symbols.
        GF(2^8) with N = 44 and T = 6 (``full``)
      - ``o_busy``, ``o_cand_valid``, ``o_done``, ``o_fsm_err``
      - ``abc pdr``, prove, unbounded. Cover with smtbmc and Yices, depth 36.
-     - 16 s, 34 s and 12 s
+     - 19 s, 52 s and 13 s
      - ``o_pass``, ``o_cand_sym``, and at full size the schedule assertions
    * - ``ct_gmd``
      - ``igp_gmd`` with its RS decoder, at the RS decoder's two sizes with 3
@@ -524,7 +524,7 @@ the symbols, margins and candidate symbols.
        (``full``)
      - ``o_busy``, ``o_done``, ``o_fsm_err``
      - ``abc pdr``, prove, unbounded. Cover with smtbmc and Yices, depth 115.
-     - 31 s, 25 s and 63 s
+     - 33 s, 55 s and 62 s
      - ``o_fail``, ``o_trial_pass``, ``o_cand_symbol``. At the small size the
        decoder's schedule assertions, which ``ct_rsdec`` proves. At full size all
        schedule assertions and the rank's sorting assertions.
