@@ -78,11 +78,9 @@ Limits of the tests
   its assertions.
 * The top-level testbench checks the number of entropy words drawn only for commands
   that end with ``OK`` or ``ERR_LOCKED``.
-* ``top_wipe``, the top-level test of the response wipe, is planned. Until it
-  exists, the wipe bounds are checked by assertions in ``igp_top``, in the
-  dispatcher and in the units, which run in every top-level test that enrolls or
-  reconstructs. The register front end test leaves the dispatcher's response clear
-  and ranged wipe outputs unchecked.
+* The register front end test leaves the dispatcher's response clear and ranged
+  wipe outputs unchecked. Their effect is checked at the top level by ``top_wipe``
+  and by the wipe assertions in ``igp_top``, in the dispatcher and in the units.
 * The testbench files are not part of ``make lint``. Verilator ``-Wall`` reports width
   and unused-signal warnings on them.
 * In Verilator, the fault test's ``$assertoff`` of one dispatcher assertion switches

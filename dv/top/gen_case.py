@@ -386,6 +386,16 @@ def case_zeroize(case, args):
         case.vault.zeroize()
 
 
+def case_wipe(case, args):
+    case.device(0, 141, 0.15)
+    case.enroll("enroll")
+    case.reconstruct("recon")
+    case.flip(3, 11, name="fail.flip")
+    case.reconstruct("fail")
+    case.flip(3, 11, name="fail.restore")
+    case.reconstruct("after")
+
+
 def case_reset(case, args):
     case.device(0, 91, 0.15)
     case.enroll_offline("nvm")
@@ -586,6 +596,7 @@ CASES = {
     "bus": case_bus,
     "window": case_window,
     "zeroize": case_zeroize,
+    "wipe": case_wipe,
     "reset": case_reset,
     "policy": case_policy,
     "agree": case_agree,

@@ -63,6 +63,7 @@ class igp_top_test;
       "bus": test_bus();
       "window": test_window();
       "zeroize": test_zeroize();
+      "wipe": test_wipe();
       "reset": test_reset();
       "policy": test_policy();
       "agree": test_agree();
@@ -706,6 +707,108 @@ class igp_top_test;
       repeat (igp_regs::res_count(data)) apb.read(REG_RESULT, result);
       apb.write(REG_INTR_STATE, 32'h7);
       apb.write(REG_ALERT_CLEAR, 32'hf);
+    end
+  endtask
+
+  // Response wipe bounds of the interface specification, in cycles after the one in
+  // which the Keccak unit takes the last response lane
+  localparam int unsigned WIPE_REGS_RECONSTRUCT = 3;
+  localparam int unsigned WIPE_ROWS_RECONSTRUCT = 179;
+  localparam int unsigned WIPE_RDATA_RECONSTRUCT = 180;
+  localparam int unsigned WIPE_REGS_ENROLL = 6;
+  localparam int unsigned WIPE_ROWS_ENROLL = 250;
+  localparam int unsigned WIPE_RDATA_ENROLL = 251;
+
+  // Bit of the work RAM read data register in fault.secret_set
+  localparam int unsigned SECRET_RDATA_BIT = 7;
+
+  // Per-cycle record of one command's response wipe
+  int unsigned wipe_lane_cycle;
+  int unsigned wipe_lanes;
+  int wipe_regs_last;
+  int wipe_rows_last;
+  int wipe_first_write;
+  logic [7:0] wipe_regs_seen;
+  logic wipe_rdata_at_bound;
+
+  // Enroll, reconstruct with a pass, then with a wrong tag, each wiped in time
+  task test_wipe();
+    start_device(0);
+    wipe_command("enroll", OP_ENROLL);
+    wipe_command("recon", OP_RECONSTRUCT);
+    run_step_flip("fail.flip");
+    wipe_command("fail", OP_RECONSTRUCT);
+    run_step_flip("fail.restore");
+    do_reconstruct("after");
+  endtask
+
+  // Run one command while every cycle of its response wipe is recorded, then check it
+  task automatic wipe_command(string name, logic [3:0] opcode);
+    bit enroll = opcode == OP_ENROLL;
+    int unsigned regs_bound = enroll ? WIPE_REGS_ENROLL : WIPE_REGS_RECONSTRUCT;
+    int unsigned rows_bound = enroll ? WIPE_ROWS_ENROLL : WIPE_ROWS_RECONSTRUCT;
+    int unsigned rdata_bound = enroll ? WIPE_RDATA_ENROLL : WIPE_RDATA_RECONSTRUCT;
+    watch_on = 1'b1;
+    fork
+      watch_response_wipe(rdata_bound);
+      begin
+        if (enroll) do_enroll(name);
+        else do_reconstruct(name);
+        watch_on = 1'b0;
+      end
+    join
+    fault.secret_watch = 1'b0;
+
+    igp_check::equal({name, ": last response lanes taken"}, wipe_lanes, 1);
+    $display("[%0d] %s: registers last set in cycle %0d (bound %0d), rows in cycle %0d (bound %0d)",
+             ctl.cycle, name, wipe_regs_last, regs_bound, wipe_rows_last, rows_bound);
+    igp_check::require($sformatf("%s: registers %02h set %0d cycles after the last lane",
+                                 name, wipe_regs_seen, wipe_regs_last),
+                       wipe_regs_last < int'(regs_bound));
+    igp_check::require($sformatf("%s: work RAM rows set %0d cycles after the last lane",
+                                 name, wipe_rows_last), wipe_rows_last < int'(rows_bound));
+    igp_check::equal($sformatf("%s: read data register %0d cycles after the last lane", name,
+                               rdata_bound), wipe_rdata_at_bound, 1'b0);
+    if (enroll) begin
+      $display("[%0d] %s: first NVM write %0d cycles after the last response lane", ctl.cycle,
+               name, wipe_first_write);
+      igp_check::require({name, ": record written after the last lane"}, wipe_first_write > 0);
+      igp_check::require($sformatf("%s: rows set in cycle %0d, first write in cycle %0d", name,
+                                   wipe_rows_last, wipe_first_write),
+                         wipe_rows_last < wipe_first_write);
+    end
+  endtask
+
+  // From the last response lane until the command ends, note the last cycle with
+  // a secret register or row set and the first NVM write
+  task automatic watch_response_wipe(int unsigned rdata_bound);
+    wipe_lanes = 0;
+    wipe_regs_last = -1;
+    wipe_rows_last = -1;
+    wipe_first_write = -1;
+    wipe_regs_seen = '0;
+    wipe_rdata_at_bound = 1'bx;
+    while (watch_on) begin
+      @(posedge ctl.clk);
+      if (wipe_lanes > 0) begin
+        int offset = int'(ctl.cycle - wipe_lane_cycle);
+        logic [7:0] regs = fault.secret_set;
+        regs[SECRET_RDATA_BIT] = 1'b0;
+        if (regs != 0) begin
+          wipe_regs_last = offset;
+          wipe_regs_seen |= regs;
+        end
+        if (offset > 0 && fault.secret_rows_set != 0) wipe_rows_last = offset;
+        if (offset == int'(rdata_bound)) wipe_rdata_at_bound = fault.secret_set[SECRET_RDATA_BIT];
+        if (wipe_first_write < 0 && env.nvm.vif.htrans === HTRANS_NONSEQ &&
+            env.nvm.vif.hwrite === 1'b1)
+          wipe_first_write = offset;
+      end
+      if (fault.kdf_last_lane === 1'b1) begin
+        wipe_lanes++;
+        wipe_lane_cycle = ctl.cycle;
+        fault.secret_watch = 1'b1;
+      end
     end
   endtask
 
