@@ -2,9 +2,13 @@
 
   // A netlist keeps none of the hierarchical names that the fault test forces or
   // reads, so this file stands in for the one in dv/top. It is found first through
-  // the include path. The wipe flag stays unknown, and a fault request stops the run.
+  // the include path. The wipe flag and the response peeks stay unknown, so that no
+  // check on them can pass here, and a fault request or a response watch stops the run.
   igp_fault_if fault (.clk(clk));
 
   always @(negedge clk) begin
+    fault.secret_set = 'x;
+    fault.kdf_last_lane = 1'bx;
     if (fault.served != fault.requests) $fatal(1, "fault requests need the RTL, not a netlist");
+    if (fault.secret_watch === 1'b1) $fatal(1, "response peeks need the RTL, not a netlist");
   end
