@@ -10,8 +10,9 @@ Not built or not run yet
 * Gate-level simulation runs without timing annotation. Only ``top_reconstruct``
   and the reset test run on the netlists (``make gate``, ``make gate-routed``),
   because the fault test reaches names that a netlist does not keep.
-* The kit's KLayout DRC and LVS decks are not run on the merged layout. DRC rests on
-  the router's own check (``make pnr``).
+* The kit's KLayout DRC deck has not been run in full on the merged layout (only its
+  front-end tables, on an earlier layout), and its LVS not at all. DRC rests on the
+  router's own check (``make pnr``).
 * The mutant table holds 28 rows, not 30. M06 and M08 left it when their lines
   were rewritten, and no later draw has added rows yet.
 * Later work of the requirements is not started: anti-aging writes, a
