@@ -46,8 +46,9 @@ it.
      - The vault is cleared in the first zeroize cycle, and nothing waits for the
        bus.
      - ``top_zeroize`` with zeroize in mid-burst under NVM wait states, and
-       ``top_fault``, which finds the vault empty 3 cycles after a forced fault. The
-       formal proof of the 64-cycle bound is planned.
+       ``top_fault``, which finds the vault empty 3 cycles after a forced fault.
+       ``make formal`` proves the bound (``vault_zeroize``: the vault is empty from
+       the second zeroize cycle) and the wiring of the clear (``zeroize_wiring``).
    * - DR-4
      - A fault that breaks the vault FSM's one-hot state raises the fatal alert,
        which requests zeroize, but the clear was a sequence of that same FSM.
@@ -100,7 +101,9 @@ it.
        first zeroize cycle until the wipe ends, and the vault takes no load while
        it is set.
      - ``top_zeroize`` (zeroize just before a derive writes its slot). Vault
-       assertions that no load happens while the flag is set.
+       assertions that no load happens while the flag is set. ``make formal``
+       (``vault_zeroize``) proves the vault empty under any inputs, and its cover task
+       reaches a derive whose key arrives in the first zeroize cycle.
    * - DR-10
      - The power-switch acknowledge is asynchronous. Sampled directly by the
        one-hot sequencer FSM it can set two state flops or none, raising a false
