@@ -54,6 +54,10 @@ Limits of the tests
   to the constant-time proofs.
 * The work RAM mux proof has no cover task, because no grant happens before the
   512-cycle wipe after reset ends.
+* ``top_zeroize_steps`` fails. A zeroize at some points of an enroll's digest
+  and of a reconstruct window fires assertions inside the helper manager and the
+  dispatcher, although every check at the ports passes. The
+  points are listed with the top-level known failures.
 * ``rtl/igp_sg13g2.f`` is not linted, because the lint tools have no model of the
   library's clock-gate cell. Only synthesis reads it.
 * The decoders' schedule assertions are proven at the small sizes only: RM(1,4),

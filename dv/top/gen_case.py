@@ -344,6 +344,51 @@ def case_window(case, args):
     case.set("win4.device", 0)
 
 
+# Zeroize points of the step sweeps: where the testbench writes ZEROIZE
+AT_READOUT = 1
+AT_TIE_WORD = 2
+AT_AFTER_TIE = 3
+AT_GAP_SIXTEENTH = 4
+AT_BEFORE_WRITE = 5
+AT_WINDOW_SIXTEENTH = 6
+AT_BEFORE_RESULT = 7
+AT_ENTROPY_WORD = 8
+
+# Enroll: the codeword and seed draws, the fifth readout, the majority pass, then
+# across the gap between the last tie word and the first NVM write (KDF end,
+# header, digest, HMAC, tag)
+ENROLL_POINTS = (
+    [(AT_ENTROPY_WORD, 3), (AT_ENTROPY_WORD, 8), (AT_ENTROPY_WORD, 9), (AT_READOUT, 5),
+     (AT_TIE_WORD, 88), (AT_AFTER_TIE, 4), (AT_AFTER_TIE, 16), (AT_AFTER_TIE, 48)]
+    + [(AT_GAP_SIXTEENTH, k) for k in range(2, 16, 2)]
+    + [(AT_BEFORE_WRITE, c) for c in (96, 48, 24, 12, 6)]
+)
+
+# Reconstruct: the mask codeword and seed draws, the readout, then across the
+# window (decode, KDF, HMAC, tag check)
+RECONSTRUCT_POINTS = (
+    [(AT_ENTROPY_WORD, 3), (AT_ENTROPY_WORD, 8), (AT_ENTROPY_WORD, 9), (AT_READOUT, 1)]
+    + [(AT_WINDOW_SIXTEENTH, k) for k in range(1, 16)]
+    + [(AT_BEFORE_RESULT, c) for c in (96, 48, 24, 12, 6, 2)]
+)
+
+
+DERIVE_START_POINTS = 9
+
+
+def zeroize_sweep(case, prefix, points, command):
+    """Fill a slot, start a command and zeroize it at each point."""
+    for index, (where, at) in enumerate(points):
+        name = f"{prefix}{index}"
+        case.set(f"{name}.where", where)
+        case.set(f"{name}.at", at)
+        case.reconstruct(f"{name}.recon")
+        case.derive(3, ROOT, EXPORTABLE | 3, name=f"{name}.slot")
+        command(f"{name}.run")
+        case.vault.zeroize()
+    case.set(f"{prefix}.points", len(points))
+
+
 def case_zeroize(case, args):
     case.device(0, 81, 0.15)
     case.enroll_offline("nvm")
@@ -384,6 +429,38 @@ def case_zeroize(case, args):
         case.reconstruct(f"z.sweep{index}")
         case.derive(2, ROOT, EXPORTABLE | 2, name=f"z.sweep{index}.derive")
         case.vault.zeroize()
+
+
+def case_zeroize_steps(case, args):
+    case.device(0, 82, 0.15)
+    case.enroll_offline("nvm")
+
+    # A reference enroll, then one zeroize in each enroll step. Every aborted enroll
+    # leaves the reference record in NVM and the model
+    case.enroll("ze.ref")
+    record = case.record
+
+    def aborted_enroll(name):
+        case.enroll(name)
+        case.record = record
+
+    zeroize_sweep(case, "ze", ENROLL_POINTS, aborted_enroll)
+
+    # One zeroize in each reconstruct step, then a last reconstruct
+    zeroize_sweep(case, "zr", RECONSTRUCT_POINTS, case.reconstruct)
+    case.reconstruct("zr.after")
+
+    # Two derives back to back, zeroized around the end of the first, where the
+    # second starts with its checks. Point 0 runs both to the end
+    for index in range(DERIVE_START_POINTS):
+        name = f"zd{index}"
+        case.reconstruct(f"{name}.recon")
+        case.derive(1, ROOT, EXPORTABLE | 1, name=f"{name}.first")
+        case.check_vault(f"{name}.first")
+        case.derive(2, ROOT, EXPORTABLE | 2, name=f"{name}.second")
+        case.check_vault(f"{name}.second")
+        case.vault.zeroize()
+    case.set("zd.points", DERIVE_START_POINTS)
 
 
 def case_wipe(case, args):
@@ -587,6 +664,9 @@ def case_fault(case, args):
     case.sideload(1, 1, name="after_recon.sideload")
 
 
+# Tests that draw more than the default entropy stream
+ENTROPY_WORDS = {"zeroize_steps": 8192}
+
 CASES = {
     "enroll": case_enroll,
     "reconstruct": case_reconstruct,
@@ -597,6 +677,7 @@ CASES = {
     "window": case_window,
     "zeroize": case_zeroize,
     "wipe": case_wipe,
+    "zeroize_steps": case_zeroize_steps,
     "reset": case_reset,
     "policy": case_policy,
     "agree": case_agree,
@@ -615,7 +696,7 @@ def main():
     args = parser.parse_args()
 
     os.makedirs(args.out, exist_ok=True)
-    words = max(4096, 10 * (args.count + args.drift) + 1024)
+    words = max(ENTROPY_WORDS.get(args.test, 4096), 10 * (args.count + args.drift) + 1024)
     case = Case(args.out, args.seed, words)
     print(f"gen: test {args.test} seed {args.seed}")
     CASES[args.test](case, args)

@@ -64,6 +64,7 @@ class igp_top_test;
       "window": test_window();
       "zeroize": test_zeroize();
       "wipe": test_wipe();
+      "zeroize_steps": test_zeroize_steps();
       "reset": test_reset();
       "policy": test_policy();
       "agree": test_agree();
@@ -485,6 +486,83 @@ class igp_top_test;
     zeroize_derive();
   endtask
 
+  // Zeroize in every step of an enroll and of a reconstruct
+  task test_zeroize_steps();
+    start_device(0);
+    load_record("nvm");
+    zeroize_enroll_steps();
+    zeroize_sweep("zr", OP_RECONSTRUCT);
+    do_reconstruct("zr.after");
+    zeroize_derive_start();
+  endtask
+
+  // Queue a derive behind another and zeroize from two cycles before the first
+  // result to six after it, so that some land in the second derive's checks
+  task zeroize_derive_start();
+    localparam int FIRST_OFFSET = -2;
+    int unsigned points = exp.get_int("zd.points");
+    int unsigned first_length = 0;
+    for (int unsigned i = 0; i < points; i++) begin
+      string name = $sformatf("zd%0d", i);
+      string first = {name, ".first"};
+      string second = {name, ".second"};
+      int unsigned push_cycle;
+      int unsigned write_cycle;
+      logic [31:0] data;
+      logic [31:0] result;
+      bit posted;
+      do_reconstruct({name, ".recon"});
+      env.write_label(exp.get({first, ".label"}));
+      push_check(first, OP_DERIVE, 3'(exp.get_int({first, ".slot"})), PARENT_ROOT,
+                 4'(exp.get_int({first, ".policy"})), 1'b0);
+      push_cycle = ctl.cycle;
+      env.write_label(exp.get({second, ".label"}));
+      push_check(second, OP_DERIVE, 3'(exp.get_int({second, ".slot"})), PARENT_ROOT,
+                 4'(exp.get_int({second, ".policy"})), 1'b0);
+
+      // The first point measures the first derive and lets both finish
+      if (i == 0) begin
+        wait_results(1);
+        first_length = env.irq_rise_cycle - push_cycle;
+        pop_check(first, OP_DERIVE, exp.get({first, ".status"}));
+        apb.write(REG_INTR_STATE, 32'h1 << INTR_RESULT);
+        wait_results(1);
+        pop_check(second, OP_DERIVE, exp.get({second, ".status"}));
+        apb.write(REG_INTR_STATE, 32'h1 << INTR_RESULT);
+        env.check_vault(second, exp.get({second, ".vault"}));
+        $display("[%0d] %s: first derive posted %0d cycles after its push", ctl.cycle, name,
+                 first_length);
+        zeroize(write_cycle);
+        zeroize_outcome(name, 0);
+        continue;
+      end
+
+      // Complete the ZEROIZE write around the cycle of the first derive's result
+      wait_cycle(push_cycle + first_length + FIRST_OFFSET + i - 1 - APB_WRITE_CYCLES);
+      zeroize(write_cycle);
+      wait_zeroize(name);
+      posted = env.irq_rise_cycle > push_cycle;
+      $display("[%0d] %s: zeroize written %0d cycles after the first derive's push, %s",
+               ctl.cycle, name, write_cycle - push_cycle,
+               posted ? "after its result" : "before its result");
+      if (posted)
+        igp_check::require($sformatf("%s: result posted %0d cycles after the zeroize write", name,
+                                     env.irq_rise_cycle - write_cycle),
+                           env.irq_rise_cycle <= write_cycle + 1);
+      apb.read_check({name, ": DISCARDED"}, REG_DISCARDED, posted ? 1 : 2);
+      env.check_vault(name, 32'h0);
+      if (posted) begin
+        pop_check(first, OP_DERIVE, exp.get({first, ".status"}));
+        apb.write(REG_INTR_STATE, 32'h1 << INTR_RESULT);
+      end
+      env.cycles(50);
+      apb.read(REG_STATUS, data);
+      igp_check::equal({name, ": results after the zeroize"}, igp_regs::res_count(data), 0);
+      apb.read(REG_RESULT, result);
+      igp_check::equal({name, ": RESULT after the zeroize"}, result[31], 1'b0);
+    end
+  endtask
+
   // Check the end of a zeroize: done raised, the vault empty, no result posted
   task automatic zeroize_outcome(string name, int unsigned discarded);
     logic [31:0] data;
@@ -708,6 +786,113 @@ class igp_top_test;
       apb.write(REG_INTR_STATE, 32'h7);
       apb.write(REG_ALERT_CLEAR, 32'hf);
     end
+  endtask
+
+  // Zeroize points of the step sweeps, as the case generator names them
+  localparam int unsigned AT_READOUT = 1;
+  localparam int unsigned AT_TIE_WORD = 2;
+  localparam int unsigned AT_AFTER_TIE = 3;
+  localparam int unsigned AT_GAP_SIXTEENTH = 4;
+  localparam int unsigned AT_BEFORE_WRITE = 5;
+  localparam int unsigned AT_WINDOW_SIXTEENTH = 6;
+  localparam int unsigned AT_BEFORE_RESULT = 7;
+  localparam int unsigned AT_ENTROPY_WORD = 8;
+  localparam int unsigned ENROLL_WORDS = 186;
+  localparam int unsigned DRAW_WORDS = 10;
+  localparam int unsigned APB_WRITE_CYCLES = 3;
+
+  // Gap from the last tie word to the first NVM write, and the window, both measured
+  int unsigned sweep_gap = 0;
+  int unsigned sweep_window = 0;
+
+  // A full enroll gives the gap that the enroll points are spread across
+  task zeroize_enroll_steps();
+    int unsigned first = env.nvm.log.size();
+    do_enroll("ze.ref");
+    sweep_gap = env.nvm.log[first].accept_cycle - env.ent.last_cycle;
+    $display("[%0d] ze.ref: first NVM write %0d cycles after the last tie word", ctl.cycle,
+             sweep_gap);
+    zeroize_sweep("ze", OP_ENROLL);
+  endtask
+
+  task automatic wait_entropy(int unsigned count);
+    int unsigned start = ctl.cycle;
+    while (env.ent.delivered < count) begin
+      @(posedge ctl.clk);
+      if (ctl.cycle - start > 100000) $fatal(1, "entropy word %0d never drawn", count);
+    end
+  endtask
+
+  // Refill a slot, start a command and zeroize it at each point of the list
+  task automatic zeroize_sweep(string prefix, logic [3:0] opcode);
+    int unsigned points = exp.get_int({prefix, ".points"});
+    int unsigned lengths[$];
+    for (int unsigned i = 0; i < points; i++) begin
+      string name = $sformatf("%s%0d", prefix, i);
+      string run = {name, ".run"};
+      int unsigned where = exp.get_int({name, ".where"});
+      int unsigned at = exp.get_int({name, ".at"});
+      int unsigned first = env.nvm.log.size();
+      int unsigned powerups;
+      int unsigned delivered;
+      int unsigned write_cycle;
+      int unsigned tie_cycle;
+      int unsigned last_beat;
+      string place;
+
+      // A root and one slot before the command
+      do_reconstruct({name, ".recon"});
+      if (exp.get({name, ".recon.status"}) == ST_OK) lengths.push_back(window_length(name, first));
+      if (lengths.size() > 0) sweep_window = lengths[0];
+      do_derive({name, ".slot"});
+
+      env.use_readout(run);
+      first = env.nvm.log.size();
+      powerups = env.puf.powerups;
+      delivered = env.ent.delivered;
+      push_check(run, opcode, 3'd0, 4'd0, 4'd0, 1'b0);
+      case (where)
+        AT_READOUT: begin
+          while (env.puf.powerups < powerups + at) @(posedge ctl.clk);
+          env.cycles(30);
+          place = $sformatf("in readout %0d", at);
+        end
+        AT_ENTROPY_WORD: begin
+          wait_entropy(delivered + at);
+          place = $sformatf("after entropy word %0d", at);
+        end
+        AT_TIE_WORD: begin
+          wait_entropy(delivered + DRAW_WORDS + at);
+          place = $sformatf("after tie word %0d", at);
+        end
+        AT_AFTER_TIE, AT_GAP_SIXTEENTH, AT_BEFORE_WRITE: begin
+          wait_entropy(delivered + ENROLL_WORDS);
+          tie_cycle = env.ent.last_cycle;
+          case (where)
+            AT_AFTER_TIE: wait_cycle(tie_cycle + at);
+            AT_GAP_SIXTEENTH: wait_cycle(tie_cycle + sweep_gap * at / 16);
+            default: wait_cycle(tie_cycle + sweep_gap - at - APB_WRITE_CYCLES);
+          endcase
+          place = $sformatf("%0d cycles after the last tie word of %0d", ctl.cycle - tie_cycle,
+                            sweep_gap);
+        end
+        AT_WINDOW_SIXTEENTH, AT_BEFORE_RESULT: begin
+          wait_beats(first, REC_WORDS);
+          last_beat = env.nvm.last_read_cycle;
+          if (where == AT_WINDOW_SIXTEENTH) wait_cycle(last_beat + sweep_window * at / 16);
+          else wait_cycle(last_beat + sweep_window - at - APB_WRITE_CYCLES);
+          place = $sformatf("%0d cycles into the window of %0d", ctl.cycle - last_beat,
+                            sweep_window);
+        end
+        default: $fatal(1, "%s: unknown zeroize point %0d", name, where);
+      endcase
+      zeroize(write_cycle);
+      if (opcode == OP_ENROLL && env.nvm.log.size() > first) place = {place, ", in the store"};
+      $display("[%0d] %s: zeroize %s", ctl.cycle, run, place);
+      zeroize_outcome(run, 1);
+      if (opcode == OP_ENROLL) load_record("ze.ref");
+    end
+    if (lengths.size() > 0) check_windows(prefix, lengths);
   endtask
 
   // Response wipe bounds of the interface specification, in cycles after the one in
