@@ -176,10 +176,11 @@ module igp_rec_reader
   assign o_busy = hold_r || inflight_r || rewind_r;
 
 `ifndef SYNTHESIS
-  // Requests hold until granted, the buffer never overflows or underflows
+  // Requests hold until granted, the buffer never overflows or underflows. A clear
+  // drops the request in the next cycle, so a clear cycle starts no hold check.
   a_req_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      o_ram_req && !i_ram_gnt |=> o_ram_req && $stable(
+      o_ram_req && !i_ram_gnt && !i_clear |=> o_ram_req && $stable(
       o_ram_addr
   ));
   a_no_overflow :

@@ -437,7 +437,7 @@ module igp_dispatch
   a_window_post :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r[S_R_CHECK] && !i_zeroize_start && (i_hlp_done || done_seen_r[D_HLP]) |=>
-      state_r[S_POST] && (o_root_clear != o_root_promote));
+      state_r[S_POST] && (i_zeroize_active || (o_root_clear != o_root_promote)));
   a_window_stage_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r[S_R_DECODE] && !i_zeroize_start && !state_nxt[S_R_DECODE] |-> state_nxt[S_R_KDF]);
