@@ -54,10 +54,6 @@ Limits of the tests
   to the constant-time proofs.
 * The work RAM mux proof has no cover task, because no grant happens before the
   512-cycle wipe after reset ends.
-* ``top_zeroize_steps`` fails. A zeroize at some points of an enroll's digest
-  and of a reconstruct window fires assertions inside the helper manager and the
-  dispatcher, although every check at the ports passes. The
-  points are listed with the top-level known failures.
 * ``rtl/igp_sg13g2.f`` is not linted, because the lint tools have no model of the
   library's clock-gate cell. Only synthesis reads it.
 * The decoders' schedule assertions are proven at the small sizes only: RM(1,4),
@@ -75,10 +71,10 @@ Limits of the tests
 * No test reaches the ``default`` arm of the dispatcher's state decoder, which only
   a corrupted state reaches (the fault test corrupts the state copy, not the
   state).
-* Only the register unit test, with behavioural units behind the dispatcher, starts
-  a zeroize in every enroll and reconstruct step. At the top level a zeroize is
-  started only in idle, in an enroll readout and store, in a reconstruct fetch and
-  decode, and in a derive run.
+* ``top_zeroize_steps`` times its zeroize points from port events and a reference
+  run, so nothing at the ports confirms which internal step each one meets. The
+  register unit test, with behavioural units behind the dispatcher, and the
+  ``zeroize_cg`` cover points show the steps.
 * The vault has no unit test of its own. It is covered by the top-level tests and
   its assertions.
 * The top-level testbench checks the number of entropy words drawn only for commands

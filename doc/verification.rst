@@ -145,6 +145,9 @@ Features
        (vault empty within 64 cycles, ``DISCARDED`` 5, result queue kept), in an
        enroll write burst (the burst ends with zero data), in a fetch read burst,
        and a sweep of zeroizes a few cycles before a derive writes its slot.
+       ``top_zeroize_steps``: a zeroize in each step of an enroll and of a
+       reconstruct, at 21 points across the timed window, and around the result of
+       a derive with a second derive queued.
        ``regs``: a second request ignored, a zeroize inside the timed window, a
        zeroize in each enroll and reconstruct step and in a derive (no later step
        starts, no result, ``DISCARDED`` 1), a sweep of zeroizes across the start of
