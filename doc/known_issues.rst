@@ -13,8 +13,6 @@ Not built or not run yet
 * The kit's KLayout DRC deck has not been run in full on the merged layout (only its
   front-end tables, on an earlier layout), and its LVS not at all. DRC rests on the
   router's own check (``make pnr``).
-* The mutant table holds 28 rows, not 30. M06 and M08 left it when their lines
-  were rewritten, and no later draw has added rows yet.
 * Later work of the requirements is not started: anti-aging writes, a
   ring-oscillator input, a duplicated decoder, masking through the Keccak unit,
   generalized concatenated codes and an attestation key pair.
