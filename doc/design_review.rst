@@ -169,6 +169,7 @@ it.
        Unit assertions check that a clear zeroes those registers, the work RAM
        asserts that a ranged wipe writes every row of its range, and the top level
        asserts both bounds and that no NVM write starts during the wipe.
-     - ``top_wipe`` (*planned*) checks every register and row of the design
-       guide's secret state table against the bounds in the interface
-       specification. Until then the assertions run in every top-level test.
+     - ``top_wipe`` checks every register and row of the design guide's secret
+       state table against the bounds in the interface specification, in an enroll
+       and in a reconstruct that passes and one that fails its tag. It failed on
+       the RTL before the fix. The assertions run in every top-level test.
