@@ -842,3 +842,71 @@ Command and result queues (``queue_order``)
 
 Mutants
 -------
+
+The mutant table ``dv/mutants/table.csv`` holds 30 deliberate test bugs. Each is a
+one-line fault that ``make mutants`` plants in a copy of the committed tree, never in
+the product, and each row names the test that must catch it. ``draw.py`` drew the
+lines once with ``shuf`` and a fixed random source, half from control logic
+(decisions, state, counters and handshakes) and half from the rest, and took each
+fault from a fixed operator list. Later draws only add rows, and a row leaves the
+table only when its line is gone or it does not build. ``dv/mutants/README.rst``
+keeps the history of every row that left, moved or survived.
+
+A row counts as caught only when its test builds and then fails on a check, an
+assertion or the testbench's cycle watchdog. A build error or a wall-clock time-out
+catches nothing. At most two rows may be waived, each with its reason in the table.
+
+.. list-table:: Mutants (``make mutants``)
+   :header-rows: 1
+
+   * - Unit folder
+     - Control rows
+     - Data rows
+     - Tests
+   * - ``alert``
+     - 1
+     - 1
+     - ``regs``
+   * - ``common``
+     - 1
+     - 2
+     - ``top_reconstruct``, ``wram_macro``
+   * - ``encoder``
+     - 0
+     - 2
+     - ``encoder``
+   * - ``enroll``
+     - 3
+     - 6
+     - ``enroll``
+   * - ``helper``
+     - 0
+     - 1
+     - ``helper``
+   * - ``keccak``
+     - 2
+     - 0
+     - ``keccak``
+   * - ``regs``
+     - 6
+     - 0
+     - ``regs``
+   * - ``rmdec``
+     - 1
+     - 1
+     - ``rmdec``
+   * - ``rsdec``
+     - 1
+     - 1
+     - ``rsdec``
+   * - ``vault``
+     - 0
+     - 1
+     - ``top_policy``
+
+``make mutants`` catches 28 of the 30 rows. M15 and M22 survive and are waived as equivalent. M15 leaves two done
+bits of the dispatcher set for one more cycle, into the posting state, which reads
+neither of them. M22 changes a flag of the alert controller that never decides the
+end of a zeroize, because the work RAM raises its wipe flag in the cycle after the
+zeroize starts. Neither was proved equivalent by a tool: an equivalence run on M15
+with the dispatcher alone left its state free and did not finish the proof.

@@ -1,5 +1,7 @@
 # Igil-PUF
 
+Release 1.0.
+
 Igil-PUF is an SRAM-PUF root-key generator and key vault for a 130 nm secure
 element, written in SystemVerilog. It turns the power-up state of a 5,632-bit PUF
 SRAM into a 256-bit root key with a code-offset fuzzy extractor, decodes in a fixed
@@ -41,6 +43,9 @@ and derives eight purpose-bound keys that leave the block only on sideload ports
   tie bits, and 2-bit reliability classes symmetric about the tie count.
 - Response kept in two Boolean shares from the SRAM port to the Keccak input. The
   decoder only sees the response masked by a random codeword.
+- Response wipe: once the KDF has absorbed the response, every register copy of it,
+  its shares, counts and codewords, and every work RAM row that held them, read zero
+  within a bound the specification gives.
 - Helper record with header, offset, classes and a 224-bit HMAC-SHA3-256 tag. A
   record that fails its tag gives an error, never a key.
 - Key vault with eight slots, per-slot policy (port, exportable, lock), derive by
@@ -49,54 +54,72 @@ and derives eight purpose-bound keys that leave the block only on sideload ports
 - Power handshake with a synchronizer and timeouts, health tests on every readout,
   AHB burst retry on ERROR, sticky alerts, one-hot FSM checks with duplicated
   dispatcher and vault state.
-- A clock gate per unit. The PUF SRAM is powered only during a readout.
+- APB read data, ready and error driven from registers.
+- A clock gate per unit, mapped onto the library's integrated clock gate for
+  synthesis and layout. The PUF SRAM is powered only during a readout.
 
-The specification is [doc/interface.rst](doc/interface.rst). The internal design is
-in [doc/design.rst](doc/design.rst), the design review in
-[doc/design_review.rst](doc/design_review.rst), and the reliability figures in
-[doc/reliability.rst](doc/reliability.rst). Software uses
-[sw/igp_regs.h](sw/igp_regs.h).
+The [interface specification](doc/interface.rst) is the reference for ports,
+registers and behaviour. The [design guide](doc/design.rst) describes the inside,
+the [design review](doc/design_review.rst) keeps the review findings and their
+tests, the [verification guide](doc/verification.rst) holds the test plan, cover
+points, coverage, formal proofs and mutants, and the
+[reliability analysis](doc/reliability.rst) the failure-probability figures.
+Synthesis, layout, equivalence and gate-level runs are described in
+[syn/README.rst](syn/README.rst). Software uses [sw/igp_regs.h](sw/igp_regs.h).
 
 ## Using the repository
 
 ```
-make lint      # Verilator -Wall and slang on each shipped file list
-make elab      # structural read of the whole design: no latch, loop, undriven or multiply driven net
-make test      # every unit and top-level test, in the simulator and in Verilator
-make mutants   # deliberate one-line RTL faults of the units listed in dv/mutants/enabled.txt
+make lint       # Verilator -Wall and slang on each shipped file list
+make elab       # structural read of the whole design: no latch, loop, undriven or multiply driven net
+make test       # every unit and top-level test, in the simulator and in Verilator
+make coverage   # line, branch and cover-point coverage in Verilator over every test
+make formal     # SymbiYosys proofs at small and full sizes
+make mutants    # deliberate one-line RTL faults, each against its test
+make synth      # synthesis and timing at the slow and fast corners (not in CI)
+make pnr        # synthesis and layout of the whole block (not in CI)
+make eqcheck    # synthesized and routed netlists against the RTL (not in CI)
+make gate       # gate-level simulation of the synthesized netlist (not in CI)
 ```
 
-`.ci/run` installs the Python packages into `build/venv` and runs these targets. The
-team's own simulator and synthesis tool are reached only through `tools/`, which
-also lists their versions ([tools/README.rst](tools/README.rst)). Python packages are
-listed in `dv/requirements.txt`.
+`.ci/run` installs the Python packages into `build/venv` and runs lint, elab, test,
+coverage, formal and mutants. The team's own simulator, synthesis, layout and
+equivalence tools are reached only through `tools/`, which also lists their
+versions ([tools/README.rst](tools/README.rst)). Python packages are listed in
+`dv/requirements.txt`.
 
-The RTL file list for the whole block is `rtl/igp.f` and the top module is
-`igp_top`. The work RAM uses a behavioural model unless `IGP_SRAM_MACRO` is defined,
-which selects the IHP SG13G2 512 x 64 SRAM macro.
+The RTL file list for simulation is `rtl/igp.f` and the top module is `igp_top`.
+The work RAM uses a behavioural model and the clock gate a latch model there.
+`rtl/igp_sg13g2.f` selects the IHP SG13G2 512 x 64 SRAM macro and the library's
+clock gate for synthesis and layout.
 
 ## Measured results
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Reconstruction failure probability at mean p_b 0.15 | at most 1e-9 | 6.5e-20 (no RM symbol error in 20,000 symbols, 95% bound 3/20,000) | `make py-reliability` |
-| Timed window, last record beat to posted result | at most 6,000 cycles, constant | 3,287 cycles for every response, record and outcome tried | `make run-top_window` |
-| Idle flop toggles over 10,000 cycles | under 5% | 0 of 15,486 flop bits | `make py-idle_power` |
-| RTL and model agreement | 500 responses at p_b 0.22 | 500 at 0.22 and 250 drifted responses, every status and key equal | `make run-top_agree` |
+| Timed window, last record beat to posted result | at most 6,000 cycles, constant | 3,292 cycles for every response, record and outcome tried | `make run-top_window` |
+| Window of every agreement reconstruct | one length, at most 6,000 cycles | 3,292 cycles in all 750 | `make run-top_agree` |
+| RTL and model agreement | 500 responses at p_b 0.22 | 500 at 0.22 and 250 drifted to mean p_b 0.36, every status and key equal. First pass at GMD trial 0 to 3 in 552, 28, 12 and 6 responses, 152 decodes wrong and ended `ERR_TAG`, as the model says | `make run-top_agree` |
+| Idle flop toggles over 10,000 cycles | under 5% | 0 of 15,761 flop bits | `make py-idle_power` |
+| Response wipe after the KDF | within the specified bound | RECONSTRUCT registers 3, rows 179 cycles; ENROLL registers 6, rows 250 cycles at most | `make run-top_wipe` |
 | RM decoder throughput | 56 cycles per symbol | 56 cycles, back to back | `make run-rmdec` |
 | GMD sequencer, last symbol to done | constant, inside the window | 361 cycles, constant | `make run-gmd` |
-| Setup slack at 12.5 ns, slow corner, before layout | not negative | 0.07 ns (layout estimate), 93,642 cells | `make synth` |
+| Line and branch coverage of the RTL | at least 90% each | lines 421 of 428 (98.4%), branches 752 of 752 (100%), 107 of 107 cover points hit | `make coverage` |
+| Formal proofs | every proof passes | 24 proof tasks in 12 proofs pass: constant time of the RM decoder, RS decoder and GMD sequencer (induction, small and full size), vault zeroize, sideload arbiter, queues, work RAM mux, AHB manager, APB read data, helper write data, and the key cone and zeroize wiring checks | `make formal` |
+| Mutants | 30 rows, caught or waived (at most two) | 28 of 30 caught by their tests, M15 and M22 waived as equivalent with their reasons (15 rows in control logic) | `make mutants` |
+| Synthesis, slow corner, before layout | setup not negative | 93,637 cells, setup slack 0.16 ns (layout estimate), 11 clock gates, no latch | `make synth` |
+| Layout of the whole block, slow and fast corners | all nets routed, no DRC violation, no negative slack | 120,627 nets routed, 0 DRC violations; setup 0.259 and 1.384 ns, hold 0.643 and 0.143 ns | `make pnr` |
+| Equivalence of netlists and RTL | proved | synthesized and routed netlists equivalent | `make eqcheck` |
+| Gate-level simulation | one top-level test, known control outputs from X | `top_reconstruct` passes; every control output known after reset | `make gate` |
 
-The mutant table holds 29 deliberate one-line test bugs across all units. `make
-mutants` catches 27 of them, and the other two are waived as equivalent with their
-reasons in `dv/mutants/table.csv`.
-
-`make synth` is not part of CI. It meets setup at both corners before layout, and
-hold is left to layout (see [syn/README.rst](syn/README.rst)).
+The block was laid out whole, not at reduced size or unit by unit. `make synth`,
+`make pnr`, `make eqcheck` and `make gate` are not part of CI.
 
 ## Known issues
 
-The full list, with reasons, is [doc/known_issues.rst](doc/known_issues.rst). In
-short: the formal proofs, coverage measurement, place and route and equivalence
-checks are not done yet, `ERR_DECODE` cannot occur with the four GMD trials, and the
-clock gate is not yet mapped onto the library's gate cell.
+The full list, with reasons, is in [doc/known_issues.rst](doc/known_issues.rst). In
+short: `ERR_DECODE` cannot occur with the four GMD trials, the kit's own DRC and LVS
+decks are not run on the layout, gate-level simulation runs without timing
+annotation, the share mask generator is not a cryptographic generator, and some
+proofs run at small sizes only or leave parts out, as the verification guide says.
