@@ -103,16 +103,16 @@ EQ_OUT = $(BUILD)/eq
 EQ_BUDGET_S ?= 3600
 EQ_ROUTED = $(PNR_RESULTS)/6_final.v
 
-.PHONY: eqcheck eqcheck-ref eqcheck-synth eqcheck-routed
+.PHONY: equiv equiv-ref equiv-synth equiv-routed
 
-eqcheck: eqcheck-synth eqcheck-routed
+equiv: equiv-synth equiv-routed
 
-eqcheck-ref:
+equiv-ref:
 	@rm -rf $(EQ_OUT)/ref; mkdir -p $(EQ_OUT)/ref
-	@echo "eqcheck-ref: writing the reference of igp_top"
+	@echo "equiv-ref: writing the reference of igp_top"
 	@$(SYN_TOOL) ref --top igp_top $(addprefix --lib ,$(PNR_SLOW_LIBS)) -f $(PNR_FLIST) \
 	  -o $(EQ_OUT)/ref/ref.v --findings $(EQ_OUT)/ref/findings.txt > $(EQ_OUT)/ref/ref.log 2>&1 \
-	  || { tail -n 20 $(EQ_OUT)/ref/ref.log; echo "eqcheck-ref: FAIL"; exit 1; }
+	  || { tail -n 20 $(EQ_OUT)/ref/ref.log; echo "equiv-ref: FAIL"; exit 1; }
 
 # One proof: $(1) name, $(2) netlist. The checker runs in its own folder with every
 # input copied one folder below, because it refuses links and inputs beside it.
@@ -143,8 +143,8 @@ define EQ_PROOF
 	  if [ $$rc -eq 0 ]; then echo "$(1): PASS"; else tail -n 20 run.log; echo "$(1): FAIL (exit $$rc)"; exit 1; fi
 endef
 
-eqcheck-synth: eqcheck-ref
-	$(call EQ_PROOF,eqcheck-synth,$(PNR_SYN)/igp_top.v)
+equiv-synth: equiv-ref
+	$(call EQ_PROOF,equiv-synth,$(PNR_SYN)/igp_top.v)
 
-eqcheck-routed: eqcheck-ref
-	$(call EQ_PROOF,eqcheck-routed,$(EQ_ROUTED))
+equiv-routed: equiv-ref
+	$(call EQ_PROOF,equiv-routed,$(EQ_ROUTED))
