@@ -78,7 +78,7 @@ make formal     # SymbiYosys proofs at small and full sizes
 make mutants    # deliberate one-line RTL faults, each against its test
 make synth      # synthesis and timing at the slow and fast corners (not in CI)
 make pnr        # synthesis and layout of the whole block (not in CI)
-make eqcheck    # synthesized and routed netlists against the RTL (not in CI)
+make equiv      # synthesized and routed netlists against the RTL (not in CI)
 make gate       # gate-level simulation of the synthesized netlist (not in CI)
 ```
 
@@ -110,11 +110,11 @@ clock gate for synthesis and layout.
 | Mutants | 30 rows, caught or waived (at most two) | 28 of 30 caught by their tests, M15 and M22 waived as equivalent with their reasons (15 rows in control logic) | `make mutants` |
 | Synthesis, slow corner, before layout | setup not negative | 93,637 cells, setup slack 0.16 ns (layout estimate), 11 clock gates, no latch | `make synth` |
 | Layout of the whole block, slow and fast corners | all nets routed, no DRC violation, no negative slack | 120,627 nets routed, 0 DRC violations; setup 0.259 and 1.384 ns, hold 0.643 and 0.143 ns | `make pnr` |
-| Equivalence of netlists and RTL | proved | synthesized and routed netlists equivalent | `make eqcheck` |
+| Equivalence of netlists and RTL | proved | synthesized and routed netlists equivalent | `make equiv` |
 | Gate-level simulation | one top-level test, known control outputs from X | `top_reconstruct` passes; every control output known after reset | `make gate` |
 
 The block was laid out whole, not at reduced size or unit by unit. `make synth`,
-`make pnr`, `make eqcheck` and `make gate` are not part of CI.
+`make pnr`, `make equiv` and `make gate` are not part of CI.
 
 ## Known issues
 
