@@ -382,8 +382,8 @@ instances and tests that reach them.
      - 10 of 10
      -
    * - ``common``
-     - 31 of 31
-     - 62 of 62
+     - 34 of 34
+     - 64 of 64
      -
    * - ``encoder``
      - 22 of 22
@@ -411,7 +411,7 @@ instances and tests that reach them.
      -
    * - ``regs``
      - 78 of 85
-     - 128 of 128
+     - 132 of 132
      - The six arms of ``unit_error`` in ``igp_dispatch_seq`` (see below) and the
        ``default`` arm of the dispatcher state decoder, which only a corrupted state
        reaches
@@ -432,8 +432,8 @@ instances and tests that reach them.
      - 40 of 40
      -
    * - Whole block
-     - 421 of 428 (98.4%)
-     - 752 of 752 (100%)
+     - 424 of 431 (98.4%)
+     - 758 of 758 (100%)
      -
 
 Verilator 5.052 never counts a ``case`` arm that ends in ``return``. The function

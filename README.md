@@ -102,10 +102,10 @@ clock gate for synthesis and layout.
 | Window of every agreement reconstruct | one length, at most 6,000 cycles | 3,292 cycles in all 750 | `make run-top_agree` |
 | RTL and model agreement | 500 responses at p_b 0.22 | 500 at 0.22 and 250 drifted to mean p_b 0.36, every status and key equal. First pass at GMD trial 0 to 3 in 552, 28, 12 and 6 responses, 152 decodes wrong and ended `ERR_TAG`, as the model says | `make run-top_agree` |
 | Idle flop toggles over 10,000 cycles | under 5% | 0 of 15,761 flop bits | `make py-idle_power` |
-| Response wipe after the KDF | within the specified bound | RECONSTRUCT registers 3, rows 179 cycles; ENROLL registers 6, rows 250 cycles at most | `make run-top_wipe` |
+| Response wipe after the last response lane of the KDF | registers and rows zero within the bounds of the specification | reconstruct: registers zero from cycle 3, rows from cycle 179; enroll: 6 and 250, and the first NVM write at cycle 1,070 | `make run-top_wipe` |
 | RM decoder throughput | 56 cycles per symbol | 56 cycles, back to back | `make run-rmdec` |
 | GMD sequencer, last symbol to done | constant, inside the window | 361 cycles, constant | `make run-gmd` |
-| Line and branch coverage of the RTL | at least 90% each | lines 421 of 428 (98.4%), branches 752 of 752 (100%), 107 of 107 cover points hit | `make coverage` |
+| Line and branch coverage of the RTL | at least 90% each | lines 424 of 431 (98.4%), branches 758 of 758 (100%), 107 of 107 cover points hit | `make coverage` |
 | Formal proofs | every proof passes | 24 proof tasks in 12 proofs pass: constant time of the RM decoder, RS decoder and GMD sequencer (induction, small and full size), vault zeroize, sideload arbiter, queues, work RAM mux, AHB manager, APB read data, helper write data, and the key cone and zeroize wiring checks | `make formal` |
 | Mutants | 30 rows, caught or waived (at most two) | 28 of 30 caught by their tests, M15 and M22 waived as equivalent with their reasons (15 rows in control logic) | `make mutants` |
 | Synthesis, slow corner, before layout | setup not negative | 93,637 cells, setup slack 0.16 ns (layout estimate), 11 clock gates, no latch | `make synth` |
