@@ -23,7 +23,8 @@ From the first rising clock edge with ``i_rst_n`` low until reset ends:
 * ``o_pready`` is low (it is low in every cycle with ``i_rst_n`` low), so an APB
   access started during reset waits and completes after reset like any other
   access.
-* ``o_htrans`` is IDLE, ``o_puf_pwr_req``, ``o_puf_cs`` and ``o_ent_req`` are low.
+* ``o_htrans`` is IDLE, ``o_puf_pwr_req``, ``o_puf_cs``, ``o_puf_we`` and
+  ``o_ent_req`` are low, and ``o_puf_wdata`` is zero.
 * ``o_sl_ack`` and ``o_sl_err`` are low and ``o_sl_key`` is zero on every port.
 * ``o_irq``, ``o_alert_fatal`` and ``o_alert_recov`` are low.
 
@@ -131,15 +132,23 @@ Ports
    * - ``o_puf_cs``
      - out
      - 1
-     - PUF SRAM read enable
+     - PUF SRAM access enable, read or write
+   * - ``o_puf_we``
+     - out
+     - 1
+     - PUF SRAM write enable, high only with ``o_puf_cs``
    * - ``o_puf_addr``
      - out
      - 8
      - PUF SRAM word address (0 to 175)
+   * - ``o_puf_wdata``
+     - out
+     - 32
+     - PUF SRAM write data, zero in every cycle without a write
    * - ``i_puf_rdata``
      - in
      - 32
-     - PUF SRAM read data, one cycle after ``o_puf_cs``
+     - PUF SRAM read data, one cycle after a read
    * - ``o_puf_pwr_req``
      - out
      - 1
@@ -242,26 +251,101 @@ recoverable alert.
 PUF SRAM and power switch
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The PUF SRAM is powered only during a readout. The power handshake is four-phase:
+The PUF SRAM is powered only during a readout. Its port makes at most one access
+per cycle: a read when ``o_puf_cs`` is high and ``o_puf_we`` is low, a write when
+both are high. A write takes effect at the clock edge that ends its cycle. Read
+data are on ``i_puf_rdata`` in the cycle after the read. ``o_puf_we`` is high only
+together with ``o_puf_cs``, and ``o_puf_wdata`` is zero in every cycle without a
+write. All four outputs are driven from registers.
 
-1. ``o_puf_pwr_req`` rises.
+A readout runs as follows:
+
+1. ``o_puf_pwr_req`` rises, once the off-time of the previous power-down has
+   passed (see Off-time).
 2. ``i_puf_pwr_ack`` rises. It is asynchronous to ``i_clk`` and passes through a
    two-flop synchronizer before any logic uses it.
 3. The block waits ``PWR_SETTLE`` cycles after the synchronized acknowledge and
-   reads words 0 to 175 in address order, at most one address per cycle.
-   ``o_puf_cs`` is high in each address cycle and ``i_puf_rdata`` is sampled one
-   cycle later. The SRAM holds its power-up state while it is powered, so the
-   block may pause between addresses.
-4. ``o_puf_pwr_req`` falls in the cycle after the last read data is sampled.
-5. ``i_puf_pwr_ack`` falls. The block then waits ``PWR_OFF`` cycles before the
-   readout counts as finished and the next power-up may begin.
+   reads words 0 to 175 in address order. ``i_puf_rdata`` is sampled in the cycle
+   after each read. The SRAM holds its power-up state while it is powered, so the
+   block may pause between reads.
+4. With ``AGE_CTRL.enable`` set, every word is written back with its complement and
+   the request is held for the dwell (see Anti-aging writes). With it clear, no
+   word is written.
+5. ``o_puf_pwr_req`` falls, at the end of the dwell with anti-aging on, and in the
+   cycle after the last read data is sampled with anti-aging off.
+6. ``i_puf_pwr_ack`` falls. The readout is finished once the synchronized
+   acknowledge has been low for ``PWR_OFF`` cycles.
 
 If the synchronized acknowledge does not rise within ``PWR_TIMEOUT`` cycles of the
-request, the request is dropped and the command fails with ``ERR_POWER``. If it
-does not fall within ``PWR_TIMEOUT`` cycles of the request falling, the command
-also fails with ``ERR_POWER``. Both raise the recoverable alert. A power-up starts
-only while the synchronized acknowledge is low, and waits for it with the same
-timeout.
+request, the request is dropped and the command fails with ``ERR_POWER``. No word is
+then read or written. If it does not fall within ``PWR_TIMEOUT`` cycles of the
+request falling, the command also fails with ``ERR_POWER``. Before a power-up the
+block waits for the off-time, and if the synchronized acknowledge is seen high in
+``PWR_TIMEOUT`` cycles of that wait, the command fails with ``ERR_POWER`` without
+raising the request. Each of these raises the recoverable alert.
+
+Anti-aging writes
+^^^^^^^^^^^^^^^^^
+
+A cell that holds its power-up value while powered ages toward the opposite value,
+so its preference weakens and the response drifts away from the enrolled one over
+the life of the part. A cell that holds the complement ages toward its own
+preference instead. With ``AGE_CTRL.enable`` set, the block therefore writes the
+complement of every word back during the readout and keeps the SRAM powered until
+every cell has held its complement at least as long as it held its power-up value.
+
+Word k is written in the cycle after its read data are sampled. In that cycle
+``o_puf_cs`` and ``o_puf_we`` are high, ``o_puf_addr`` is k and ``o_puf_wdata`` is
+the bitwise complement of the ``i_puf_rdata`` sampled for word k. No read is made in
+a write cycle, so reads and writes interleave, and every word is written exactly
+once per readout, in address order. The writes run whatever the data and whatever
+the health result, so a failing readout takes as long as a passing one.
+
+Let W be the cycle in which word 175 is written and H the number of cycles from the
+first cycle in which ``o_puf_pwr_req`` is high up to W, both included. After W the
+request stays high for exactly H + ``AGE_CTRL.dwell`` cycles and falls in cycle
+W + H + dwell + 1, so it is high for 2H + dwell cycles in all. The supply of the
+SRAM rises after the request and every word is written at or before W, so every
+cell held its power-up value for at most H cycles and holds its complement for at
+least H + dwell cycles.
+
+H is at most ``PWR_TIMEOUT`` + ``PWR_SETTLE`` + 3 + R, where R is the number of
+cycles from the first read to the last write. R depends only on how fast the words
+are taken up. In an enroll the enrollment engine takes a pair of words in at most
+ten cycles, and in a reconstruct the share stores have the work RAM to themselves,
+so R is below 1,024 and H below 132,100. H + dwell is therefore below 197,635. The
+block keeps H and the dwell in 18-bit counters (up to 262,143), which cannot
+overflow for any register values.
+
+A rising-acknowledge timeout writes nothing. A zeroize or a reset drops the request
+and ends the writes at once, and ``o_puf_cs`` and ``o_puf_we`` are low from the
+first cycle of reset.
+
+A readout word is held unmasked in exactly two registers: the raw capture register,
+which feeds the health tests and the share split, and the write data register that
+drives ``o_puf_wdata``. Each holds the word for one cycle and is zero otherwise.
+Their transitions expose the Hamming weight of every word, as the known issues
+describe.
+
+Off-time
+^^^^^^^^
+
+With the complement written, an SRAM that is powered up again before it has lost
+its contents returns data pulled toward the complement, and the decode fails. After
+every fall of ``o_puf_pwr_req``, whatever its cause (the end of a readout, a
+falling-acknowledge timeout, a zeroize or a reset), the request rises again only
+once the synchronized acknowledge has been low, with the request low, for
+``PWR_OFF`` consecutive cycles. The count is kept through a zeroize. Reset restarts
+it, so the first rise after reset waits the same with ``PWR_OFF`` at its reset
+value of 256 cycles unless software has written another value.
+
+The reset value assumes that no cell of the PUF SRAM keeps a written value longer
+than 2.5 us (200 cycles) after the acknowledge falls, which a power switch that
+clamps the array supply to ground when it is off provides. For a macro that retains
+its contents longer, software must write ``PWR_OFF`` with a larger value before the
+first command after every reset. A reset that interrupts a readout is then still
+covered by the reset value only, so such a macro needs this block built with a
+larger ``PWR_OFF`` reset value.
 
 Entropy
 ~~~~~~~
@@ -418,6 +502,12 @@ Every register is 32 bits wide. Unlisted bits read as zero. The C header
      - RO
      - 0
      - [4s+3:4s] policy of slot s, zero for an empty slot
+   * - 0x050
+     - ``AGE_CTRL``
+     - RW
+     - 0x00000001
+     - [0] enable, anti-aging writes and dwell; [31:16] dwell, extra cycles the
+       request is held after the writes
    * - 0x060 to 0x07C
      - ``LABEL0`` to ``LABEL7``
      - RW
@@ -426,8 +516,9 @@ Every register is 32 bits wide. Unlisted bits read as zero. The C header
        32i+31 to 32i
 
 The configuration registers are ``NVM_BASE``, ``BUS_RETRY``, ``PWR_TIMEOUT``,
-``PWR_SETTLE``, ``PWR_OFF``, ``HEALTH_HW`` and ``HEALTH_STUCK``. They can be
-written only while no command runs. No register returns a key, response, one-count,
+``PWR_SETTLE``, ``PWR_OFF``, ``HEALTH_HW``, ``HEALTH_STUCK`` and ``AGE_CTRL``. They
+can be written only while no command runs, so every readout of one command, the 16
+of an enroll included, runs with the same values. No register returns a key, response, one-count,
 share, decoder value or Keccak state bit.
 
 ``INTR_STATE.result`` is set when a result is posted, ``zeroize_done`` when a
@@ -514,6 +605,10 @@ The ``policy`` field holds [1:0] consumer port, [2] exportable and [3] lock.
    * - 0x0A
      - ``ERR_LOCKED``
      - Command refused after LOCK
+   * - 0x0B
+     - ``ERR_FAULT``
+     - A unit reported a status outside its defined set, which only a hardware
+       fault gives
 
 A command refused with ``ERR_LOCKED`` changes nothing. A reconstruct that runs
 first clears the root key. It ends with ``OK`` and a valid root key,
@@ -563,7 +658,7 @@ An enroll or reconstruct wipes the response as soon as the KDF has absorbed it.
 Take the cycle in which the Keccak unit accepts the last of the 88 response lanes
 as cycle 0. From the cycle in the table on, every register copy of the response r,
 its shares, its one-counts, the codeword c, the mask codeword c_m and the decoded
-word reads zero, and so does every work RAM row that held shares or counts. The
+word reads zero (the PUF raw capture and write data registers included), and so does every work RAM row that held shares or counts. The
 work RAM's read data register is zeroed one cycle after the rows.
 
 .. list-table::

@@ -25,7 +25,9 @@ module tb_igp_reset_x;
   logic hmastlock;
   logic [31:0] hwdata;
   logic puf_cs;
+  logic puf_we;
   logic [PUF_ADDR_W-1:0] puf_addr;
+  logic [PUF_WORD_W-1:0] puf_wdata;
   logic puf_pwr_req;
   logic ent_req;
   logic [NUM_PORTS-1:0] sl_ack;
@@ -62,7 +64,9 @@ module tb_igp_reset_x;
       .i_hready     (1'b1),
       .i_hresp      (1'b0),
       .o_puf_cs     (puf_cs),
+      .o_puf_we     (puf_we),
       .o_puf_addr   (puf_addr),
+      .o_puf_wdata  (puf_wdata),
       .i_puf_rdata  ('0),
       .o_puf_pwr_req(puf_pwr_req),
       .i_puf_pwr_ack(1'b0),
@@ -80,7 +84,7 @@ module tb_igp_reset_x;
   );
 
   // Control outputs and their names
-  localparam int unsigned NUM_CONTROLS = 10;
+  localparam int unsigned NUM_CONTROLS = 12;
   localparam int unsigned PSLVERR_INDEX = 1;
   localparam string CONTROL_NAMES[NUM_CONTROLS] = '{
       "o_pready",
@@ -92,7 +96,9 @@ module tb_igp_reset_x;
       "o_sl_ack",
       "o_sl_err",
       "o_irq",
-      "o_alert_fatal/o_alert_recov"
+      "o_alert_fatal/o_alert_recov",
+      "o_puf_we",
+      "o_puf_wdata"
   };
 
   int unsigned errors = 0;
@@ -109,7 +115,9 @@ module tb_igp_reset_x;
       6: return sl_ack;
       7: return sl_err;
       8: return NUM_PORTS'(irq);
-      default: return NUM_PORTS'({alert_recov, alert_fatal});
+      9: return NUM_PORTS'({alert_recov, alert_fatal});
+      10: return NUM_PORTS'(puf_we);
+      default: return NUM_PORTS'({^puf_wdata, |puf_wdata});
     endcase
   endfunction
 

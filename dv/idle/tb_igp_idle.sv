@@ -55,7 +55,9 @@ module tb_igp_idle;
   logic [31:0] hwdata;
 
   logic puf_cs;
+  logic puf_we;
   logic [PUF_ADDR_W-1:0] puf_addr;
+  logic [PUF_WORD_W-1:0] puf_wdata;
   logic puf_pwr_req;
   logic ent_req;
 
@@ -111,7 +113,9 @@ module tb_igp_idle;
       .i_hready     (1'b1),
       .i_hresp      (1'b0),
       .o_puf_cs     (puf_cs),
+      .o_puf_we     (puf_we),
       .o_puf_addr   (puf_addr),
+      .o_puf_wdata  (puf_wdata),
       .i_puf_rdata  ('0),
       .o_puf_pwr_req(puf_pwr_req),
       .i_puf_pwr_ack(1'b0),
@@ -144,7 +148,9 @@ module tb_igp_idle;
     hmastlock,
     hwdata,
     puf_cs,
+    puf_we,
     puf_addr,
+    puf_wdata,
     puf_pwr_req,
     ent_req,
     sl_ack,

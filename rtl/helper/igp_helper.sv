@@ -459,7 +459,9 @@ module igp_helper
     i_cfg.pwr_off,
     i_cfg.health_hw_min,
     i_cfg.health_hw_max,
-    i_cfg.health_stuck
+    i_cfg.health_stuck,
+    i_cfg.age_enable,
+    i_cfg.age_dwell
   };
 
   assign o_fsm_err = (fsm_r == '0) || ((fsm_r & (fsm_r - 1'b1)) != '0) || mgr_fsm_err;

@@ -104,7 +104,8 @@ package igp_pkg;
     ST_ERR_NO_ROOT  = 8'h07,
     ST_ERR_SLOT_LOCKED = 8'h08,
     ST_ERR_PARENT   = 8'h09,
-    ST_ERR_LOCKED   = 8'h0a
+    ST_ERR_LOCKED   = 8'h0a,
+    ST_ERR_FAULT    = 8'h0b
   } status_e;
 
   // Slot policy
@@ -150,6 +151,7 @@ package igp_pkg;
   localparam logic [11:0] REG_ALERT_CLEAR  = 12'h044;
   localparam logic [11:0] REG_VAULT_STATUS = 12'h048;
   localparam logic [11:0] REG_SLOT_POLICY  = 12'h04c;
+  localparam logic [11:0] REG_AGE_CTRL     = 12'h050;
   localparam logic [11:0] REG_LABEL0       = 12'h060;
 
   localparam logic [31:0] ID_VALUE = 32'h4947_5001;
@@ -162,6 +164,8 @@ package igp_pkg;
   localparam logic [12:0] HEALTH_HW_MIN_RESET = 13'd2516;
   localparam logic [12:0] HEALTH_HW_MAX_RESET = 13'd3116;
   localparam logic [7:0]  HEALTH_STUCK_RESET = 8'd1;
+  localparam logic        AGE_ENABLE_RESET = 1'b1;
+  localparam logic [15:0] AGE_DWELL_RESET = 16'd0;
 
   // Interrupt bits
   localparam int unsigned INTR_RESULT = 0;
@@ -189,6 +193,8 @@ package igp_pkg;
     logic [12:0] health_hw_min;
     logic [12:0] health_hw_max;
     logic [7:0]  health_stuck;
+    logic        age_enable;
+    logic [15:0] age_dwell;
   } config_t;
 
   // Unit status returned with done

@@ -26,7 +26,9 @@ module igp_puf_seq
     output logic         [WRAM_DATA_W-1:0] o_ram_wmask,
     input  logic                           i_ram_gnt,
     output logic                           o_puf_cs,
+    output logic                           o_puf_we,
     output logic         [ PUF_ADDR_W-1:0] o_puf_addr,
+    output logic         [ PUF_WORD_W-1:0] o_puf_wdata,
     input  logic         [ PUF_WORD_W-1:0] i_puf_rdata,
     output logic                           o_puf_pwr_req,
     input  logic                           i_puf_pwr_ack,
@@ -153,7 +155,7 @@ module igp_puf_seq
 
   // Only the power and health fields are used here
   logic unused_cfg;
-  assign unused_cfg = ^{i_cfg.nvm_base, i_cfg.bus_retry};
+  assign unused_cfg = ^{i_cfg.nvm_base, i_cfg.bus_retry, i_cfg.age_enable, i_cfg.age_dwell};
 
   // Decode events
   assign start = fsm_r[P_IDLE] && i_start;
@@ -436,6 +438,8 @@ module igp_puf_seq
   // PUF SRAM port
   assign o_puf_cs = cs_r;
   assign o_puf_addr = addr_r;
+  assign o_puf_we = 1'b0;
+  assign o_puf_wdata = '0;
   assign o_puf_pwr_req = pwr_req_r;
 
   // Result

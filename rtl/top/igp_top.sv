@@ -34,7 +34,9 @@ module igp_top
 
     // PUF SRAM and power switch
     output logic                               o_puf_cs,
+    output logic                               o_puf_we,
     output logic [PUF_ADDR_W-1:0]              o_puf_addr,
+    output logic [PUF_WORD_W-1:0]              o_puf_wdata,
     input  logic [PUF_WORD_W-1:0]              i_puf_rdata,
     output logic                               o_puf_pwr_req,
     input  logic                               i_puf_pwr_ack,
@@ -396,7 +398,9 @@ module igp_top
       .o_ram_wmask    (wram_wmask[WC_PUF]),
       .i_ram_gnt      (wram_gnt[WC_PUF]),
       .o_puf_cs       (o_puf_cs),
+      .o_puf_we       (o_puf_we),
       .o_puf_addr     (o_puf_addr),
+      .o_puf_wdata    (o_puf_wdata),
       .i_puf_rdata    (i_puf_rdata),
       .o_puf_pwr_req  (o_puf_pwr_req),
       .i_puf_pwr_ack  (i_puf_pwr_ack),
