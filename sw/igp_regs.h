@@ -24,6 +24,7 @@
 #define IGP_REG_ALERT_CLEAR  0x044u
 #define IGP_REG_VAULT_STATUS 0x048u
 #define IGP_REG_SLOT_POLICY  0x04Cu
+#define IGP_REG_AGE_CTRL     0x050u
 #define IGP_REG_LABEL0       0x060u
 #define IGP_LABEL_COUNT      8u
 #define IGP_REG_LABEL(i)     (IGP_REG_LABEL0 + 4u * (i))
@@ -49,6 +50,7 @@
 #define IGP_ALERT_CLEAR_RESET  0x00000000u
 #define IGP_VAULT_STATUS_RESET 0x00000000u
 #define IGP_SLOT_POLICY_RESET  0x00000000u
+#define IGP_AGE_CTRL_RESET     0x00000001u
 #define IGP_LABEL_RESET        0x00000000u
 
 /* STATUS */
@@ -116,6 +118,10 @@
 #define IGP_HEALTH_HW_MAX_SHIFT    16u
 #define IGP_HEALTH_HW_MAX_MASK     (0x1FFFu << 16)
 #define IGP_HEALTH_STUCK_MASK      0xFFu
+#define IGP_AGE_CTRL_ENABLE_SHIFT  0u
+#define IGP_AGE_CTRL_ENABLE_MASK   (0x1u << 0)
+#define IGP_AGE_CTRL_DWELL_SHIFT   16u
+#define IGP_AGE_CTRL_DWELL_MASK    (0xFFFFu << 16)
 
 /* ALERT_CAUSE and ALERT_CLEAR */
 #define IGP_ALERT_CAUSE_RECOV_SHIFT 0u
@@ -166,5 +172,6 @@
 #define IGP_ST_ERR_SLOT_LOCKED 0x08u
 #define IGP_ST_ERR_PARENT      0x09u
 #define IGP_ST_ERR_LOCKED      0x0Au
+#define IGP_ST_ERR_FAULT       0x0Bu
 
 #endif /* IGP_REGS_H */

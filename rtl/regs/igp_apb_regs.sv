@@ -82,6 +82,8 @@ module igp_apb_regs
   logic [12:0] health_min_r;
   logic [12:0] health_max_r;
   logic [7:0] health_stuck_r;
+  logic age_enable_r;
+  logic [15:0] age_dwell_r;
   logic [LABEL_W-1:0] label_r;
   logic zeroize_active_r;
 
@@ -123,7 +125,7 @@ module igp_apb_regs
     is_label = (addr >= REG_LABEL0) && (addr <= LABEL_LAST);
     label_index = 3'((addr - REG_LABEL0) >> 2);
     is_config   = addr inside {REG_NVM_BASE, REG_BUS_RETRY, REG_PWR_TIMEOUT, REG_PWR_SETTLE,
-                               REG_PWR_OFF, REG_HEALTH_HW, REG_HEALTH_STUCK};
+                               REG_PWR_OFF, REG_HEALTH_HW, REG_HEALTH_STUCK, REG_AGE_CTRL};
     mapped      = is_label || is_config || (addr inside {REG_ID, REG_STATUS, REG_INTR_STATE,
         REG_INTR_ENABLE, REG_INTR_TEST, REG_CMD, REG_RESULT, REG_ZEROIZE, REG_DISCARDED,
         REG_ALERT_CAUSE, REG_ALERT_CLEAR, REG_VAULT_STATUS, REG_SLOT_POLICY});
@@ -229,6 +231,8 @@ module igp_apb_regs
       health_min_r     <= HEALTH_HW_MIN_RESET;
       health_max_r     <= HEALTH_HW_MAX_RESET;
       health_stuck_r   <= HEALTH_STUCK_RESET;
+      age_enable_r     <= AGE_ENABLE_RESET;
+      age_dwell_r      <= AGE_DWELL_RESET;
       label_r          <= '0;
       zeroize_active_r <= 1'b0;
     end else begin
@@ -260,6 +264,10 @@ module igp_apb_regs
         if (addr == REG_HEALTH_STUCK) begin
           health_stuck_r <= write_value[7:0];
         end
+        if (addr == REG_AGE_CTRL) begin
+          age_enable_r <= write_value[0];
+          age_dwell_r  <= write_value[31:16];
+        end
         if (is_label) begin
           label_r[{label_index, 5'b0}+:32] <= write_value;
         end
@@ -274,7 +282,7 @@ module igp_apb_regs
       read_value = label_r[{label_index, 5'b0}+:32];
     end else begin
       case (addr)
-        REG_ID: read_value = ID_VALUE;
+        REG_ID:           read_value = ID_VALUE;
         REG_STATUS: begin
           read_value[0]   = i_running;
           read_value[3:1] = i_cmd_count;
@@ -285,8 +293,8 @@ module igp_apb_regs
           read_value[10]  = i_wipe_busy;
           read_value[11]  = i_fatal;
         end
-        REG_INTR_STATE: read_value[NUM_INTR-1:0] = intr_state_r;
-        REG_INTR_ENABLE: read_value[NUM_INTR-1:0] = intr_enable_r;
+        REG_INTR_STATE:   read_value[NUM_INTR-1:0] = intr_state_r;
+        REG_INTR_ENABLE:  read_value[NUM_INTR-1:0] = intr_enable_r;
         REG_RESULT: begin
           if (!i_res_empty) begin
             read_value[7:0]  = i_res_head.status;
@@ -294,17 +302,21 @@ module igp_apb_regs
             read_value[31]   = 1'b1;
           end
         end
-        REG_DISCARDED: read_value[2:0] = i_discarded;
-        REG_NVM_BASE: read_value[31:6] = nvm_base_r;
-        REG_BUS_RETRY: read_value[3:0] = bus_retry_r;
-        REG_PWR_TIMEOUT: read_value[15:0] = pwr_timeout_r;
-        REG_PWR_SETTLE: read_value[15:0] = pwr_settle_r;
-        REG_PWR_OFF: read_value[15:0] = pwr_off_r;
+        REG_DISCARDED:    read_value[2:0] = i_discarded;
+        REG_NVM_BASE:     read_value[31:6] = nvm_base_r;
+        REG_BUS_RETRY:    read_value[3:0] = bus_retry_r;
+        REG_PWR_TIMEOUT:  read_value[15:0] = pwr_timeout_r;
+        REG_PWR_SETTLE:   read_value[15:0] = pwr_settle_r;
+        REG_PWR_OFF:      read_value[15:0] = pwr_off_r;
         REG_HEALTH_HW: begin
           read_value[12:0]  = health_min_r;
           read_value[28:16] = health_max_r;
         end
         REG_HEALTH_STUCK: read_value[7:0] = health_stuck_r;
+        REG_AGE_CTRL: begin
+          read_value[0]     = age_enable_r;
+          read_value[31:16] = age_dwell_r;
+        end
         REG_ALERT_CAUSE: begin
           read_value[NUM_RECOV-1:0] = i_recov_cause;
           read_value[16+:NUM_FATAL] = i_fatal_cause;
@@ -319,7 +331,7 @@ module igp_apb_regs
             read_value[POLICY_W*slot+:POLICY_W] = i_slot_policy[slot];
           end
         end
-        default: read_value = '0;
+        default:          read_value = '0;
       endcase
     end
   end
@@ -337,6 +349,8 @@ module igp_apb_regs
     o_cfg.health_hw_min = health_min_r;
     o_cfg.health_hw_max = health_max_r;
     o_cfg.health_stuck  = health_stuck_r;
+    o_cfg.age_enable    = age_enable_r;
+    o_cfg.age_dwell     = age_dwell_r;
   end
 
   assign o_irq = |(intr_state_r & intr_enable_r);
@@ -382,6 +396,13 @@ module igp_apb_regs
   // A refused push never reaches the queue
   a_push_not_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cmd_push |-> !i_cmd_full);
+
+  // Configuration holds while a command runs, so every readout of it sees the same values
+  a_config_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_running |=> !i_running || (o_cfg == $past(
+      o_cfg
+  )));
 
   // A refused access has no side effect
   a_refused_quiet :

@@ -461,6 +461,11 @@ module igp_dispatch
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r[S_POST] |-> o_res_push || i_zeroize_start);
 
+  // Only codes of the status table are posted
+  a_result_defined :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_res_push |-> (status_r <= ST_ERR_FAULT));
+
   // Units report known status codes
   a_puf_status_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -74,14 +74,33 @@ module igp_dispatch_seq
 
   localparam int unsigned READOUT_W = $clog2(READOUTS);
 
-  function automatic status_e unit_error(input unit_status_e status);
+  localparam state_t WINDOW_STATES = (state_t'(1) << S_R_DECODE) | (state_t'(1) << S_R_KDF) |
+      (state_t'(1) << S_R_HMAC) | (state_t'(1) << S_R_CHECK);
+
+  // Map a unit's status to a result. A code outside the unit's own set can only come
+  // from a fault, so it posts ERR_FAULT and never counts as success.
+  function automatic status_e puf_result(input unit_status_e status);
     case (status)
       UNIT_OK:     return ST_OK;
       UNIT_POWER:  return ST_ERR_POWER;
       UNIT_HEALTH: return ST_ERR_HEALTH;
+      default:     return ST_ERR_FAULT;
+    endcase
+  endfunction
+
+  function automatic status_e helper_result(input unit_status_e status);
+    case (status)
+      UNIT_OK:     return ST_OK;
       UNIT_BUS:    return ST_ERR_BUS;
       UNIT_HEADER: return ST_ERR_HEADER;
-      default:     return ST_OK;
+      default:     return ST_ERR_FAULT;
+    endcase
+  endfunction
+
+  function automatic status_e derive_result(input status_e status);
+    case (status)
+      ST_OK, ST_ERR_SLOT_LOCKED, ST_ERR_PARENT, ST_ERR_NO_ROOT: return status;
+      default: return ST_ERR_FAULT;
     endcase
   endfunction
 
@@ -94,6 +113,9 @@ module igp_dispatch_seq
   logic [READOUT_W-1:0] readout_nxt;
   logic gmd_fail_r;
   logic gmd_fail_nxt;
+  logic window_fault_r;
+  logic window_fault_nxt;
+  status_e derive_status;
 
   // Unit controls, registered so every pulse lasts exactly one cycle
   logic puf_start_r, puf_start_nxt;
@@ -121,10 +143,11 @@ module igp_dispatch_seq
   logic puf_fail;
   logic hlp_fail;
 
-  assign state_r  = i_state;
+  assign state_r = i_state;
   assign done_all = i_done_all;
   assign puf_fail = i_puf_done && (i_puf_status != UNIT_OK);
   assign hlp_fail = i_hlp_done && (i_hlp_status != UNIT_OK);
+  assign derive_status = derive_result(i_derive_check);
 
   // Next state and unit controls
   always_comb begin
@@ -132,6 +155,7 @@ module igp_dispatch_seq
     status_nxt          = i_status;
     readout_nxt         = readout_r;
     gmd_fail_nxt        = gmd_fail_r;
+    window_fault_nxt    = window_fault_r;
     step_end            = 1'b0;
 
     puf_start_nxt       = 1'b0;
@@ -158,6 +182,12 @@ module igp_dispatch_seq
 
     if (i_gmd_done) begin
       gmd_fail_nxt = i_gmd_fail;
+    end
+
+    // Keep any helper failure inside the window for stage 4. The digest and the tag check
+    // never fail in a working block, and the window must not end early.
+    if (hlp_fail && ((state_r & WINDOW_STATES) != '0)) begin
+      window_fault_nxt = 1'b1;
     end
 
     // Apply the requests of the command context, which never meet a step
@@ -198,7 +228,7 @@ module igp_dispatch_seq
 
         state_r[S_E_READ]: begin
           if (puf_fail) begin
-            status_nxt = unit_error(i_puf_status);
+            status_nxt = puf_result(i_puf_status);
             state_nxt  = state_t'(1) << S_POST;
             step_end   = 1'b1;
           end else if (step_done(done_all, done_bit(D_PUF) | done_bit(D_ENROLL))) begin
@@ -236,7 +266,7 @@ module igp_dispatch_seq
 
         state_r[S_E_HEADER]: begin
           if (hlp_fail) begin
-            status_nxt = unit_error(i_hlp_status);
+            status_nxt = helper_result(i_hlp_status);
             state_nxt  = state_t'(1) << S_POST;
             step_end   = 1'b1;
           end else if (step_done(done_all, done_bit(D_HLP))) begin
@@ -252,7 +282,7 @@ module igp_dispatch_seq
 
         state_r[S_E_DIGEST]: begin
           if (hlp_fail) begin
-            status_nxt = unit_error(i_hlp_status);
+            status_nxt = helper_result(i_hlp_status);
             state_nxt  = state_t'(1) << S_POST;
             step_end   = 1'b1;
           end else if (step_done(done_all, done_bit(D_HLP) | done_bit(D_KC))) begin
@@ -274,7 +304,7 @@ module igp_dispatch_seq
 
         state_r[S_E_TAG]: begin
           if (hlp_fail) begin
-            status_nxt = unit_error(i_hlp_status);
+            status_nxt = helper_result(i_hlp_status);
             state_nxt  = state_t'(1) << S_POST;
             step_end   = 1'b1;
           end else if (step_done(done_all, done_bit(D_HLP))) begin
@@ -287,7 +317,7 @@ module igp_dispatch_seq
 
         state_r[S_E_STORE]: begin
           if (hlp_fail) begin
-            status_nxt = unit_error(i_hlp_status);
+            status_nxt = helper_result(i_hlp_status);
             state_nxt  = state_t'(1) << S_POST;
             step_end   = 1'b1;
           end else if (step_done(done_all, done_bit(D_HLP))) begin
@@ -316,7 +346,7 @@ module igp_dispatch_seq
 
         state_r[S_R_READ]: begin
           if (puf_fail) begin
-            status_nxt     = unit_error(i_puf_status);
+            status_nxt     = puf_result(i_puf_status);
             root_clear_nxt = 1'b1;
             state_nxt      = state_t'(1) << S_POST;
             step_end       = 1'b1;
@@ -330,22 +360,23 @@ module igp_dispatch_seq
 
         state_r[S_R_FETCH]: begin
           if (hlp_fail) begin
-            status_nxt     = unit_error(i_hlp_status);
+            status_nxt     = helper_result(i_hlp_status);
             root_clear_nxt = 1'b1;
             state_nxt      = state_t'(1) << S_POST;
             step_end       = 1'b1;
           end else if (step_done(done_all, done_bit(D_HLP))) begin
             // Window stage 1: decode and digest side by side
-            gmd_start_nxt = 1'b1;
-            enc_start_nxt = 1'b1;
-            enc_op_nxt    = ENC_FEED;
-            hlp_start_nxt = 1'b1;
-            hlp_op_nxt    = HLP_DIGEST;
-            kc_start_nxt  = 1'b1;
-            kc_mode_nxt   = KM_DIGEST;
-            kc_client_nxt = KC_HELPER;
-            state_nxt     = state_t'(1) << S_R_DECODE;
-            step_end      = 1'b1;
+            window_fault_nxt = 1'b0;
+            gmd_start_nxt    = 1'b1;
+            enc_start_nxt    = 1'b1;
+            enc_op_nxt       = ENC_FEED;
+            hlp_start_nxt    = 1'b1;
+            hlp_op_nxt       = HLP_DIGEST;
+            kc_start_nxt     = 1'b1;
+            kc_mode_nxt      = KM_DIGEST;
+            kc_client_nxt    = KC_HELPER;
+            state_nxt        = state_t'(1) << S_R_DECODE;
+            step_end         = 1'b1;
           end
         end
 
@@ -393,7 +424,10 @@ module igp_dispatch_seq
         // Stage 4 takes one cycle whatever the outcome
         state_r[S_R_CHECK]: begin
           if (step_done(done_all, done_bit(D_HLP))) begin
-            if (gmd_fail_r) begin
+            if (window_fault_r || hlp_fail) begin
+              status_nxt     = ST_ERR_FAULT;
+              root_clear_nxt = 1'b1;
+            end else if (gmd_fail_r) begin
               status_nxt     = ST_ERR_DECODE;
               root_clear_nxt = 1'b1;
             end else if (!i_hlp_tag_match) begin
@@ -411,8 +445,8 @@ module igp_dispatch_seq
         // Derive
         state_r[S_D_CHECK]: begin
           step_end = 1'b1;
-          if (i_derive_check != ST_OK) begin
-            status_nxt = i_derive_check;
+          if (derive_status != ST_OK) begin
+            status_nxt = derive_status;
             state_nxt  = state_t'(1) << S_POST;
           end else begin
             kc_start_nxt     = 1'b1;
@@ -442,6 +476,7 @@ module igp_dispatch_seq
     if (!i_rst_n) begin
       readout_r         <= '0;
       gmd_fail_r        <= 1'b0;
+      window_fault_r    <= 1'b0;
       puf_start_r       <= 1'b0;
       puf_store_r       <= 1'b0;
       enroll_start_r    <= 1'b0;
@@ -466,6 +501,7 @@ module igp_dispatch_seq
     end else begin
       readout_r         <= readout_nxt;
       gmd_fail_r        <= gmd_fail_nxt;
+      window_fault_r    <= window_fault_nxt;
       puf_start_r       <= puf_start_nxt;
       puf_store_r       <= puf_store_nxt;
       enroll_start_r    <= enroll_start_nxt;
@@ -528,6 +564,32 @@ module igp_dispatch_seq
   a_hold_outside_steps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_step_en |-> (state_nxt == state_r) && (status_nxt == i_status) && !step_end);
+
+  // A unit status outside the unit's set ends the step with ERR_FAULT
+  a_puf_fault_posted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_step_en && (state_r[S_E_READ] || state_r[S_R_READ]) && i_puf_done &&
+      !(i_puf_status inside {UNIT_OK, UNIT_POWER, UNIT_HEALTH}) |->
+      (status_nxt == ST_ERR_FAULT) && state_nxt[S_POST]);
+  a_helper_fault_posted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_step_en && (state_r[S_E_HEADER] || state_r[S_E_DIGEST] || state_r[S_E_TAG] ||
+      state_r[S_E_STORE] || state_r[S_R_FETCH]) && i_hlp_done &&
+      !(i_hlp_status inside {UNIT_OK, UNIT_BUS, UNIT_HEADER}) |->
+      (status_nxt == ST_ERR_FAULT) && state_nxt[S_POST]);
+
+  // A failed reconstruct step clears the root, and a helper failure in the window blocks
+  // the promote
+  a_read_fail_clears :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_step_en && ((state_r[S_R_READ] && puf_fail) || (state_r[S_R_FETCH] && hlp_fail)) |->
+      root_clear_nxt && !root_promote_nxt);
+  a_window_fault_no_promote :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      root_promote_nxt |-> !window_fault_r && !hlp_fail && (status_nxt == ST_OK));
+  a_derive_fault_no_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      derive_start_nxt |-> (i_derive_check == ST_OK));
 `endif
 
 endmodule

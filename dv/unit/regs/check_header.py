@@ -10,7 +10,8 @@ PACKAGE = os.path.join(ROOT, "rtl", "pkg", "igp_pkg.sv")
 SPEC = os.path.join(ROOT, "doc", "interface.rst")
 
 # Registers whose content column is a list of named fields
-FIELD_REGISTERS = ["STATUS", "INTR_STATE", "CMD", "RESULT", "HEALTH_HW", "ALERT_CAUSE", "VAULT_STATUS"]
+FIELD_REGISTERS = ["STATUS", "INTR_STATE", "CMD", "RESULT", "HEALTH_HW", "ALERT_CAUSE", "VAULT_STATUS",
+                   "AGE_CTRL"]
 
 
 class Checker:
@@ -205,6 +206,8 @@ def main():
         check.equal(f"{name}_RESET", package.get(f"{name}_RESET"), header[f"IGP_{name}_RESET"])
     health = (package["HEALTH_HW_MAX_RESET"] << 16) | package["HEALTH_HW_MIN_RESET"]
     check.equal("HEALTH_HW_MIN_RESET and HEALTH_HW_MAX_RESET", health, header["IGP_HEALTH_HW_RESET"])
+    age = (package["AGE_DWELL_RESET"] << 16) | package["AGE_ENABLE_RESET"]
+    check.equal("AGE_ENABLE_RESET and AGE_DWELL_RESET", age, header["IGP_AGE_CTRL_RESET"])
     limits = [int(value) for value in re.findall(r"\((\d+)\)", contents["HEALTH_HW"])]
     check.equal("HEALTH_HW limits in the content column", limits,
                 [package["HEALTH_HW_MIN_RESET"], package["HEALTH_HW_MAX_RESET"]])

@@ -29,9 +29,10 @@ module tb_igp_regs;
   localparam logic [11:0] A_ALERT_CLEAR = 12'h044;
   localparam logic [11:0] A_VAULT_STATUS = 12'h048;
   localparam logic [11:0] A_SLOT_POLICY = 12'h04C;
+  localparam logic [11:0] A_AGE_CTRL = 12'h050;
   localparam logic [11:0] A_LABEL0 = 12'h060;
 
-  localparam int unsigned NUM_REGS = 28;
+  localparam int unsigned NUM_REGS = 29;
   localparam logic [11:0] RESET_ADDR[NUM_REGS] = '{
       12'h000,
       12'h004,
@@ -53,6 +54,7 @@ module tb_igp_regs;
       12'h044,
       12'h048,
       12'h04C,
+      12'h050,
       12'h060,
       12'h064,
       12'h068,
@@ -83,6 +85,7 @@ module tb_igp_regs;
       32'h0,
       32'h0,
       32'h0,
+      32'h00000001,
       32'h0,
       32'h0,
       32'h0,
@@ -109,6 +112,22 @@ module tb_igp_regs;
   localparam logic [7:0] R_ERR_SLOT_LOCKED = 8'h08;
   localparam logic [7:0] R_ERR_PARENT = 8'h09;
   localparam logic [7:0] R_ERR_LOCKED = 8'h0A;
+  localparam logic [7:0] R_ERR_FAULT = 8'h0B;
+
+  // Unit status codes outside the unit's set: the unused codes, and codes of other units
+  localparam unit_status_e FAULT_CODES[3] = '{
+      unit_status_e'(3'd5),
+      unit_status_e'(3'd6),
+      unit_status_e'(3'd7)
+  };
+  localparam unit_status_e FOREIGN_PUF_CODES[2] = '{UNIT_BUS, UNIT_HEADER};
+  localparam unit_status_e FOREIGN_HELPER_CODES[2] = '{UNIT_POWER, UNIT_HEALTH};
+  localparam status_e FOREIGN_DERIVE_CODES[4] = '{
+      ST_ERR_POWER,
+      ST_ERR_LOCKED,
+      status_e'(8'h0C),
+      status_e'(8'hFF)
+  };
 
   function automatic logic [31:0] cmd_word(input logic [3:0] opcode, input logic [2:0] slot,
                                            input logic [3:0] parent, input logic [3:0] policy);
@@ -307,9 +326,15 @@ module tb_igp_regs;
   status_e derive_check;
   logic [LABEL_W-1:0] derive_label_seen;
 
+  // A forced check stands for a vault that reports a code outside its own set
+  logic derive_check_forced = 1'b0;
+  status_e derive_check_force = ST_OK;
+
   always_comb begin
     derive_check = ST_OK;
-    if (slot_locked[derive_slot]) begin
+    if (derive_check_forced) begin
+      derive_check = derive_check_force;
+    end else if (slot_locked[derive_slot]) begin
       derive_check = ST_ERR_SLOT_LOCKED;
     end else if ((derive_parent != PARENT_ROOT) && ((derive_parent > 4'd8) ||
                  !slot_valid[derive_parent[2:0]] || slot_policy[derive_parent[2:0]][2] ||
@@ -1102,7 +1127,8 @@ module tb_igp_regs;
     check(
         cfg.bus_retry == 4'd3 && cfg.pwr_timeout == 16'd1000 && cfg.pwr_settle == 16'd64 &&
           cfg.pwr_off == 16'd256 && cfg.health_hw_min == 13'd2516 &&
-          cfg.health_hw_max == 13'd3116 && cfg.health_stuck == 8'd1 && cfg.nvm_base == '0,
+          cfg.health_hw_max == 13'd3116 && cfg.health_stuck == 8'd1 && cfg.nvm_base == '0 &&
+          cfg.age_enable == 1'b1 && cfg.age_dwell == 16'd0,
         "configuration outputs at reset");
     check(!irq && !alert_fatal && !alert_recov, "interrupt and alerts low after reset");
     wait_quiet();
@@ -1147,6 +1173,27 @@ module tb_igp_regs;
     write_reg(A_INTR_ENABLE, 32'h7, 1'b0, 4'b1110);
     expect_reg(A_INTR_ENABLE, 32'h0, "INTR_ENABLE without byte 0 strobe");
 
+    // AGE_CTRL: [0] enable, [31:16] dwell, the other bits read zero
+    write_reg(A_AGE_CTRL, 32'hFFFF_FFFF);
+    expect_reg(A_AGE_CTRL, 32'hFFFF_0001, "AGE_CTRL all ones, unlisted bits read zero");
+    check(cfg.age_enable && (cfg.age_dwell == 16'hFFFF), "configuration outputs follow AGE_CTRL");
+    write_reg(A_AGE_CTRL, 32'h0000_0000);
+    expect_reg(A_AGE_CTRL, 32'h0000_0000, "AGE_CTRL cleared");
+    check(!cfg.age_enable && (cfg.age_dwell == 16'h0000),
+          "configuration outputs follow AGE_CTRL clear");
+    write_reg(A_AGE_CTRL, 32'hABCD_FFFF, 1'b0, 4'b0100);
+    expect_reg(A_AGE_CTRL, 32'h00CD_0000, "AGE_CTRL byte 2 only");
+    write_reg(A_AGE_CTRL, 32'h12FF_FF01, 1'b0, 4'b1001);
+    expect_reg(A_AGE_CTRL, 32'h12CD_0001, "AGE_CTRL bytes 3 and 0");
+    write_reg(A_AGE_CTRL, 32'hFFFF_FFFE, 1'b0, 4'b0010);
+    expect_reg(A_AGE_CTRL, 32'h12CD_0001, "AGE_CTRL byte 1 holds no field");
+    write_reg(A_AGE_CTRL, 32'h0000_0000, 1'b0, 4'b0001);
+    expect_reg(A_AGE_CTRL, 32'h12CD_0000, "AGE_CTRL byte 0 clears enable only");
+    check(!cfg.age_enable && (cfg.age_dwell == 16'h12CD),
+          "configuration outputs after byte writes");
+    write_reg(A_AGE_CTRL, 32'h0000_0001);
+    expect_reg(A_AGE_CTRL, 32'h0000_0001, "AGE_CTRL back to its reset value");
+
     // Unprivileged accesses fail and change nothing
     write_reg(A_INTR_ENABLE, 32'h7, 1'b1, 4'hf, 3'b000);
     expect_reg(A_INTR_ENABLE, 32'h0, "unprivileged write ignored");
@@ -1156,8 +1203,9 @@ module tb_igp_regs;
     expect_reg(A_STATUS, 32'h0, "no push from an unprivileged write");
 
     // Unmapped addresses
-    read_reg(12'h050, data, 1'b1);
+    read_reg(12'h054, data, 1'b1);
     check_eq(data, 32'h0, "unmapped read returns zero");
+    read_reg(12'h058, data, 1'b1);
     read_reg(12'h05C, data, 1'b1);
     read_reg(12'h080, data, 1'b1);
     read_reg(12'hFFC, data, 1'b1);
@@ -1226,6 +1274,10 @@ module tb_igp_regs;
     expect_field(A_STATUS, 32'h1, 32'h1, "STATUS.busy while enrolling");
     write_reg(A_PWR_TIMEOUT, 32'd5, 1'b1);
     expect_reg(A_PWR_TIMEOUT, 32'd1000, "configuration write refused while busy");
+    write_reg(A_AGE_CTRL, 32'h0040_0000, 1'b1);
+    write_reg(A_AGE_CTRL, 32'h0000_0000, 1'b1, 4'b0001);
+    expect_reg(A_AGE_CTRL, 32'h0000_0001, "AGE_CTRL write refused while busy");
+    check(cfg.age_enable && (cfg.age_dwell == 16'd0), "configuration outputs hold while busy");
     write_reg(A_LABEL0, 32'h1111_2222);
     expect_reg(A_LABEL0, 32'h1111_2222, "label write accepted while busy");
     pop_result(C_ENROLL, R_OK, "enroll result");
@@ -1235,6 +1287,10 @@ module tb_igp_regs;
     write_reg(A_PWR_TIMEOUT, 32'd1234);
     expect_reg(A_PWR_TIMEOUT, 32'd1234, "configuration write accepted when idle");
     check(cfg.pwr_timeout == 16'd1234, "configuration output follows PWR_TIMEOUT");
+    write_reg(A_AGE_CTRL, 32'h0040_0000);
+    expect_reg(A_AGE_CTRL, 32'h0040_0000, "AGE_CTRL write accepted when idle");
+    check(!cfg.age_enable && (cfg.age_dwell == 16'h0040), "configuration outputs follow AGE_CTRL");
+    write_reg(A_AGE_CTRL, 32'h0000_0001);
 
     $display("phase: reconstruct and the timed window");
     write_reg(A_INTR_STATE, 32'h7);
@@ -1333,6 +1389,147 @@ module tb_igp_regs;
     wait_quiet();
     enroll_sequence(expected);
     expect_events(expected, "enroll with a failing store");
+    default_delays();
+
+    $display("phase: unit status outside the unit's set");
+    // The dispatcher's own checks on unit status would stop the run here
+    $assertoff(0, tb_igp_regs.u_regs.u_dispatch.a_puf_status_known);
+    $assertoff(0, tb_igp_regs.u_regs.u_dispatch.a_hlp_status_known);
+    write_reg(A_INTR_STATE, 32'h7);
+    write_reg(A_INTR_ENABLE, 32'h1);
+    default_delays();
+    run_reconstruct(R_OK, "root_promote", "reconstruct ahead of the faults");
+    window_ok = window_length;
+    write_reg(A_INTR_STATE, 32'h1);
+    foreach (FAULT_CODES[index]) begin
+      unit_status_e code;
+      code = FAULT_CODES[index];
+
+      // PUF sequencer in an enroll readout and in the reconstruct readout
+      default_delays();
+      events.delete();
+      puf_fail_at   = puf_starts + 3;
+      puf_fail_code = code;
+      push(cmd_word(C_ENROLL, 3'd0, 4'd0, 4'd0));
+      pop_result(C_ENROLL, R_ERR_FAULT, $sformatf("enroll, PUF status %0d in readout 3", code));
+      wait_quiet();
+      expected = {
+        "enc ENC_DRAW",
+        "seed",
+        "puf stream + enroll first",
+        "puf stream + enroll acc",
+        "puf stream + enroll acc",
+        "clear + wipe"
+      };
+      expect_events(expected, $sformatf("enroll stops at PUF status %0d", code));
+
+      events.delete();
+      puf_fail_at = puf_starts + 1;
+      push(cmd_word(C_RECONSTRUCT, 3'd0, 4'd0, 4'd0));
+      pop_result(C_RECONSTRUCT, R_ERR_FAULT, $sformatf("reconstruct, PUF status %0d", code));
+      wait_quiet();
+      expected = {"root_clear + enc ENC_DRAW", "seed", "puf store", "root_clear", "clear + wipe"};
+      expect_events(expected, $sformatf("reconstruct clears the root on PUF status %0d", code));
+      expect_field(A_STATUS, 32'h80, 32'h0, $sformatf("no root after PUF status %0d", code));
+      write_reg(A_INTR_STATE, 32'h1);
+
+      // Helper manager on the fetch, the header and the store
+      default_delays();
+      hlp_fail_op   = HLP_FETCH;
+      hlp_fail_code = code;
+      events.delete();
+      push(cmd_word(C_RECONSTRUCT, 3'd0, 4'd0, 4'd0));
+      pop_result(C_RECONSTRUCT, R_ERR_FAULT, $sformatf("reconstruct, fetch status %0d", code));
+      wait_quiet();
+      expected = {
+        "root_clear + enc ENC_DRAW",
+        "seed",
+        "puf store",
+        "hlp HLP_FETCH",
+        "root_clear",
+        "clear + wipe"
+      };
+      expect_events(expected, $sformatf("reconstruct clears the root on fetch status %0d", code));
+      write_reg(A_INTR_STATE, 32'h1);
+
+      hlp_fail_op = HLP_HEADER;
+      events.delete();
+      push(cmd_word(C_ENROLL, 3'd0, 4'd0, 4'd0));
+      pop_result(C_ENROLL, R_ERR_FAULT, $sformatf("enroll, header status %0d", code));
+      wait_quiet();
+      enroll_sequence(expected);
+      expected = expected[0:READOUTS+3];
+      expected.push_back("clear + wipe");
+      expect_events(expected, $sformatf("enroll stops at header status %0d", code));
+
+      hlp_fail_op = HLP_STORE;
+      push(cmd_word(C_ENROLL, 3'd0, 4'd0, 4'd0));
+      pop_result(C_ENROLL, R_ERR_FAULT, $sformatf("enroll, store status %0d", code));
+      wait_quiet();
+      write_reg(A_INTR_STATE, 32'h1);
+
+      // Helper manager inside the timed window: the window keeps its length
+      hlp_fail_op = HLP_DIGEST;
+      window_length = 0;
+      run_reconstruct(R_ERR_FAULT, "root_clear", $sformatf("reconstruct, digest status %0d",
+                                                           code));
+      check(window_length == window_ok, $sformatf("window with digest status %0d", code));
+      write_reg(A_INTR_STATE, 32'h1);
+      hlp_fail_op = HLP_TAG_CHECK;
+      window_length = 0;
+      run_reconstruct(R_ERR_FAULT, "root_clear", $sformatf("reconstruct, tag check status %0d",
+                                                           code));
+      check(window_length == window_ok, $sformatf("window with tag check status %0d", code));
+      write_reg(A_INTR_STATE, 32'h1);
+    end
+
+    // Codes of another unit's set are faults as well
+    default_delays();
+    foreach (FOREIGN_PUF_CODES[index]) begin
+      puf_fail_at   = puf_starts + 1;
+      puf_fail_code = FOREIGN_PUF_CODES[index];
+      push(cmd_word(C_RECONSTRUCT, 3'd0, 4'd0, 4'd0));
+      pop_result(C_RECONSTRUCT, R_ERR_FAULT, $sformatf("reconstruct, PUF status %0d",
+                                                       FOREIGN_PUF_CODES[index]));
+      wait_quiet();
+    end
+    default_delays();
+    foreach (FOREIGN_HELPER_CODES[index]) begin
+      hlp_fail_op   = HLP_FETCH;
+      hlp_fail_code = FOREIGN_HELPER_CODES[index];
+      push(cmd_word(C_RECONSTRUCT, 3'd0, 4'd0, 4'd0));
+      pop_result(C_RECONSTRUCT, R_ERR_FAULT, $sformatf("reconstruct, fetch status %0d",
+                                                       FOREIGN_HELPER_CODES[index]));
+      wait_quiet();
+    end
+    write_reg(A_INTR_STATE, 32'h1);
+    hlp_fail_op   = HLP_TAG_CHECK;
+    hlp_fail_code = UNIT_BUS;
+    window_length = 0;
+    run_reconstruct(R_ERR_FAULT, "root_clear", "reconstruct, bus status on the tag check");
+    check(window_length == window_ok, "window with a bus status on the tag check");
+    write_reg(A_INTR_STATE, 32'h1);
+    write_reg(A_INTR_ENABLE, 32'h0);
+    default_delays();
+
+    // Vault check outside the vault's set: no derive starts
+    run_reconstruct(R_OK, "root_promote", "reconstruct ahead of the derive faults");
+    foreach (FOREIGN_DERIVE_CODES[index]) begin
+      events.delete();
+      derive_check_force  = FOREIGN_DERIVE_CODES[index];
+      derive_check_forced = 1'b1;
+      push(cmd_word(C_DERIVE, 3'd1, 4'd8, 4'b0000));
+      pop_result(C_DERIVE, R_ERR_FAULT, $sformatf("derive, vault check %02h",
+                                                  FOREIGN_DERIVE_CODES[index]));
+      derive_check_forced = 1'b0;
+      wait_quiet();
+      expected.delete();
+      expect_events(expected, $sformatf("no derive starts on vault check %02h",
+                                        FOREIGN_DERIVE_CODES[index]));
+    end
+    expect_reg(A_VAULT_STATUS, 32'h0001_0000, "no slot written by a faulty derive check");
+    $asserton(0, tb_igp_regs.u_regs.u_dispatch.a_puf_status_known);
+    $asserton(0, tb_igp_regs.u_regs.u_dispatch.a_hlp_status_known);
     default_delays();
 
     $display("phase: derive");
