@@ -10,6 +10,7 @@ module igp_puf_seq
     input  logic                           i_start,
     input  logic                           i_store,
     output logic                           o_busy,
+    output logic                           o_clk_req,
     output logic                           o_done,
     output unit_status_e                   o_status,
     output logic                           o_word_valid,
@@ -46,9 +47,10 @@ module igp_puf_seq
     P_WAIT_FALL = 5,
     P_OFF       = 6,
     P_DRAIN     = 7,
-    P_DONE      = 8
+    P_DONE      = 8,
+    P_DWELL     = 9
   } puf_state_e;
-  localparam int unsigned NUM_P = 9;
+  localparam int unsigned NUM_P = 10;
   localparam logic [NUM_P-1:0] FSM_IDLE = NUM_P'(1) << P_IDLE;
 
   // Share buffer entries. Words in flight reserve an entry before they are read
@@ -58,10 +60,12 @@ module igp_puf_seq
   localparam int unsigned OCC_W = $clog2(DEPTH + 4);
 
   localparam int unsigned TIMER_W = 16;
+  localparam int unsigned FLUSH_W = 2;
+  localparam int unsigned HOLD_W = 18;
   localparam int unsigned HW_W = 13;
   localparam int unsigned STUCK_W = 8;
   localparam int unsigned POP_W = $clog2(PUF_WORD_W + 1);
-  localparam logic [TIMER_W-1:0] SYNC_WAIT = TIMER_W'(2);
+  localparam logic [FLUSH_W-1:0] SYNC_WAIT = FLUSH_W'(2);
   localparam logic [PUF_ADDR_W-1:0] LAST_WORD = PUF_ADDR_W'(PUF_WORDS - 1);
   localparam logic [PUF_ADDR_W:0] END_ADDR = (PUF_ADDR_W + 1)'(PUF_WORDS);
   localparam logic [WRAM_ADDR_W-1:0] ROW_A0 = WRAM_ADDR_W'(SHARE_A_ROW0);
@@ -74,8 +78,16 @@ module igp_puf_seq
   logic ack_sync;
   logic [TIMER_W-1:0] timer_r;
   logic [TIMER_W-1:0] timer_nxt;
+  logic [FLUSH_W-1:0] flush_r;
+  logic [FLUSH_W-1:0] flush_nxt;
+  logic [TIMER_W-1:0] off_r;
+  logic [TIMER_W-1:0] off_nxt;
+  logic [HOLD_W-1:0] hold_r;
+  logic [HOLD_W-1:0] hold_nxt;
   logic store_r;
   logic store_nxt;
+  logic age_r;
+  logic age_nxt;
   logic pwr_req_r;
   logic pwr_req_nxt;
   logic power_fail_r;
@@ -83,14 +95,20 @@ module igp_puf_seq
 
   logic cs_r;
   logic cs_nxt;
+  logic we_r;
+  logic we_nxt;
   logic [PUF_ADDR_W-1:0] addr_r;
   logic [PUF_ADDR_W-1:0] addr_nxt;
   logic [PUF_ADDR_W:0] next_addr_r;
   logic [PUF_ADDR_W:0] next_addr_nxt;
+  logic [PUF_ADDR_W-1:0] sample_addr_r;
+  logic [PUF_ADDR_W-1:0] sample_addr_nxt;
   logic capture_r;
   logic raw_valid_r;
   logic [PUF_WORD_W-1:0] raw_r;
   logic [PUF_WORD_W-1:0] raw_nxt;
+  logic [PUF_WORD_W-1:0] wdata_r;
+  logic [PUF_WORD_W-1:0] wdata_nxt;
 
   logic [DEPTH-1:0][PUF_WORD_W-1:0] slot_a_r;
   logic [DEPTH-1:0][PUF_WORD_W-1:0] slot_a_nxt;
@@ -117,7 +135,10 @@ module igp_puf_seq
 
   logic start;
   logic wipe;
+  logic reading;
   logic last_capture;
+  logic last_write;
+  logic write_back;
   logic push;
   logic pop;
   logic issue;
@@ -128,9 +149,17 @@ module igp_puf_seq
   logic [POP_W-1:0] word_ones;
   logic health_fail;
   logic waiting;
+  logic ack_waiting;
+  logic timer_keep;
+  logic timer_step;
   logic timed_out;
   logic settle_over;
-  logic off_over;
+  logic flushed;
+  logic off_done;
+  logic off_step;
+  logic hold_up;
+  logic hold_load;
+  logic hold_down;
   logic [PUF_WORD_W-1:0] head_a;
   logic [PUF_WORD_W-1:0] head_b;
 
@@ -153,21 +182,24 @@ module igp_puf_seq
       .o_q    (ack_sync)
   );
 
-  // Only the power and health fields are used here
+  // Only the power, health and anti-aging fields are used here
   logic unused_cfg;
-  assign unused_cfg = ^{i_cfg.nvm_base, i_cfg.bus_retry, i_cfg.age_enable, i_cfg.age_dwell};
+  assign unused_cfg = ^{i_cfg.nvm_base, i_cfg.bus_retry};
 
   // Decode events
   assign start = fsm_r[P_IDLE] && i_start;
   assign wipe = i_clear || start || fsm_r[P_DONE];
   assign timed_out = (timer_r == i_cfg.pwr_timeout);
   assign settle_over = ({1'b0, timer_r} + 1'b1) >= {1'b0, i_cfg.pwr_settle};
-  assign off_over = ({1'b0, timer_r} + 1'b1) >= {1'b0, i_cfg.pwr_off};
-  assign last_capture = capture_r && !cs_r && (next_addr_r == END_ADDR);
+  assign flushed = (flush_r == SYNC_WAIT);
+  assign off_done = (off_r >= i_cfg.pwr_off);
+  assign reading = cs_r && !we_r;
+  assign last_capture = capture_r && !reading && (next_addr_r == END_ADDR);
+  assign last_write = we_r && (addr_r == LAST_WORD);
   assign push = raw_valid_r;
   assign pipe_empty = !cs_r && !capture_r && !raw_valid_r && (count_r == '0);
 
-  // Step through power-up, readout and power-down
+  // Step through power-up, readout, dwell and power-down
   always_comb begin
     fsm_nxt = '0;
     if (fsm_r[P_IDLE]) begin
@@ -178,7 +210,7 @@ module igp_puf_seq
       end
     end
     if (fsm_r[P_WAIT_LOW]) begin
-      if (!ack_sync && (timer_r >= SYNC_WAIT)) begin
+      if (!ack_sync && flushed && off_done) begin
         fsm_nxt[P_WAIT_ACK] = 1'b1;
       end else if (timed_out) begin
         fsm_nxt[P_DONE] = 1'b1;
@@ -203,10 +235,19 @@ module igp_puf_seq
       end
     end
     if (fsm_r[P_READ]) begin
-      if (last_capture) begin
+      if (age_r && last_write) begin
+        fsm_nxt[P_DWELL] = 1'b1;
+      end else if (!age_r && last_capture) begin
         fsm_nxt[P_WAIT_FALL] = 1'b1;
       end else begin
         fsm_nxt[P_READ] = 1'b1;
+      end
+    end
+    if (fsm_r[P_DWELL]) begin
+      if (hold_r == '0) begin
+        fsm_nxt[P_WAIT_FALL] = 1'b1;
+      end else begin
+        fsm_nxt[P_DWELL] = 1'b1;
       end
     end
     if (fsm_r[P_WAIT_FALL]) begin
@@ -218,8 +259,9 @@ module igp_puf_seq
         fsm_nxt[P_WAIT_FALL] = 1'b1;
       end
     end
+    // An acknowledge that rises again on its own fails like the wait before a power-up
     if (fsm_r[P_OFF]) begin
-      if (off_over) begin
+      if (off_done || timed_out) begin
         fsm_nxt[P_DRAIN] = 1'b1;
       end else begin
         fsm_nxt[P_OFF] = 1'b1;
@@ -240,29 +282,75 @@ module igp_puf_seq
     end
   end
 
-  // Count cycles in each waiting state
-  assign waiting = fsm_r[P_WAIT_LOW] || fsm_r[P_WAIT_ACK] || fsm_r[P_SETTLE] ||
-      fsm_r[P_WAIT_FALL] || fsm_r[P_OFF];
+  // Count cycles in each waiting state. Before the power-up and after the fall only
+  // the cycles with the acknowledge high count, so a long off-time never times out.
+  assign waiting = fsm_r[P_WAIT_ACK] || fsm_r[P_SETTLE] || fsm_r[P_WAIT_FALL];
+  assign ack_waiting = fsm_r[P_WAIT_LOW] || fsm_r[P_OFF];
+  assign timer_keep = (waiting || ack_waiting) && (fsm_nxt == fsm_r);
+  assign timer_step = waiting || ack_sync;
 
   always_comb begin
     timer_nxt = '0;
-    if (waiting && (fsm_nxt == fsm_r)) begin
-      timer_nxt = timer_r + 1'b1;
+    if (timer_keep) begin
+      timer_nxt = timer_r + TIMER_W'(timer_step);
     end
   end
 
-  // Power request and failure flag
+  // Give the acknowledge synchronizer time to flush before the request may rise
+  always_comb begin
+    flush_nxt = '0;
+    if (fsm_r[P_WAIT_LOW] && fsm_nxt[P_WAIT_LOW]) begin
+      flush_nxt = flushed ? flush_r : flush_r + 1'b1;
+    end
+  end
+
+  // Off-time: consecutive cycles with the acknowledge and the request low. No clear
+  // restarts it, because a zeroize may drop the request at any point of a readout.
+  assign off_step = !ack_sync && !pwr_req_r && !off_done;
+
+  always_comb begin
+    off_nxt = off_r;
+    if (ack_sync || pwr_req_r) begin
+      off_nxt = '0;
+    end else if (off_step) begin
+      off_nxt = off_r + 1'b1;
+    end
+  end
+
+  // Dwell: count the request's high cycles up to the last write, then hold the
+  // request that long again plus the dwell
+  assign hold_load = fsm_r[P_READ] && age_r && last_write;
+  assign hold_down = fsm_r[P_DWELL] && (hold_r != '0);
+  assign hold_up   = age_r && pwr_req_r && !fsm_r[P_DWELL] && !hold_load;
+
+  always_comb begin
+    hold_nxt = hold_r;
+    if (wipe) begin
+      hold_nxt = '0;
+    end else if (hold_load) begin
+      hold_nxt = hold_r + HOLD_W'(i_cfg.age_dwell);
+    end else if (hold_down) begin
+      hold_nxt = hold_r - 1'b1;
+    end else if (hold_up) begin
+      hold_nxt = hold_r + 1'b1;
+    end
+  end
+
+  // Power request, failure flag and the options sampled at the start
   always_comb begin
     pwr_req_nxt = pwr_req_r;
     power_fail_nxt = power_fail_r;
     store_nxt = store_r;
+    age_nxt = age_r;
     if (i_clear) begin
       pwr_req_nxt = 1'b0;
       power_fail_nxt = 1'b0;
       store_nxt = 1'b0;
+      age_nxt = 1'b0;
     end else if (start) begin
       power_fail_nxt = 1'b0;
       store_nxt = i_store;
+      age_nxt = i_cfg.age_enable;
     end else begin
       if (fsm_r[P_WAIT_LOW] && fsm_nxt[P_WAIT_ACK]) begin
         pwr_req_nxt = 1'b1;
@@ -271,35 +359,52 @@ module igp_puf_seq
         pwr_req_nxt = 1'b0;
         power_fail_nxt = 1'b1;
       end
-      if (fsm_r[P_READ] && last_capture) begin
+      if ((fsm_r[P_READ] || fsm_r[P_DWELL]) && fsm_nxt[P_WAIT_FALL]) begin
         pwr_req_nxt = 1'b0;
       end
       if (fsm_r[P_WAIT_FALL] && fsm_nxt[P_DRAIN]) begin
         power_fail_nxt = 1'b1;
       end
+      if (fsm_r[P_OFF] && fsm_nxt[P_DRAIN] && !off_done) begin
+        power_fail_nxt = 1'b1;
+      end
     end
   end
 
-  // Issue the next address while a buffer entry is free for its data
-  assign occupancy = OCC_W'(cs_r) + OCC_W'(capture_r) + OCC_W'(raw_valid_r) + OCC_W'(count_r);
+  // Issue the next address while a buffer entry is free for its data. The cycle two
+  // after a read belongs to the write-back of that word
+  assign occupancy = OCC_W'(reading) + OCC_W'(capture_r) + OCC_W'(raw_valid_r) + OCC_W'(count_r);
   assign credit = OCC_W'(DEPTH) + OCC_W'(pop);
-  assign issue = fsm_r[P_READ] && !i_clear && (next_addr_r != END_ADDR) && (occupancy < credit);
+  assign write_back = age_r && capture_r && !i_clear;
+  assign issue = fsm_r[P_READ] && !i_clear && !write_back && (next_addr_r != END_ADDR) &&
+      (occupancy < credit);
 
   always_comb begin
-    cs_nxt = issue;
+    cs_nxt = issue || write_back;
+    we_nxt = write_back;
     addr_nxt = addr_r;
     next_addr_nxt = next_addr_r;
+    sample_addr_nxt = sample_addr_r;
     if (wipe) begin
       addr_nxt = '0;
       next_addr_nxt = '0;
-    end else if (issue) begin
-      addr_nxt = next_addr_r[PUF_ADDR_W-1:0];
-      next_addr_nxt = next_addr_r + 1'b1;
+      sample_addr_nxt = '0;
+    end else begin
+      if (write_back) begin
+        addr_nxt = sample_addr_r;
+      end else if (issue) begin
+        addr_nxt = next_addr_r[PUF_ADDR_W-1:0];
+        next_addr_nxt = next_addr_r + 1'b1;
+      end
+      if (age_r && reading) begin
+        sample_addr_nxt = addr_r;
+      end
     end
   end
 
-  // Capture register, the only place the raw word is held
+  // Capture and write-back registers, the only places the raw word is held
   assign raw_nxt = (capture_r && !i_clear) ? i_puf_rdata : '0;
+  assign wdata_nxt = write_back ? ~i_puf_rdata : '0;
 
   // Health tests on the raw word. Equality with the previous word is taken
   // against its two shares, so the previous raw word is never rebuilt.
@@ -378,15 +483,22 @@ module igp_puf_seq
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       timer_r <= '0;
+      flush_r <= '0;
+      off_r <= '0;
+      hold_r <= '0;
       store_r <= 1'b0;
+      age_r <= 1'b0;
       pwr_req_r <= 1'b0;
       power_fail_r <= 1'b0;
       cs_r <= 1'b0;
+      we_r <= 1'b0;
       addr_r <= '0;
       next_addr_r <= '0;
+      sample_addr_r <= '0;
       capture_r <= 1'b0;
       raw_valid_r <= 1'b0;
       raw_r <= '0;
+      wdata_r <= '0;
       slot_a_r <= '0;
       slot_b_r <= '0;
       wr_ptr_r <= '0;
@@ -399,15 +511,22 @@ module igp_puf_seq
       stuck_r <= '0;
     end else begin
       timer_r <= timer_nxt;
+      flush_r <= flush_nxt;
+      off_r <= off_nxt;
+      hold_r <= hold_nxt;
       store_r <= store_nxt;
+      age_r <= age_nxt;
       pwr_req_r <= pwr_req_nxt;
       power_fail_r <= power_fail_nxt;
       cs_r <= cs_nxt;
+      we_r <= we_nxt;
       addr_r <= addr_nxt;
       next_addr_r <= next_addr_nxt;
-      capture_r <= cs_r && !i_clear;
+      sample_addr_r <= sample_addr_nxt;
+      capture_r <= reading && !i_clear;
       raw_valid_r <= capture_r && !i_clear;
       raw_r <= raw_nxt;
+      wdata_r <= wdata_nxt;
       slot_a_r <= slot_a_nxt;
       slot_b_r <= slot_b_nxt;
       wr_ptr_r <= wr_ptr_nxt;
@@ -437,10 +556,13 @@ module igp_puf_seq
 
   // PUF SRAM port
   assign o_puf_cs = cs_r;
+  assign o_puf_we = we_r;
   assign o_puf_addr = addr_r;
-  assign o_puf_we = 1'b0;
-  assign o_puf_wdata = '0;
+  assign o_puf_wdata = wdata_r;
   assign o_puf_pwr_req = pwr_req_r;
+
+  // Keep the clock running until the off-time is over, idle or not
+  assign o_clk_req = ack_sync || !off_done;
 
   // Result
   assign o_busy = !fsm_r[P_IDLE];
@@ -459,10 +581,73 @@ module igp_puf_seq
   end
 
 `ifndef SYNTHESIS
+  // Specification bounds on the readout span, H and H plus the dwell
+  localparam int unsigned SPAN_LIMIT = 1024;
+  localparam int unsigned H_LIMIT = 132100;
+  localparam int unsigned H_DWELL_LIMIT = 197635;
+  localparam int unsigned SPAN_W = 11;
+  localparam int unsigned RUN_W = HOLD_W + 2;
+
+  // Track reads, writes, the request's high run and the off run independently
+  logic [PUF_ADDR_W:0] reads_seen_r;
+  logic [PUF_ADDR_W:0] writes_seen_r;
+  logic [SPAN_W-1:0] span_r;
+  logic [RUN_W-1:0] high_run_r;
+  logic [RUN_W-1:0] h_seen_r;
+  logic all_written_r;
+  logic [TIMER_W:0] low_run_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      high_run_r <= '0;
+      low_run_r  <= '0;
+    end else begin
+      high_run_r <= o_puf_pwr_req ? high_run_r + 1'b1 : '0;
+      if (ack_sync || o_puf_pwr_req) begin
+        low_run_r <= '0;
+      end else if (low_run_r != '1) begin
+        low_run_r <= low_run_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || start || i_clear) begin
+      reads_seen_r <= '0;
+      writes_seen_r <= '0;
+      span_r <= '0;
+      h_seen_r <= '0;
+      all_written_r <= 1'b0;
+    end else begin
+      if (reading) begin
+        reads_seen_r <= reads_seen_r + 1'b1;
+      end
+      if (o_puf_we) begin
+        writes_seen_r <= writes_seen_r + 1'b1;
+      end
+      if (((reads_seen_r != '0) || reading) && (span_r != '1)) begin
+        span_r <= span_r + 1'b1;
+      end
+      if (last_write) begin
+        h_seen_r <= high_run_r + 1'b1;
+        all_written_r <= 1'b1;
+      end
+    end
+  end
+
   // A clear leaves no response word or share behind
   a_clear_zeroes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_clear |=> (raw_r == '0) && (slot_a_r == '0) && (slot_b_r == '0));
+      i_clear |=> (raw_r == '0) && (wdata_r == '0) && (slot_a_r == '0) && (slot_b_r == '0));
+
+  // A clear drops the request and ends every access at once, and so does reset
+  a_clear_stops :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_clear |=> !o_puf_pwr_req && !o_puf_cs && !o_puf_we);
+
+  a_reset_stops :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_puf_pwr_req && !o_puf_cs && !o_puf_we &&
+      (o_puf_wdata == '0));
 
   // The request rises only after the acknowledge was low, and the readout
   // starts only after the acknowledge rose
@@ -473,19 +658,44 @@ module igp_puf_seq
       !ack_sync
   ));
 
+  // The request rises only after the off-time, whatever made it fall
+  a_rise_after_off :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      o_puf_pwr_req
+  ) |-> (low_run_r >= (TIMER_W + 1)'(i_cfg.pwr_off)));
+
   a_settle_after_ack :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fsm_r[P_SETTLE] |-> o_puf_pwr_req);
+
+  a_dwell_powered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fsm_r[P_DWELL] |-> o_puf_pwr_req);
 
   a_off_after_fall :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fsm_r[P_OFF] |-> !o_puf_pwr_req);
 
-  // The request falls in the cycle after the last word is sampled
+  // Without anti-aging the request falls in the cycle after the last word is sampled
   a_release_after_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) !i_clear && (fsm_r[P_READ] && last_capture) |=> $fell(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      !i_clear && !age_r && (fsm_r[P_READ] && last_capture) |=> $fell(
       o_puf_pwr_req
   ));
 
-  // No read without power, and no read data taken after the power drops
+  // With anti-aging the request is high for 2H + dwell cycles, H up to the last write
+  a_release_after_dwell :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(
+      o_puf_pwr_req
+  ) && all_written_r && !$past(
+      i_clear
+  ) |-> (high_run_r == (h_seen_r << 1) + RUN_W'(i_cfg.age_dwell)));
+
+  a_no_early_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(
+      o_puf_pwr_req
+  ) && age_r && !$past(
+      i_clear
+  ) |-> all_written_r || power_fail_r);
+
+  // No access without power, and no read data taken after the power drops
   a_cs_powered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_puf_cs |-> (o_puf_pwr_req && fsm_r[P_READ]));
 
@@ -495,11 +705,76 @@ module igp_puf_seq
   a_no_read_after_drop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(o_puf_pwr_req) |-> !o_puf_cs);
 
-  // Addresses go out in order
+  // Reads go out once each and in order
   a_addr_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_puf_cs |-> (o_puf_addr <= LAST_WORD));
 
-  // The raw word lives one cycle, and always finds a free entry
+  a_read_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      reading |-> ({1'b0, o_puf_addr} == reads_seen_r));
+
+  // Writes only in the readout with anti-aging on, and data only with a write
+  a_write_in_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_puf_we |-> o_puf_cs && age_r && fsm_r[P_READ]);
+
+  a_wdata_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_puf_we |-> (o_puf_wdata == '0));
+
+  // Each word read is written back once, two cycles later, with its complement
+  a_write_follows_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (reading && age_r && !i_clear) ##1 !i_clear |=> o_puf_we &&
+      (o_puf_addr == $past(
+      o_puf_addr, 2
+  )));
+
+  a_write_complement :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_puf_we |-> $past(
+      reading, 2
+  ) && (o_puf_addr == $past(
+      o_puf_addr, 2
+  )) && (o_puf_wdata == ~$past(
+      i_puf_rdata
+  )));
+
+  a_write_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_puf_we |-> ({1'b0, o_puf_addr} == writes_seen_r));
+
+  a_all_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fsm_r[P_READ] && fsm_nxt[P_DWELL] |-> (writes_seen_r == END_ADDR - 1'b1) &&
+      (reads_seen_r == END_ADDR));
+
+  a_no_write_disabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !age_r |-> !o_puf_we);
+
+  // The readout and the request stay within the bounds that size the counters
+  a_span_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      last_write |-> (span_r < SPAN_W'(SPAN_LIMIT - 1)));
+
+  a_h_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      last_write |-> (high_run_r + 1'b1 < RUN_W'(H_LIMIT)) &&
+      (high_run_r + 1'b1 + RUN_W'(i_cfg.age_dwell) < RUN_W'(H_DWELL_LIMIT)));
+
+  // No counter wraps
+  a_hold_no_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !wipe |-> !(hold_up && (hold_r == '1)) &&
+      !(hold_load && ({1'b0, hold_r} + (HOLD_W + 1)'(i_cfg.age_dwell) > (HOLD_W + 1)'({HOLD_W{1'b1}}))));
+
+  a_timer_no_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (timer_keep && timer_step) |-> (timer_r != '1));
+
+  a_off_no_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) off_step |-> (off_r != '1));
+
+  // The raw word and the write data live one cycle, and the raw word always finds a
+  // free entry
   a_raw_cleared :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !raw_valid_r |-> (raw_r == '0));
 

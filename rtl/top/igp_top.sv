@@ -125,6 +125,7 @@ module igp_top
   logic puf_done;
   unit_status_e puf_status;
   logic puf_busy;
+  logic puf_clk_req;
   logic puf_word_valid;
   logic [PUF_ADDR_W-1:0] puf_word_index;
   logic [PUF_WORD_W-1:0] puf_word_a;
@@ -382,6 +383,7 @@ module igp_top
       .i_start        (puf_start),
       .i_store        (puf_store),
       .o_busy         (puf_busy),
+      .o_clk_req      (puf_clk_req),
       .o_done         (puf_done),
       .o_status       (puf_status),
       .o_word_valid   (puf_word_valid),
@@ -650,7 +652,8 @@ module igp_top
     recov_event[RECOV_SIDELOAD] = recov_sideload;
   end
 
-  // Clock enables: a unit runs while busy and in the cycle it is started or cleared
+  // Clock enables: a unit runs while busy and in the cycle it is started or cleared,
+  // and the PUF sequencer also until its off-time is over
   always_comb begin
     unit_busy = '0;
     unit_wake = '0;
@@ -659,7 +662,7 @@ module igp_top
     unit_wake[CG_REGS] = i_psel | zeroize_start | zeroize_active | recov_new | fatal;
 
     unit_busy[CG_PUF] = puf_busy;
-    unit_wake[CG_PUF] = puf_start | datapath_clear;
+    unit_wake[CG_PUF] = puf_start | datapath_clear | puf_clk_req;
 
     unit_busy[CG_ENROLL] = enroll_busy;
     unit_wake[CG_ENROLL] = enroll_start | datapath_clear;
