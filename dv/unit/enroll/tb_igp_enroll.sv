@@ -11,6 +11,10 @@ module tb_igp_enroll;
   localparam int unsigned RECORD_SYM_ROWS = REC_ROWS - REC_SYM_ROW0;
   localparam int unsigned TB_CLIENT = WC_HELPER;
   localparam int unsigned STORE_CASE = READOUTS;
+  localparam int unsigned FULL_READOUTS = READOUTS + 7;
+  localparam int unsigned RESET_CYCLES = 3;
+  localparam int unsigned OFF_CYCLES = 16;
+  localparam int unsigned LONG_OFF_CYCLES = 1200;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -19,10 +23,13 @@ module tb_igp_enroll;
   config_t cfg;
   logic clear = 1'b0;
 
-  // PUF sequencer
+  // PUF sequencer on its own gated clock, as in the block
+  logic puf_clk;
+  logic puf_clk_en;
   logic puf_start = 1'b0;
   logic puf_store = 1'b0;
   logic puf_busy;
+  logic puf_clk_req;
   logic puf_done;
   unit_status_e puf_status;
   logic word_valid;
@@ -33,7 +40,9 @@ module tb_igp_enroll;
   logic mask_next;
   logic [PUF_WORD_W-1:0] mask;
   logic puf_cs;
+  logic puf_we;
   logic [PUF_ADDR_W-1:0] puf_addr;
+  logic [PUF_WORD_W-1:0] puf_wdata;
   logic [PUF_WORD_W-1:0] puf_rdata;
   logic pwr_req;
   logic pwr_ack = 1'b0;
@@ -106,17 +115,48 @@ module tb_igp_enroll;
   logic switch_ok = 1'b1;
   logic switch_stuck = 1'b0;
   int unsigned req_rises = 0;
+
+  // Anti-aging options, and what the SRAM stub saw since the last power-up
+  bit age_on = 1'b1;
+  int unsigned dwell = 0;
+  int unsigned off_cycles = OFF_CYCLES;
+  bit [PUF_WORDS-1:0] words_read;
+  bit [PUF_WORDS-1:0] words_written;
+  bit cleared_since_rise = 1'b0;
+  int unsigned rise_cycle = 0;
+  int unsigned last_write_cycle = 0;
+  int unsigned last_read_cycle = 0;
+  int unsigned first_read_cycle = 0;
+  int unsigned full_readouts = 0;
+  int unsigned max_h = 0;
+  int unsigned max_span = 0;
+
+  // Synchronizer model for the off-time check
+  logic ack_meta;
+  logic ack_seen;
+  int unsigned low_run = 0;
+  logic req_before = 1'b0;
   logic ent_allow = 1'b0;
   logic lane_allow = 1'b0;
 
+  assign puf_clk_en = puf_busy || puf_clk_req || puf_start || clear || !rst_n;
+
+  igp_cg u_puf_cg (
+      .i_clk    (clk),
+      .i_en     (puf_clk_en),
+      .i_test_en(1'b0),
+      .o_clk    (puf_clk)
+  );
+
   igp_puf_seq u_puf (
-      .i_clk         (clk),
+      .i_clk         (puf_clk),
       .i_rst_n       (rst_n),
       .i_cfg         (cfg),
       .i_clear       (clear),
       .i_start       (puf_start),
       .i_store       (puf_store),
       .o_busy        (puf_busy),
+      .o_clk_req     (puf_clk_req),
       .o_done        (puf_done),
       .o_status      (puf_status),
       .o_word_valid  (word_valid),
@@ -133,7 +173,9 @@ module tb_igp_enroll;
       .o_ram_wmask   (ram_wmask[WC_PUF]),
       .i_ram_gnt     (ram_gnt[WC_PUF]),
       .o_puf_cs      (puf_cs),
+      .o_puf_we      (puf_we),
       .o_puf_addr    (puf_addr),
+      .o_puf_wdata   (puf_wdata),
       .i_puf_rdata   (puf_rdata),
       .o_puf_pwr_req (pwr_req),
       .i_puf_pwr_ack (pwr_ack),
@@ -227,10 +269,12 @@ module tb_igp_enroll;
     cfg = '0;
     cfg.pwr_timeout = 16'd200;
     cfg.pwr_settle = 16'd8;
-    cfg.pwr_off = 16'd16;
+    cfg.pwr_off = 16'(off_cycles);
     cfg.health_hw_min = HEALTH_HW_MIN_RESET;
     cfg.health_hw_max = HEALTH_HW_MAX_RESET;
     cfg.health_stuck = HEALTH_STUCK_RESET;
+    cfg.age_enable = age_on;
+    cfg.age_dwell = 16'(dwell);
   end
 
   // Watchdog
@@ -275,18 +319,122 @@ module tb_igp_enroll;
     end
   end
 
-  // PUF SRAM: data one cycle after the read, unknown without power
+  // PUF SRAM: data one cycle after the read, unknown without power. A write must
+  // carry the complement of the word read, once per word and power-up, and only with
+  // anti-aging on. No word is read again after its write.
   always @(posedge clk) begin
-    if (rst_n && puf_cs) begin
+    puf_rdata <= 'x;
+    if (rst_n && pwr_req && !req_before) begin
+      words_read <= '0;
+      words_written <= '0;
+    end else if (rst_n && puf_cs) begin
       if (!pwr_ack || !pwr_req) begin
-        $error("PUF read at word %0d without power", puf_addr);
+        $error("PUF access at word %0d without power", puf_addr);
         monitor_errors <= monitor_errors + 1;
       end
-      puf_rdata <= readout_mem[readout_sel*PUF_WORDS+puf_addr];
-    end else begin
-      puf_rdata <= 'x;
+      if (puf_addr >= PUF_WORDS) begin
+        $error("PUF access at word %0d beyond the SRAM", puf_addr);
+        monitor_errors <= monitor_errors + 1;
+      end else if (puf_we) begin
+        if (!age_on) begin
+          $error("PUF write at word %0d with anti-aging off", puf_addr);
+          monitor_errors <= monitor_errors + 1;
+        end
+        if (!words_read[puf_addr] || words_written[puf_addr]) begin
+          $error("PUF write at word %0d: read %b, written %b", puf_addr, words_read[puf_addr],
+                 words_written[puf_addr]);
+          monitor_errors <= monitor_errors + 1;
+        end
+        if (puf_wdata !== ~readout_mem[readout_sel*PUF_WORDS+puf_addr]) begin
+          $error("PUF write at word %0d: %h, expected %h", puf_addr, puf_wdata,
+                 ~readout_mem[readout_sel*PUF_WORDS+puf_addr]);
+          monitor_errors <= monitor_errors + 1;
+        end
+        words_written[puf_addr] <= 1'b1;
+        last_write_cycle <= cycle;
+        monitor_checks <= monitor_checks + 1;
+      end else begin
+        if (words_read[puf_addr] || words_written[puf_addr]) begin
+          $error("PUF read at word %0d: read %b, written %b", puf_addr, words_read[puf_addr],
+                 words_written[puf_addr]);
+          monitor_errors <= monitor_errors + 1;
+        end
+        if (puf_addr == 0) begin
+          first_read_cycle <= cycle;
+        end
+        words_read[puf_addr] <= 1'b1;
+        last_read_cycle <= cycle;
+        puf_rdata <= readout_mem[readout_sel*PUF_WORDS+puf_addr];
+      end
+    end
+    if (rst_n && !(puf_cs && puf_we) && (puf_we || (puf_wdata !== '0))) begin
+      $error("write enable %b or data %h without a write", puf_we, puf_wdata);
+      monitor_errors <= monitor_errors + 1;
     end
   end
+
+  // Request timing. The request rises only after the synchronized acknowledge was low
+  // for the off-time. After a full readout it falls H + dwell cycles after the last
+  // write with anti-aging on, and in the cycle after the last read data without it.
+  always @(posedge clk) begin
+    ack_meta   <= pwr_ack;
+    ack_seen   <= ack_meta;
+    req_before <= pwr_req;
+    if (!rst_n) begin
+      ack_meta <= 1'b0;
+      ack_seen <= 1'b0;
+      req_before <= 1'b0;
+      low_run <= 0;
+    end else begin
+      low_run <= (ack_seen || pwr_req) ? 0 : low_run + 1;
+      if (clear && pwr_req) begin
+        cleared_since_rise <= 1'b1;
+      end
+      if (pwr_req && !req_before) begin
+        if (low_run < cfg.pwr_off) begin
+          $error("request rose after %0d off cycles, %0d needed", low_run, cfg.pwr_off);
+          monitor_errors <= monitor_errors + 1;
+        end
+        monitor_checks <= monitor_checks + 1;
+        rise_cycle <= cycle;
+        cleared_since_rise <= 1'b0;
+      end
+      if (!pwr_req && req_before && !cleared_since_rise && words_read[PUF_WORDS-1]) begin
+        check_fall();
+      end
+    end
+  end
+
+  task automatic check_fall();
+    int unsigned h;
+    int unsigned expected;
+    h = last_write_cycle - rise_cycle + 1;
+    if (age_on) begin
+      expected = last_write_cycle + h + dwell + 1;
+      if (words_written != '1) begin
+        $error("power-up ended with %0d of %0d words written", $countones(words_written),
+               PUF_WORDS);
+        monitor_errors <= monitor_errors + 1;
+      end
+      if (h > max_h) max_h = h;
+      if (last_write_cycle - first_read_cycle + 1 > max_span) begin
+        max_span = last_write_cycle - first_read_cycle + 1;
+      end
+    end else begin
+      expected = last_read_cycle + 2;
+      if (words_written != '0) begin
+        $error("%0d words written with anti-aging off", $countones(words_written));
+        monitor_errors <= monitor_errors + 1;
+      end
+    end
+    if (cycle != expected) begin
+      $error("request fell in cycle %0d, expected %0d (rise %0d, dwell %0d)", cycle, expected,
+             rise_cycle, dwell);
+      monitor_errors <= monitor_errors + 1;
+    end
+    monitor_checks <= monitor_checks + 1;
+    full_readouts++;
+  endtask
 
   // Keccak side: compare every lane with the model's response
   always @(posedge clk) begin
@@ -377,6 +525,9 @@ module tb_igp_enroll;
     bit enroll_seen;
     readout_sel = sel;
     ack_delay   = $urandom_range(1, 6);
+    if (age_on) begin
+      dwell = ($urandom_range(2) == 0) ? 0 : $urandom_range(1, 80);
+    end
     @(negedge clk);
     puf_store = store;
     puf_start = 1'b1;
@@ -413,7 +564,12 @@ module tb_igp_enroll;
     logic [PUF_WORD_W-1:0] mask_before;
     int unsigned store_start;
     int unsigned rises_before;
+    int unsigned reset_end;
 
+    if ($test$plusargs("igp_age_off")) begin
+      age_on = 1'b0;
+    end
+    $display("anti-aging %s", age_on ? "on" : "off");
     $readmemh("readouts.hex", readout_mem);
     $readmemh("entropy.hex", ent_mem);
     $readmemh("cw.hex", cw_mem);
@@ -573,7 +729,8 @@ module tb_igp_enroll;
     clear = 1'b1;
     @(negedge clk);
     clear = 1'b0;
-    check(!pwr_req && !puf_busy && !puf_cs, "clear left the sequencer running");
+    check(!pwr_req && !puf_busy && !puf_cs && !puf_we && (puf_wdata == '0),
+          "clear left the sequencer running");
     check(puf_secrets_clear(), "clear left shares in the sequencer");
     check(!enroll_busy && enroll_secrets_clear(), "clear left the engine running or holding data");
     check(mask == '0, "clear left a mask");
@@ -610,6 +767,48 @@ module tb_igp_enroll;
     check(masked_words > PUF_WORDS - 4, $sformatf("zero seed: only %0d words masked",
                                                   masked_words));
     $display("zero seed: %0d words masked", masked_words);
+
+    // Reset in the middle of the readout stops every access from the first reset cycle.
+    // The first request after reset waits for an off-time longer than the wipe.
+    readout_sel = STORE_CASE;
+    @(negedge clk);
+    puf_store = 1'b1;
+    puf_start = 1'b1;
+    @(negedge clk);
+    puf_start = 1'b0;
+    while (!(age_on ? puf_we : puf_cs)) begin
+      @(posedge clk);
+    end
+    @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    check(!pwr_req && !puf_cs && !puf_we && (puf_wdata == '0) && puf_secrets_clear(),
+          "reset left an access, the request or data in the sequencer");
+    off_cycles = LONG_OFF_CYCLES;
+    repeat (RESET_CYCLES) @(negedge clk);
+    rst_n = 1'b1;
+    reset_end = cycle;
+    @(posedge clk);
+    while (wipe_busy) begin
+      @(posedge clk);
+    end
+    rises_before = req_rises;
+    readout(STORE_CASE, 1'b1, 1'b0, 1'b0, status);
+    check(status == unit_status_e'(status_mem[0]), $sformatf(
+          "readout after reset: status %0d", status));
+    check(req_rises == rises_before + 1, "no single power-up after reset");
+    check(rise_cycle - reset_end > LONG_OFF_CYCLES, $sformatf(
+          "request rose %0d cycles after reset", rise_cycle - reset_end));
+    $display("reset: request rose %0d cycles after reset, status %0d", rise_cycle - reset_end,
+             status);
+
+    // Every readout that ran to its end was timed
+    check(full_readouts == FULL_READOUTS, $sformatf(
+          "%0d of %0d readouts timed", full_readouts, FULL_READOUTS));
+    if (age_on) begin
+      $display("anti-aging: largest H %0d cycles, largest first read to last write %0d cycles",
+               max_h, max_span);
+    end
 
     repeat (4) @(posedge clk);
     checks += monitor_checks;
