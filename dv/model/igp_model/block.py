@@ -18,6 +18,7 @@ STATUS = {
     "ERR_SLOT_LOCKED": 0x08,
     "ERR_PARENT": 0x09,
     "ERR_LOCKED": 0x0A,
+    "ERR_FAULT": 0x0B,
 }
 STATUS_NAME = {code: name for name, code in STATUS.items()}
 
