@@ -13,6 +13,9 @@ from igp_model import block, sram, vault  # noqa: E402
 from igp_model.block import STATUS  # noqa: E402
 from igp_model.health import health  # noqa: E402
 
+import gen_age  # noqa: E402
+import gen_age_abort  # noqa: E402
+
 MASK64 = (1 << 64) - 1
 RECONSTRUCT_WORDS = 10
 ENROLL_WORDS = 186
@@ -684,6 +687,8 @@ CASES = {
     "backtoback": case_backtoback,
     "fault": case_fault,
 }
+CASES.update(gen_age.CASES)
+CASES.update(gen_age_abort.CASES)
 
 
 def main():

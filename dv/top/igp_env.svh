@@ -15,6 +15,7 @@ class igp_env;
   int unsigned last_served = NUM_PORTS - 1;
   virtual igp_sl_if sl;
   int unsigned command_limit = 200000;
+  localparam logic [11:0] AGE_CTRL_ADDR = 12'h050;
 
   // Sideload arbitration reference: requests outstanding, the edge that first
   // sampled each, and the acknowledges to other ports during its wait
@@ -175,8 +176,10 @@ class igp_env;
     end while (igp_regs::busy(status));
   endtask
 
-  // Timing registers and record base
-  task configure(int unsigned settle = 16, int unsigned off = 24, int unsigned timeout = 1000);
+  // Timing registers and record base. The off-time stays at its reset value unless a
+  // test asks for less, because the SRAM model keeps its contents for 200 cycles.
+  task configure(int unsigned settle = 16, int unsigned off = PWR_OFF_RESET,
+                 int unsigned timeout = 1000);
     wait_idle();
     apb.write(REG_NVM_BASE, nvm_base);
     apb.write(REG_PWR_SETTLE, settle);
@@ -185,6 +188,21 @@ class igp_env;
     apb.write(REG_INTR_ENABLE, 32'h1 << INTR_RESULT);
     puf.settle = settle;
     puf.off = off;
+  endtask
+
+  // Write AGE_CTRL, returning PSLVERR. The SRAM model follows only an accepted write.
+  task automatic write_age(input bit enable, input int unsigned dwell, output logic slverr,
+                           input logic [3:0] strobes = 4'hf);
+    logic [31:0] unused;
+    logic [31:0] value = {16'(dwell), 15'h0, enable};
+    apb.access(1'b1, AGE_CTRL_ADDR, value, strobes, 3'b001, unused, slverr);
+    if (slverr === 1'b0) begin
+      logic [15:0] kept = 16'(puf.age_dwell);
+      if (strobes[0]) puf.age_enable = enable;
+      if (strobes[2]) kept[7:0] = value[23:16];
+      if (strobes[3]) kept[15:8] = value[31:24];
+      puf.age_dwell = kept;
+    end
   endtask
 
   // Stage a label, eight words

@@ -73,3 +73,24 @@ class igp_rand;
     return int'(draw[63:32] % limit);
   endfunction
 endclass
+
+// Read a file of PUF SRAM writes, one address and data pair a line in hex
+function automatic void igp_read_writes(string path, ref logic [7:0] addrs[$],
+                                        ref logic [31:0] data[$]);
+  int fd;
+  int count;
+  logic [7:0] addr;
+  logic [31:0] word;
+  addrs.delete();
+  data.delete();
+  fd = $fopen(path, "r");
+  if (fd == 0) $fatal(1, "cannot open %s", path);
+  while (!$feof(fd)) begin
+    count = $fscanf(fd, "%h %h\n", addr, word);
+    if (count == 2) begin
+      addrs.push_back(addr);
+      data.push_back(word);
+    end
+  end
+  $fclose(fd);
+endfunction

@@ -21,6 +21,7 @@ class igp_top_test;
   localparam logic [31:0] CAUSE_MISMATCH = 32'h1 << (16 + FATAL_MISMATCH);
   localparam logic [31:0] CAUSE_SIDELOAD = 32'h1 << RECOV_SIDELOAD;
   localparam int unsigned WIPE_WATCH_LIMIT = 5000;
+  localparam logic [11:0] UNMAPPED_ADDR = 12'h054;
 
   igp_env env;
   igp_apb_driver apb;
@@ -70,6 +71,9 @@ class igp_top_test;
       "agree": test_agree();
       "backtoback": test_backtoback();
       "fault": test_fault();
+      "age": test_age();
+      "age_abort": test_age_abort();
+      "status_fault": test_status_fault();
       default: $fatal(1, "unknown test %s", name);
     endcase
     $display("sideload: %0d acknowledges checked, %0d of them lone, longest wait %0d others",
@@ -80,7 +84,8 @@ class igp_top_test;
 
   // Shared steps
 
-  task start_device(int unsigned device, int unsigned settle = 16, int unsigned off = 24);
+  task start_device(int unsigned device, int unsigned settle = 16,
+                    int unsigned off = PWR_OFF_RESET);
     env.wait_wipe();
     env.configure(settle, off);
     use_device(device);
@@ -183,7 +188,7 @@ class igp_top_test;
   // Start a zeroize, returning the cycle of its register write
   task automatic zeroize(output int unsigned write_cycle);
     ctl.zeroize_window <= 1'b1;
-    env.puf.zeroize_seen = 1'b1;
+    env.puf.note_abort();
     apb.write(REG_ZEROIZE, 32'h1);
     write_cycle = ctl.cycle;
   endtask
@@ -246,6 +251,10 @@ class igp_top_test;
         env.nvm.wait_random = 3;
         env.puf.on_delay = 97.1;
         env.puf.off_delay = 3.3;
+
+        // Model a macro that loses written data within 20 cycles, so that software
+        // may program a short off-time
+        env.puf.retention_cycles = 20;
         env.configure(16, 24);
       end
       use_device(device);
@@ -1416,7 +1425,7 @@ class igp_top_test;
     apb.access(1'b0, REG_ID, 32'h0, 4'h0, 3'b000, data, slverr);
     igp_check::equal("unprivileged read: PSLVERR", slverr, 1'b1);
     igp_check::equal("unprivileged read: data", data, 32'h0);
-    apb.access(1'b0, 12'h050, 32'h0, 4'h0, 3'b001, data, slverr);
+    apb.access(1'b0, UNMAPPED_ADDR, 32'h0, 4'h0, 3'b001, data, slverr);
     igp_check::equal("read outside the map: PSLVERR", slverr, 1'b1);
     apb.read(REG_STATUS, data);
     igp_check::equal("no command after the refused accesses", igp_regs::cmd_count(data), 0);
@@ -1656,4 +1665,7 @@ class igp_top_test;
       if (ctl.cycle - watch_start > WIPE_WATCH_LIMIT) $fatal(1, "%s: command never started", name);
     end
   endtask
+  // Anti-aging tests
+  `include "igp_age_test.svh"
+  `include "igp_age_abort_test.svh"
 endclass

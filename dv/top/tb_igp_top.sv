@@ -169,9 +169,17 @@ module tb_igp_top;
 
   // PUF SRAM and power switch
   a_puf_reset :
-  assert property (@(posedge clk) disable iff (!started) $past(!ctl.rst_n) |-> !puf.pwr_req && !puf.cs);
+  assert property (@(posedge clk) disable iff (!started)
+    $past(!ctl.rst_n) |-> !puf.pwr_req && !puf.cs && !puf.we && puf.wdata == '0);
   a_puf_cs_powered :
   assert property (@(posedge clk) disable iff (!started) puf.cs |-> puf.pwr_req && puf.pwr_ack);
+  a_puf_we_with_cs :
+  assert property (@(posedge clk) disable iff (!started) puf.we |-> puf.cs);
+  a_puf_wdata_zero :
+  assert property (@(posedge clk) disable iff (!started) !(puf.cs && puf.we) |-> puf.wdata == '0);
+  a_puf_write_powered :
+  assert property (@(posedge clk) disable iff (!started)
+    puf.cs && puf.we |-> puf.pwr_req && puf.pwr_ack);
   a_puf_addr_range :
   assert property (@(posedge clk) disable iff (!started) puf.cs |-> puf.addr < 8'(PUF_WORDS));
   a_puf_request_after_off :

@@ -33,6 +33,9 @@ $(eval $(call top_test,policy,200000))
 $(eval $(call top_test,agree,12000000,--count 500 --drift 250,+count=750))
 $(eval $(call top_test,backtoback,200000))
 $(eval $(call top_test,fault,400000))
+$(eval $(call top_test,age,900000))
+$(eval $(call top_test,age_abort,900000))
+$(eval $(call top_test,status_fault,300000))
 
 .PHONY: agree
 agree: run-top_agree
