@@ -11,7 +11,8 @@ module tb_igp_enroll;
   localparam int unsigned RECORD_SYM_ROWS = REC_ROWS - REC_SYM_ROW0;
   localparam int unsigned TB_CLIENT = WC_HELPER;
   localparam int unsigned STORE_CASE = READOUTS;
-  localparam int unsigned FULL_READOUTS = READOUTS + 7;
+  localparam int unsigned FULL_READOUTS = READOUTS + 8;
+  localparam int unsigned BOUNCE_DELAY = 2;
   localparam int unsigned RESET_CYCLES = 3;
   localparam int unsigned OFF_CYCLES = 16;
   localparam int unsigned LONG_OFF_CYCLES = 1200;
@@ -114,6 +115,7 @@ module tb_igp_enroll;
   int unsigned recov_health_count = 0;
   logic switch_ok = 1'b1;
   logic switch_stuck = 1'b0;
+  logic switch_bounce = 1'b0;
   int unsigned req_rises = 0;
 
   // Anti-aging options, and what the SRAM stub saw since the last power-up
@@ -302,10 +304,14 @@ module tb_igp_enroll;
     end
   end
 
-  // Power switch: the acknowledge follows the request after a few cycles
+  // Power switch: the acknowledge follows the request after a few cycles, or a bouncing
+  // switch raises it on its own
   always @(posedge clk) begin
     if (!rst_n) begin
       pwr_ack   <= 1'b0;
+      ack_timer <= 0;
+    end else if (switch_bounce) begin
+      pwr_ack   <= 1'b1;
       ack_timer <= 0;
     end else if (switch_ok && (pwr_req != pwr_ack) && !(switch_stuck && pwr_ack)) begin
       if (ack_timer >= ack_delay) begin
@@ -710,6 +716,32 @@ module tb_igp_enroll;
     check(recov_power_count == 3, $sformatf("%0d power alerts", recov_power_count));
     switch_stuck = 1'b0;
     $display("switch still on: status %0d, no request", status);
+
+    // The acknowledge rises again on its own during the off-time
+    readout_sel = STORE_CASE;
+    @(negedge clk);
+    puf_store = 1'b1;
+    puf_start = 1'b1;
+    @(negedge clk);
+    puf_start = 1'b0;
+    while (!pwr_req) begin
+      @(posedge clk);
+    end
+    while (pwr_req || pwr_ack) begin
+      @(posedge clk);
+    end
+    repeat (BOUNCE_DELAY) @(posedge clk);
+    @(negedge clk);
+    switch_bounce = 1'b1;
+    while (!puf_done) begin
+      @(posedge clk);
+    end
+    check(puf_status == UNIT_POWER, $sformatf("bounce status %0d", puf_status));
+    @(posedge clk);
+    check(recov_power_count == 4, $sformatf("%0d power alerts", recov_power_count));
+    @(negedge clk);
+    switch_bounce = 1'b0;
+    $display("switch bounced in the off-time: status %0d", puf_status);
 
     // Clear in the middle of an accumulating readout drops the power request at once
     readout_sel = STORE_CASE;
