@@ -23,8 +23,8 @@ Units
      - One-hot check collection, sticky alerts, zeroize flag, clock-gate enables
    * - PUF sequencer
      - ``igp_puf_seq``
-     - Power handshake, settle and off counters, readout into two shares, health
-       tests
+     - Power handshake, settle, dwell and off counters, readout into two shares,
+       complement writes, health tests
    * - Enrollment engine
      - ``igp_enroll``
      - One-counts in the work RAM, majority and class, record rows in place
@@ -57,8 +57,9 @@ Units
 Every unit runs on its own gated clock from ``igp_cg``. Each unit reports
 ``o_busy`` from its registers, and the top level adds the unit's start, clear or
 request inputs as wake terms, so a unit's clock runs in the cycle it is started and
-for as long as it has work. Every enable is forced on while reset is asserted and
-while a zeroize runs.
+for as long as it has work. The PUF sequencer also requests its clock while its
+off-time runs (see PUF sequencer). Every enable is forced on while reset is asserted
+and while a zeroize runs.
 
 Unit protocols
 --------------
@@ -230,8 +231,10 @@ is listed here, with its name below ``igp_top``.
      - Names
      - Content
    * - PUF sequencer
-     - ``u_puf_seq.raw_r``, ``u_puf_seq.slot_a_r``, ``u_puf_seq.slot_b_r``
-     - Raw PUF word, shares A and B of the buffered words
+     - ``u_puf_seq.raw_r``, ``u_puf_seq.wdata_r``, ``u_puf_seq.slot_a_r``,
+       ``u_puf_seq.slot_b_r``
+     - Raw PUF word, its complement for the write-back, shares A and B of the
+       buffered words
    * - Enrollment engine
      - ``u_enroll.stage_a_r``, ``u_enroll.stage_b_r``, ``u_enroll.carry_r``,
        ``u_enroll.buffer_r``, ``u_enroll.response_r``, ``u_enroll.tie_r``
@@ -294,6 +297,107 @@ rows of the ranged wipe.
      - 6 at the latest
      - 268 to 511 from 250 at the latest
      - 251 at the latest
+
+PUF sequencer
+-------------
+
+The sequencer's one-hot state register steps through the power-up (``P_WAIT_LOW``,
+``P_WAIT_ACK``, ``P_SETTLE``), the readout (``P_READ``), the dwell (``P_DWELL``) and
+the power-down (``P_WAIT_FALL``, ``P_OFF``, ``P_DRAIN``), and reports its status in
+``P_DONE``. ``AGE_CTRL.enable`` is sampled into ``age_r`` when the sequencer starts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Register
+     - Bits
+     - Content
+   * - ``timer_r``
+     - 16
+     - Cycles in the current waiting state, for the timeouts and the settle time
+   * - ``flush_r``
+     - 2
+     - Cycles in ``P_WAIT_LOW`` until the acknowledge synchronizer is flushed
+   * - ``off_r``
+     - 16
+     - Off-time, reset by ``i_rst_n`` only
+   * - ``hold_r``
+     - 18
+     - H while the request is high, then the rest of the dwell
+   * - ``age_r``
+     - 1
+     - Anti-aging enable of the running readout
+   * - ``cs_r``, ``we_r``, ``addr_r``
+     - 1, 1, 8
+     - PUF SRAM select, write enable and address
+   * - ``sample_addr_r``
+     - 8
+     - Address of the word whose read data are on ``i_puf_rdata``
+   * - ``raw_r``, ``wdata_r``
+     - 32, 32
+     - Sampled word for the health tests and the shares, and its complement for the
+       write-back. Each is zero in every other cycle
+
+Reads and writes
+~~~~~~~~~~~~~~~~
+
+A read of word k in cycle t returns its data in cycle t + 1. ``raw_r`` takes the word
+and, with anti-aging on, ``wdata_r`` takes its complement straight from
+``i_puf_rdata``, so the write data are never rebuilt from the shares. Cycle t + 2 is
+the write of word k, and the sequencer issues no read for that cycle. A read is
+issued only while the two-entry share buffer has room for its data, so reads and
+writes interleave singly or in pairs, depending on how fast the words are taken. In
+store mode a word is read and written every three cycles, and in an enroll the
+enrollment engine sets the pace at about five cycles a word. Both stay well inside
+the specification's bound of 1,024 cycles from the first read to the last write,
+which an assertion checks.
+
+With anti-aging off no write is made, and ``P_READ`` drops the request in the cycle
+after the last read data are sampled.
+
+Dwell
+~~~~~
+
+One counter holds both H and the dwell. ``hold_r`` counts the cycles with the request
+high from the first one, so it holds H - 1 in the cycle of the last write. In that
+cycle it is loaded with H - 1 plus ``AGE_CTRL.dwell`` and the sequencer enters
+``P_DWELL``, where the counter counts down. The request falls in the cycle after the
+counter reaches zero, which is cycle W + H + dwell + 1. The 18 bits hold the largest
+H plus the largest dwell, and assertions check the specification's bounds on both.
+
+Off-time
+~~~~~~~~
+
+``off_r`` counts the consecutive cycles in which the synchronized acknowledge and the
+request are both low, and restarts whenever either is high. It stops once it reaches
+``PWR_OFF``, so it does not toggle in idle. The request rises only from
+``P_WAIT_LOW`` with the counter at ``PWR_OFF``, the acknowledge low and ``flush_r`` at
+two. A normal power-down waits in ``P_OFF`` for the same counter, so the readout
+ends at the cycle that a count in ``P_OFF`` alone would give.
+
+Only reset restarts the counter, and no clear does. A zeroize can drop the request in
+the middle of the write-back, when part of the array holds the complement, and the
+next power-up must still find the array discharged. Because the counter runs
+whatever the sequencer's state, every kind of power-down is covered: a normal end, a
+falling-acknowledge timeout, a clear and a reset.
+
+In ``P_WAIT_LOW`` and ``P_OFF`` the timer counts only the cycles with the
+acknowledge high, so a long off-time never times out. An acknowledge that stays high
+before a power-up fails the command after ``PWR_TIMEOUT`` cycles as before, and one
+that rises again in ``P_OFF`` without a request ends the readout with a power
+failure in the same way.
+
+Clock request
+~~~~~~~~~~~~~
+
+The off counter and the acknowledge synchronizer must keep running after the
+sequencer returns to idle, for example after a zeroize, a falling-acknowledge
+timeout or a reset. ``o_clk_req`` is high while the synchronized acknowledge is high
+or the off counter is below ``PWR_OFF``, and the top level adds it to the
+sequencer's wake terms. ``o_busy`` keeps its meaning, a readout in progress. Once the
+count is over the clock stops. The synchronizer can then hold a stale value, which
+is why the request waits for ``flush_r`` in ``P_WAIT_LOW``.
 
 Keccak unit
 -----------
