@@ -1,10 +1,10 @@
 // Fault injection hooks of the top-level testbench
 
   // This block holds every hierarchical name into the design that the testbench
-  // uses: the vault and dispatcher state flops, the wipe flag, the work RAM array,
-  // the registers that hold the response and the Keccak lane handshake. The fault
-  // test forces or peeks through it, and the response wipe peeks are published for
-  // every test.
+  // uses: the vault and dispatcher state flops, the unit status nets, the wipe flag,
+  // the work RAM array, the registers that hold the response and the Keccak lane
+  // handshake. The fault tests force or peek through it, and the response wipe peeks
+  // are published for every test.
   igp_fault_if fault (.clk(clk));
 
   localparam int unsigned DISPATCH_CHECK_HOLD = 8;
@@ -36,8 +36,8 @@
     logic [SECRET_GROUPS-1:0] set;
     logic rm_values;
     set = '0;
-    set[SECRET_PUF] = (u_dut.u_puf_seq.raw_r !== '0) || (u_dut.u_puf_seq.slot_a_r !== '0) ||
-        (u_dut.u_puf_seq.slot_b_r !== '0);
+    set[SECRET_PUF] = (u_dut.u_puf_seq.raw_r !== '0) || (u_dut.u_puf_seq.wdata_r !== '0) ||
+        (u_dut.u_puf_seq.slot_a_r !== '0) || (u_dut.u_puf_seq.slot_b_r !== '0);
     set[SECRET_ENROLL] = (u_dut.u_enroll.stage_a_r !== '0) || (u_dut.u_enroll.stage_b_r !== '0) ||
         (u_dut.u_enroll.carry_r !== '0) || (u_dut.u_enroll.buffer_r !== '0) ||
         (u_dut.u_enroll.response_r !== '0) || (u_dut.u_enroll.tie_r !== '0);
@@ -121,10 +121,33 @@
     endcase
   endtask
 
+  // Force a unit status net to a code outside the unit status set, or release both.
+  // The force holds until the release. The dispatcher asserts that every unit status
+  // is in its set, so its assertions are held off while a force holds.
+  task automatic force_status(int unsigned action);
+    if (action != igp_top_test::FAULT_STATUS_RELEASE) $assertoff(0, u_dut.u_regs.u_dispatch);
+    case (action)
+      igp_top_test::FAULT_PUF_STATUS + 5: force u_dut.puf_status = unit_status_e'(3'd5);
+      igp_top_test::FAULT_PUF_STATUS + 6: force u_dut.puf_status = unit_status_e'(3'd6);
+      igp_top_test::FAULT_PUF_STATUS + 7: force u_dut.puf_status = unit_status_e'(3'd7);
+      igp_top_test::FAULT_HELPER_STATUS + 5: force u_dut.hlp_status = unit_status_e'(3'd5);
+      igp_top_test::FAULT_HELPER_STATUS + 6: force u_dut.hlp_status = unit_status_e'(3'd6);
+      igp_top_test::FAULT_HELPER_STATUS + 7: force u_dut.hlp_status = unit_status_e'(3'd7);
+      igp_top_test::FAULT_STATUS_RELEASE: begin
+        release u_dut.puf_status;
+        release u_dut.hlp_status;
+        $asserton(0, u_dut.u_regs.u_dispatch);
+      end
+      default: $fatal(1, "unknown unit status action %0d", action);
+    endcase
+    fault.fault_cycle = ctl.cycle;
+  endtask
+
   // Serve the requests of the test
   always @(negedge clk) begin
     if (fault.served != fault.requests) begin
       if (fault.action == igp_top_test::FAULT_COUNT_ROWS) fault.rows_set = wram_rows_set();
+      else if (fault.action >= igp_top_test::FAULT_PUF_STATUS) force_status(fault.action);
       else force_state(fault.action);
       fault.served = fault.requests;
     end

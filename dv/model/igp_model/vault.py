@@ -144,6 +144,6 @@ def _refused():
 
 
 def _fault(status):
-    if status not in ("ERR_POWER", "ERR_BUS"):
+    if status not in ("ERR_POWER", "ERR_BUS", "ERR_FAULT"):
         raise ValueError(f"{status} is not an injected fault")
     return {"status": status, "code": STATUS[status], "entropy_used": None, "k_root": None}

@@ -1,0 +1,418 @@
+// Anti-aging abort tests and unit status faults
+
+  // Unit status forces that the testbench serves, the code added to the unit's action
+  localparam int unsigned FAULT_PUF_STATUS = 16;
+  localparam int unsigned FAULT_HELPER_STATUS = 24;
+  localparam int unsigned FAULT_STATUS_RELEASE = 32;
+  localparam int unsigned UNIT_PUF = 1;
+  localparam int unsigned UNIT_HELPER = 2;
+
+  // Readout of an enroll whose PUF status is forced
+  localparam int unsigned FAULT_READOUT = 5;
+
+  // Off-time and retention of the zeroize and timeout cases. A zeroize wipes the
+  // work RAM for longer than the reset value of PWR_OFF, so both are raised above
+  // that. A block that drops the off-time then powers the SRAM up inside the
+  // retention.
+  localparam int unsigned LONG_OFF = 2000;
+  localparam int unsigned LONG_RETENTION = 1500;
+
+  // PWR_OFF before the reset cases, so that its reset value can be told apart
+  localparam int unsigned RESET_CASE_OFF = 320;
+
+  localparam int unsigned ABORT_DWELL = 3000;
+  localparam int unsigned TIMEOUT_DWELL = 500;
+  localparam int unsigned ABORT_SETTLE = 16;
+  localparam int unsigned ABORT_TIMEOUT = 1000;
+  localparam int unsigned TIMEOUT_SLACK = 64;
+  localparam logic [31:0] AGE_CTRL_RESET = 32'h0000_0001;
+  localparam logic [31:0] STATUS_RESET = 32'h0000_0400;
+
+  // Words whose write on the port starts an abort
+  localparam int unsigned ZEROIZE_WORD = 2;
+  localparam int unsigned RESET_WORD = 60;
+  localparam int unsigned ENROLL_RESET_READOUT = 3;
+  localparam int unsigned ENROLL_RESET_WORD = 120;
+  localparam int unsigned PUSH_RESET_WORD = 100;
+  localparam int unsigned RESET_HOLD = 4;
+
+  // A zeroize starts in the cycle after the ready cycle of its write, and the
+  // registered port outputs are low from the cycle after that
+  localparam int unsigned ZEROIZE_STOP_CYCLES = 2;
+
+  localparam int unsigned PUF_WAIT_LIMIT = 400000;
+
+  // First access after the reset cases
+  localparam int unsigned ACCESS_AGE_CTRL = 0;
+  localparam int unsigned ACCESS_STATUS = 1;
+  localparam int unsigned ACCESS_PUSH = 2;
+
+  // PUF port record, refreshed at every clock edge. A power cycle runs from one
+  // rise of the request to the next, and every cycle number is the one of the
+  // cycle sampled at the edge.
+  event puf_sampled;
+  int unsigned puf_powerups = 0;
+  int unsigned puf_rise_cycle = 0;
+  int unsigned puf_fall_cycle = 0;
+  int unsigned puf_ack_fall_cycle = 0;
+  int unsigned puf_reset_end_cycle = 0;
+  int unsigned puf_writes = 0;
+  int puf_last_write = -1;
+  int unsigned puf_last_write_cycle = 0;
+  int unsigned puf_off = PWR_OFF_RESET;
+  int unsigned zeroize_ready_cycle = 0;
+  int unsigned retention_default = 0;
+
+  // Note the power cycles, the writes and the acknowledge at the PUF port and the
+  // ready cycle of every ZEROIZE write, and check that reset restarts the off-time
+  task automatic watch_puf();
+    virtual igp_puf_if vif = env.puf.vif;
+    virtual igp_apb_if bus = apb.vif;
+    logic request_before = 1'b0;
+    logic ack_before = 1'b0;
+    bit in_reset = 1'b1;
+    int unsigned cycle;
+    forever begin
+      @(posedge ctl.clk);
+      cycle = ctl.cycle;
+      if (ctl.rst_n !== 1'b1) begin
+        in_reset = 1'b1;
+        puf_off = PWR_OFF_RESET;
+      end else if (in_reset) begin
+        in_reset = 1'b0;
+        puf_reset_end_cycle = cycle;
+      end
+      if (bus.psel === 1'b1 && bus.penable === 1'b1 && bus.pready === 1'b1 &&
+          bus.pwrite === 1'b1 && bus.paddr == REG_ZEROIZE)
+        zeroize_ready_cycle = cycle;
+      if (vif.cs === 1'b1 && vif.we === 1'b1) begin
+        puf_last_write = int'(vif.addr);
+        puf_last_write_cycle = cycle;
+        puf_writes++;
+      end
+
+      // A rise lies PWR_OFF cycles after the last fall of the acknowledge and after reset
+      if (vif.pwr_req === 1'b1 && request_before !== 1'b1) begin
+        int unsigned off_start = (puf_ack_fall_cycle > puf_reset_end_cycle) ?
+            puf_ack_fall_cycle : puf_reset_end_cycle;
+        igp_check::require($sformatf("PUF request rose %0d cycles after the acknowledge fell or reset ended, PWR_OFF is %0d",
+                                     cycle - off_start, puf_off), cycle - off_start >= puf_off);
+        puf_powerups++;
+        puf_rise_cycle = cycle;
+        puf_writes = 0;
+        puf_last_write = -1;
+      end
+      if (vif.pwr_req !== 1'b1 && request_before === 1'b1) puf_fall_cycle = cycle;
+      if (vif.pwr_ack !== 1'b1 && ack_before === 1'b1) puf_ack_fall_cycle = cycle;
+      request_before = vif.pwr_req;
+      ack_before = vif.pwr_ack;
+      ->puf_sampled;
+    end
+  endtask
+
+  // Wait until the port shows the write of a word in a given power cycle
+  task automatic wait_puf_write(string what, int unsigned powerup, int unsigned word);
+    int unsigned start = ctl.cycle;
+    while (!(puf_powerups == powerup && puf_last_write >= int'(word))) begin
+      @(puf_sampled);
+      if (puf_powerups > powerup)
+        $fatal(1, "%s: power cycle %0d ended before the write of word %0d", what, powerup, word);
+      if (ctl.cycle - start > PUF_WAIT_LIMIT) $fatal(1, "%s: write of word %0d never seen", what, word);
+    end
+    $display("[%0d] %s: word %0d written in power cycle %0d, %0d cycles after the request rose",
+             ctl.cycle, what, puf_last_write, powerup, puf_last_write_cycle - puf_rise_cycle);
+  endtask
+
+  // Write the timing registers and the SRAM retention, then let the off-time in
+  // force pass, so that no power-up meets a PWR_OFF written during its off-time
+  task automatic set_timing(int unsigned off, int unsigned retention);
+    env.configure(ABORT_SETTLE, off, ABORT_TIMEOUT);
+    puf_off = off;
+    env.puf.retention_cycles = retention;
+    wait_cycle(puf_ack_fall_cycle + off + 8);
+    $display("[%0d] PWR_OFF %0d, SRAM retention %0d cycles", ctl.cycle, off, retention);
+  endtask
+
+  task automatic set_dwell(int unsigned dwell);
+    logic [31:0] value = {16'(dwell), 15'h0, 1'b1};
+    env.wait_idle();
+    apb.write(REG_AGE_CTRL, value);
+    env.puf.set_age(1'b1, dwell);
+    apb.read_check("AGE_CTRL after the write", REG_AGE_CTRL, value);
+  endtask
+
+  // Reconstruct, then derive a key from the root and fetch it on its port
+  task automatic checked_reconstruct(string name);
+    do_reconstruct(name);
+    do_derive({name, ".derive"});
+    do_sideload({name, ".sideload"});
+    env.puf.check_balance(name);
+  endtask
+
+  // Every cycle from the abort on: the request and the writes stop, and the abort
+  // fell where it was meant to
+  task automatic check_abort_point(string what, int unsigned stop_limit, bit all_written);
+    $display("[%0d] %s: %0d words written, request fell in cycle %0d, last write in cycle %0d",
+             ctl.cycle, what, puf_writes, puf_fall_cycle, puf_last_write_cycle);
+    igp_check::require($sformatf("%s: request fell in cycle %0d, limit %0d", what, puf_fall_cycle,
+                                 stop_limit), puf_fall_cycle <= stop_limit);
+    igp_check::require($sformatf("%s: last write in cycle %0d, request fell in %0d", what,
+                                 puf_last_write_cycle, puf_fall_cycle),
+                       puf_last_write_cycle < puf_fall_cycle);
+    if (all_written) igp_check::equal({what, ": words written before the abort"}, puf_writes,
+                                      PUF_WORDS);
+    else
+      igp_check::require($sformatf("%s: %0d words written before the abort", what, puf_writes),
+                         puf_writes > 0 && puf_writes < PUF_WORDS);
+  endtask
+
+  // The command after an abort drew its last entropy word, just before its power-up,
+  // inside the retention, so it passed only because the block kept the off-time
+  task automatic check_inside_retention(string what, int unsigned ack_fall,
+                                        int unsigned retained_before);
+    int unsigned ready = env.ent.last_cycle - ack_fall;
+    igp_check::equal({what, ": power-ups inside the retention"},
+                     env.puf.retained_powerups - retained_before, 0);
+    $display("[%0d] %s: ready to power up %0d cycles and powered up %0d cycles after the acknowledge fell, retention %0d, PWR_OFF %0d",
+             ctl.cycle, what, ready, puf_rise_cycle - ack_fall, env.puf.retention_cycles, puf_off);
+    igp_check::require($sformatf("%s: ready %0d cycles after the acknowledge fell, past the retention",
+                                 what, ready), ready < env.puf.retention_cycles);
+  endtask
+
+  // Anti-aging readouts cut short by zeroize, reset and a falling-acknowledge timeout
+
+  task test_age_abort();
+    logic [31:0] base;
+    retention_default = env.puf.retention_cycles;
+    fork
+      watch_puf();
+    join_none
+    env.wait_wipe();
+    apb.read_check("AGE_CTRL after reset", REG_AGE_CTRL, AGE_CTRL_RESET);
+    igp_check::require($sformatf("SRAM retention %0d below the reset value of PWR_OFF",
+                                 retention_default), retention_default < PWR_OFF_RESET);
+    set_timing(PWR_OFF_RESET, retention_default);
+    use_device(0);
+
+    // The record at NVM_BASE and at its reset value
+    base = env.nvm_base;
+    env.nvm_base = 32'h0;
+    load_record("nvm");
+    env.nvm_base = base;
+    load_record("nvm");
+
+    checked_reconstruct("ref");
+    abort_ack_timeout();
+    abort_zeroize("zw", 1'b0);
+    abort_zeroize("zd", 1'b1);
+    abort_reset("rw", 1'b0, 1, RESET_WORD, ACCESS_AGE_CTRL);
+    abort_reset("re", 1'b1, ENROLL_RESET_READOUT, ENROLL_RESET_WORD, ACCESS_STATUS);
+    abort_reset("rp", 1'b0, 1, PUSH_RESET_WORD, ACCESS_PUSH);
+    $display("[%0d] age_abort: %0d power-ups, %0d of them inside the retention", ctl.cycle,
+             puf_powerups, env.puf.retained_powerups);
+    igp_check::equal("age_abort: power-ups inside the retention", env.puf.retained_powerups, 0);
+  endtask
+
+  // The acknowledge stays high past PWR_TIMEOUT after a dwell. ERR_POWER, then the
+  // next reconstruct waits the off-time from the late fall.
+  task automatic abort_ack_timeout();
+    int unsigned waited;
+    int unsigned powerup;
+    int unsigned ack_fall;
+    int unsigned retained;
+    set_timing(LONG_OFF, LONG_RETENTION);
+    set_dwell(TIMEOUT_DWELL);
+    env.puf.ack_hold = 1'b1;
+    powerup = puf_powerups + 1;
+    do_reconstruct("at.run");
+    igp_check::equal("at.run: power cycles", puf_powerups, powerup);
+    igp_check::equal("at.run: words written", puf_writes, PUF_WORDS);
+    waited = env.result_cycle - puf_fall_cycle;
+    $display("[%0d] at.run: failed %0d cycles after the request fell, PWR_TIMEOUT %0d", ctl.cycle,
+             waited, ABORT_TIMEOUT);
+    igp_check::require($sformatf("at.run: failed %0d cycles after the request fell", waited),
+                       waited >= ABORT_TIMEOUT && waited <= ABORT_TIMEOUT + TIMEOUT_SLACK);
+    igp_check::equal("at.run: acknowledge still high", env.puf.vif.pwr_ack, 1'b1);
+    check_alert_irq("at.run", RECOV_POWER);
+
+    // Let the acknowledge fall and push at once
+    env.puf.ack_hold = 1'b0;
+    while (env.puf.vif.pwr_ack !== 1'b0) @(posedge ctl.clk);
+    @(puf_sampled);
+    ack_fall = puf_ack_fall_cycle;
+    env.puf.check_balance("at.run");
+    retained = env.puf.retained_powerups;
+    checked_reconstruct("at.after");
+    check_inside_retention("at.after", ack_fall, retained);
+  endtask
+
+  // Zeroize in the write phase or, once word 175 is written, in the dwell
+  task automatic abort_zeroize(string prefix, bit in_dwell);
+    string run = {prefix, ".run"};
+    string after = {prefix, ".after"};
+    int unsigned powerup;
+    int unsigned write_cycle;
+    int unsigned ack_fall;
+    int unsigned retained;
+    set_timing(LONG_OFF, LONG_RETENTION);
+    set_dwell(in_dwell ? ABORT_DWELL : 0);
+    env.use_readout(run);
+    powerup = puf_powerups + 1;
+    push_check(run, OP_RECONSTRUCT, 3'd0, 4'd0, 4'd0, 1'b0);
+    wait_puf_write(run, powerup, in_dwell ? PUF_WORDS - 1 : ZEROIZE_WORD);
+    zeroize(write_cycle);
+    @(puf_sampled);
+    $display("[%0d] %s: zeroize written in cycle %0d, %s", ctl.cycle, run, zeroize_ready_cycle,
+             in_dwell ? "in the dwell" : "in the write phase");
+    zeroize_outcome(run, 1);
+    check_abort_point(run, zeroize_ready_cycle + ZEROIZE_STOP_CYCLES, in_dwell);
+    igp_check::equal({run, ": power cycles"}, puf_powerups, powerup);
+    env.puf.clear_balance();
+
+    ack_fall = puf_ack_fall_cycle;
+    retained = env.puf.retained_powerups;
+    checked_reconstruct(after);
+    check_inside_retention(after, ack_fall, retained);
+  endtask
+
+  // Reset in the writes of a readout, one access in the first cycle after it, and
+  // the next command
+  task automatic abort_reset(string prefix, bit enroll, int unsigned readout, int unsigned word,
+                           int unsigned access);
+    string run = {prefix, ".run"};
+    string after = {prefix, ".after"};
+    int unsigned powerup;
+    int unsigned entropy_before;
+    logic [31:0] result;
+    set_timing(RESET_CASE_OFF, retention_default);
+    set_dwell(TIMEOUT_DWELL);
+    env.use_readout(run);
+    powerup = puf_powerups + readout;
+    push_check(run, enroll ? OP_ENROLL : OP_RECONSTRUCT, 3'd0, 4'd0, 4'd0, 1'b0);
+    wait_puf_write(run, powerup, word);
+    reset_release(RESET_HOLD);
+
+    case (access)
+      ACCESS_AGE_CTRL:
+      apb.read_check({run, ": AGE_CTRL in the first cycle after reset"}, REG_AGE_CTRL,
+                     AGE_CTRL_RESET);
+      ACCESS_STATUS:
+      apb.read_check({run, ": STATUS in the first cycle after reset"}, REG_STATUS, STATUS_RESET);
+      default: begin
+        env.use_readout(after);
+        entropy_before = env.ent.delivered;
+        push_check({after, ": push in the first cycle after reset"}, OP_RECONSTRUCT, 3'd0, 4'd0,
+                   4'd0, 1'b0);
+      end
+    endcase
+    $display("[%0d] %s: reset in %s readout %0d", ctl.cycle, run, enroll ? "enroll" : "reconstruct",
+             readout);
+    check_abort_point(run, ctl.reset_cycle + 1, 1'b0);
+    igp_check::equal({run, ": power cycles"}, puf_powerups, powerup);
+    env.puf.clear_balance();
+
+    if (access == ACCESS_PUSH) begin
+      // The pushed reconstruct runs after the wipe with the reset values
+      apb.write(REG_INTR_ENABLE, 32'h1 << INTR_RESULT);
+      env.wait_result(result);
+      igp_check::equal({after, ": result opcode"}, result[11:8], OP_RECONSTRUCT);
+      igp_check::equal({after, ": result status"}, result[7:0], exp.get({after, ".status"}));
+      igp_check::equal({after, ": entropy words"}, env.ent.delivered - entropy_before, DRAW_WORDS);
+      env.check_vault(after, exp.get({after, ".vault"}));
+      $display("[%0d] %s: status %02h", ctl.cycle, after, result[7:0]);
+      env.configure(ABORT_SETTLE, PWR_OFF_RESET, ABORT_TIMEOUT);
+      do_derive({after, ".derive"});
+      do_sideload({after, ".sideload"});
+      env.puf.check_balance(after);
+    end else begin
+      env.wait_wipe();
+      apb.read_check({run, ": AGE_CTRL after reset"}, REG_AGE_CTRL, AGE_CTRL_RESET);
+      apb.read_check({run, ": PWR_OFF after reset"}, REG_PWR_OFF, 32'(PWR_OFF_RESET));
+      apb.read_check({run, ": NVM_BASE after reset"}, REG_NVM_BASE, 32'h0);
+      apb.read_check({run, ": VAULT_STATUS after reset"}, REG_VAULT_STATUS, 32'h0);
+      env.configure(ABORT_SETTLE, PWR_OFF_RESET, ABORT_TIMEOUT);
+      checked_reconstruct(after);
+    end
+    $display("[%0d] %s: request rose %0d cycles after reset, PWR_OFF %0d", ctl.cycle, after,
+             puf_rise_cycle - puf_reset_end_cycle, puf_off);
+  endtask
+
+  // Unit status codes outside the unit status set fail the command closed
+
+  task test_status_fault();
+    int unsigned faults = exp.get_int("faults");
+    fork
+      watch_puf();
+    join_none
+    start_device(0, ABORT_SETTLE, PWR_OFF_RESET);
+    load_record("nvm");
+    for (int unsigned i = 0; i < faults; i++) begin
+      string name = $sformatf("sf%0d", i);
+      status_fault(name);
+      do_reconstruct({name, ".after"});
+    end
+    do_derive("last.derive");
+    do_sideload("last.sideload");
+  endtask
+
+  // Force one unit's status while its command runs, release it after the result
+  task automatic status_fault(string name);
+    string run = {name, ".run"};
+    int unsigned unit = exp.get_int({name, ".unit"});
+    int unsigned code = exp.get_int({name, ".code"});
+    bit enroll = exp.get({name, ".enroll"}) != 0;
+    logic [3:0] opcode = enroll ? OP_ENROLL : OP_RECONSTRUCT;
+    int unsigned entropy_before = env.ent.delivered;
+    int unsigned beats_before = env.nvm.log.size();
+    int unsigned powerups = puf_powerups;
+    logic [31:0] result;
+    logic [31:0] vault;
+    logic [31:0] data;
+    string unit_name = (unit == UNIT_PUF) ? "PUF" : "helper";
+
+    env.use_readout(run);
+    push_check(run, opcode, 3'd0, 4'd0, 4'd0, 1'b0);
+
+    // The PUF status once the chosen readout powers up, the helper status once the
+    // first record beat is on the bus
+    if (unit == UNIT_PUF) begin
+      int unsigned target = powerups + (enroll ? FAULT_READOUT : 1);
+      int unsigned start = ctl.cycle;
+      while (puf_powerups < target) begin
+        @(puf_sampled);
+        if (ctl.cycle - start > PUF_WAIT_LIMIT) $fatal(1, "%s: power-up %0d never seen", run, target);
+      end
+      request(FAULT_PUF_STATUS + code);
+    end else begin
+      wait_beats(beats_before, 1);
+      request(FAULT_HELPER_STATUS + code);
+    end
+    $display("[%0d] %s: %s status forced to %0d", ctl.cycle, run, unit_name, code);
+
+    env.wait_result(result);
+    request(FAULT_STATUS_RELEASE);
+    igp_check::equal({run, ": result valid"}, result[31], 1'b1);
+    igp_check::equal({run, ": result opcode"}, result[11:8], opcode);
+    igp_check::equal({run, ": result status"}, result[7:0], exp.get({run, ".status"}));
+    $display("[%0d] %s: status %02h", ctl.cycle, run, result[7:0]);
+
+    // No root, no key, the entropy drawn before the readout and no record write
+    vault = exp.get({run, ".vault"});
+    env.check_vault(run, vault);
+    apb.read(REG_STATUS, data);
+    igp_check::equal({run, ": STATUS.root_valid"}, igp_regs::root_valid(data), vault[16]);
+    igp_check::equal({run, ": entropy words"}, env.ent.delivered - entropy_before, DRAW_WORDS);
+    if (enroll) begin
+      int unsigned writes = 0;
+      for (int unsigned i = beats_before; i < env.nvm.log.size(); i++)
+        if (env.nvm.log[i].write) writes++;
+      igp_check::equal({run, ": NVM writes"}, writes, 0);
+    end
+    igp_check::equal({run, ": o_alert_fatal"}, ctl.alert_fatal, 1'b0);
+    apb.read(REG_ALERT_CAUSE, data);
+    $display("[%0d] %s: ALERT_CAUSE %08h", ctl.cycle, run, data);
+    do_derive({name, ".derive"});
+    env.check_no_keys(run);
+    apb.write(REG_ALERT_CLEAR, 32'hf);
+    apb.write(REG_INTR_STATE, 32'h1 << INTR_ALERT);
+  endtask
