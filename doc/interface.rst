@@ -274,7 +274,7 @@ A readout runs as follows:
 5. ``o_puf_pwr_req`` falls, at the end of the dwell with anti-aging on, and in the
    cycle after the last read data is sampled with anti-aging off.
 6. ``i_puf_pwr_ack`` falls. The readout is finished once the synchronized
-   acknowledge has been low for ``PWR_OFF`` cycles.
+   acknowledge has been low for ``PWR_OFF`` consecutive cycles.
 
 If the synchronized acknowledge does not rise within ``PWR_TIMEOUT`` cycles of the
 request, the request is dropped and the command fails with ``ERR_POWER``. No word is
@@ -282,7 +282,9 @@ then read or written. If it does not fall within ``PWR_TIMEOUT`` cycles of the
 request falling, the command also fails with ``ERR_POWER``. Before a power-up the
 block waits for the off-time, and if the synchronized acknowledge is seen high in
 ``PWR_TIMEOUT`` cycles of that wait, the command fails with ``ERR_POWER`` without
-raising the request. Each of these raises the recoverable alert.
+raising the request. The wait at the end of a readout (step 6) fails the same way
+when the acknowledge rises again on its own. Each of these raises the recoverable
+alert.
 
 Anti-aging writes
 ^^^^^^^^^^^^^^^^^
