@@ -134,11 +134,12 @@
   endtask
 
   task automatic set_dwell(int unsigned dwell);
-    logic [31:0] value = {16'(dwell), 15'h0, 1'b1};
+    logic slverr;
     env.wait_idle();
-    apb.write(REG_AGE_CTRL, value);
-    env.puf.set_age(1'b1, dwell);
-    apb.read_check("AGE_CTRL after the write", REG_AGE_CTRL, value);
+    env.write_age(1'b1, dwell, slverr);
+    igp_check::equal($sformatf("PSLVERR of the AGE_CTRL write with dwell %0d", dwell), slverr,
+                     1'b0);
+    apb.read_check("AGE_CTRL after the write", REG_AGE_CTRL, {16'(dwell), 15'h0, 1'b1});
   endtask
 
   // Reconstruct, then derive a key from the root and fetch it on its port
