@@ -3,7 +3,8 @@
 
 Lines are drawn with shuf from a fixed random source, half from control logic and
 half from datapath logic, and each fault comes from the fixed operator list below.
-Existing rows are never changed: a later draw only adds rows.
+Existing rows are never changed: a later draw only adds rows. A draw can be limited
+to some files or folders and to the lines changed since a revision.
 """
 import argparse
 import csv
@@ -76,7 +77,30 @@ def mutate(text):
     return None
 
 
-def candidates():
+def changed_lines(revision, paths):
+    """Line numbers of the current files that differ from the revision, by file."""
+    diff = subprocess.run(["git", "diff", "-U0", "--ignore-all-space", "--no-color", revision, "--"] + paths,
+                          cwd=ROOT, capture_output=True, text=True, check=True).stdout
+    changed = {}
+    path = None
+    for text in diff.split("\n"):
+        if text.startswith("+++ "):
+            path = text[6:] if text.startswith("+++ b/") else None
+            continue
+        hunk = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", text)
+        if hunk and path:
+            first = int(hunk.group(1))
+            length = 1 if hunk.group(2) is None else int(hunk.group(2))
+            changed.setdefault(path, set()).update(range(first, first + length))
+    return changed
+
+
+def inside(path, places):
+    """True if the path is one of the files or lies in one of the folders."""
+    return any(path == place or path.startswith(place.rstrip("/") + "/") for place in places)
+
+
+def candidates(places=None, changed=None):
     rows = []
     for unit in sorted(UNIT_TESTS):
         folder = os.path.join(ROOT, "rtl", unit)
@@ -86,6 +110,8 @@ def candidates():
             if not name.endswith(".sv"):
                 continue
             path = os.path.join("rtl", unit, name)
+            if places is not None and not inside(path, places):
+                continue
             in_assert = False
             for number, text in enumerate(open(os.path.join(ROOT, path)), start=1):
                 text = text.rstrip("\n")
@@ -94,6 +120,8 @@ def candidates():
                 if in_assert:
                     if "endif" in text:
                         in_assert = False
+                    continue
+                if changed is not None and number not in changed.get(path, ()):
                     continue
                 if SKIP.match(text) or not text.strip():
                     continue
@@ -113,22 +141,72 @@ def shuf_pick(items, count, seed_file):
     return [items[int(i)] for i in out.split()]
 
 
+def uncommitted(paths):
+    """Files among the paths whose text differs from the committed tree."""
+    out = subprocess.run(["git", "status", "--porcelain", "--"] + paths, cwd=ROOT, capture_output=True,
+                         text=True, check=True).stdout
+    return [line[3:] for line in out.splitlines()]
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--control", type=int, help="control lines to draw, half of --count if not given")
     parser.add_argument("--seed-file", default=os.path.join(ROOT, "dv", "mutants", "random_source.txt"))
+    parser.add_argument("--files", nargs="+", metavar="PATH", help="draw only from these RTL files or folders")
+    parser.add_argument("--since", metavar="REV", help="draw only from lines changed since this revision")
+    parser.add_argument("--test", action="append", default=[], metavar="UNIT=TEST",
+                        help="run the drawn rows of a unit against this test instead of its default")
+    parser.add_argument("--list", action="store_true", help="print the pool and write nothing")
     args = parser.parse_args()
+
+    # Check the per-unit tests before drawing
+    tests = dict(UNIT_TESTS)
+    for choice in args.test:
+        unit, _, test = choice.partition("=")
+        if unit not in UNIT_TESTS or not test:
+            print(f"draw: bad --test {choice}, expected UNIT=TEST with a unit of {', '.join(sorted(UNIT_TESTS))}")
+            return 1
+        tests[unit] = test
+
+    # Find the files and lines the draw may take
+    places = None
+    if args.files is not None:
+        places = [os.path.relpath(os.path.abspath(place), ROOT) for place in args.files]
+    changed = None
+    if args.since is not None:
+        changed = changed_lines(args.since, places or ["rtl"])
+        print(f"draw: {sum(len(lines) for lines in changed.values())} lines changed since {args.since}")
+
+    # Runs apply rows to the committed tree, so a restricted draw reads only committed text
+    if places is not None or changed is not None:
+        dirty = uncommitted(places or ["rtl"])
+        if dirty:
+            print(f"draw: commit these files first: {' '.join(dirty)}")
+            return 1
 
     existing = []
     if os.path.exists(TABLE):
         existing = list(csv.DictReader(open(TABLE)))
     taken = {(row["file"], int(row["line"])) for row in existing}
+    taken_text = {(row["file"], row["old"]) for row in existing}
 
-    pool = [row for row in candidates() if (row[2], row[3]) not in taken]
+    pool = [row for row in candidates(places, changed)
+            if (row[2], row[3]) not in taken and (row[2], row[4].strip()) not in taken_text]
     control = [row for row in pool if row[1] == "control"]
     data = [row for row in pool if row[1] == "data"]
+    if args.list:
+        for unit, kind, path, number, old, new in pool:
+            print(f"draw: {kind:7} {path}:{number}: {old.strip()}")
+        print(f"draw: {len(control)} control and {len(data)} data lines")
+        return 0
+
+    # Say so when a pool is short, because shuf then draws all it holds
     half = args.count // 2 if args.control is None else args.control
+    if half > len(control):
+        print(f"draw: only {len(control)} control lines for {half} control rows")
+    if args.count - half > len(data):
+        print(f"draw: only {len(data)} data lines for {args.count - half} data rows")
     picked = shuf_pick(control, half, args.seed_file) + shuf_pick(data, args.count - half, args.seed_file)
     print(f"draw: {len(control)} control and {len(data)} data lines, {len(picked)} drawn")
 
@@ -141,10 +219,10 @@ def main():
         for unit, kind, path, number, old, new in picked:
             writer.writerow({"id": f"M{next_id:02d}", "unit": unit, "kind": kind, "file": path,
                              "line": number, "old": old.strip(), "new": new.strip(),
-                             "test": UNIT_TESTS[unit]})
+                             "test": tests[unit]})
+            print(f"draw: M{next_id:02d} {kind} {path}:{number} against {tests[unit]}")
             next_id += 1
     print(f"draw: table has {next_id - 1} rows")
-
 
 if __name__ == "__main__":
     sys.exit(main())
