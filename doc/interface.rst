@@ -282,8 +282,9 @@ then read or written. If it does not fall within ``PWR_TIMEOUT`` cycles of the
 request falling, the command also fails with ``ERR_POWER``. Before a power-up the
 block waits for the off-time, and if the synchronized acknowledge is seen high in
 ``PWR_TIMEOUT`` cycles of that wait, the command fails with ``ERR_POWER`` without
-raising the request. The wait at the end of a readout (step 6) fails the same way
-when the acknowledge rises again on its own. Each of these raises the recoverable
+raising the request. The wait counts the cycles with the acknowledge high, in
+all and not necessarily in a row. The wait at the end of a readout (step 6) fails
+the same way when the acknowledge rises again on its own. Each of these raises the recoverable
 alert.
 
 Anti-aging writes
@@ -320,8 +321,8 @@ block keeps H and the dwell in 18-bit counters (up to 262,143), which cannot
 overflow for any register values.
 
 A rising-acknowledge timeout writes nothing. A zeroize or a reset drops the request
-and ends the writes at once, and ``o_puf_cs`` and ``o_puf_we`` are low from the
-first cycle of reset.
+and ends the writes (see Zeroize for the cycle), and ``o_puf_cs`` and ``o_puf_we``
+are low from the first cycle of reset.
 
 A readout word is held unmasked in exactly two registers: the raw capture register,
 which feeds the health tests and the share split, and the write data register that
@@ -338,16 +339,17 @@ every fall of ``o_puf_pwr_req``, whatever its cause (the end of a readout, a
 falling-acknowledge timeout, a zeroize or a reset), the request rises again only
 once the synchronized acknowledge has been low, with the request low, for
 ``PWR_OFF`` consecutive cycles. The count is kept through a zeroize. Reset restarts
-it, so the first rise after reset waits the same with ``PWR_OFF`` at its reset
-value of 256 cycles unless software has written another value.
+it, so the first rise after reset waits the same. The count is compared with the
+``PWR_OFF`` value in force when the request is about to rise, which is the reset
+value of 256 unless software has written another value since the reset. Note that
+the work RAM wipe after a reset alone delays the first readout by more than 256
+cycles.
 
 The reset value assumes that no cell of the PUF SRAM keeps a written value longer
 than 2.5 us (200 cycles) after the acknowledge falls, which a power switch that
 clamps the array supply to ground when it is off provides. For a macro that retains
-its contents longer, software must write ``PWR_OFF`` with a larger value before the
-first command after every reset. A reset that interrupts a readout is then still
-covered by the reset value only, so such a macro needs this block built with a
-larger ``PWR_OFF`` reset value.
+its contents longer, software must write ``PWR_OFF`` with a larger value after every
+reset, before it pushes the first command.
 
 Entropy
 ~~~~~~~
@@ -610,7 +612,7 @@ The ``policy`` field holds [1:0] consumer port, [2] exportable and [3] lock.
    * - 0x0B
      - ``ERR_FAULT``
      - A unit reported a status outside its defined set, which only a hardware
-       fault gives
+       fault gives. No alert cause is set
 
 A command refused with ``ERR_LOCKED`` changes nothing. A reconstruct that runs
 first clears the root key. It ends with ``OK`` and a valid root key,
@@ -641,6 +643,11 @@ wipes the work RAM. It ends with ``INTR_STATE.zeroize_done``. The lock and the
 result queue are kept. An AHB burst in flight completes its remaining beats, with
 read data discarded and write data driven as zero. A second zeroize request while
 one runs is ignored. Sideload requests during a zeroize get error acknowledges.
+
+For a zeroize written to ``ZEROIZE``, take the cycle in which ``o_pready`` completes
+the write as cycle 0. ``o_puf_pwr_req``, ``o_puf_cs`` and ``o_puf_we`` are low and
+``o_puf_wdata`` is zero from cycle 3 on, so a readout in progress ends at once with
+no further write. The off-time then applies as after any other fall of the request.
 
 Timed window
 ~~~~~~~~~~~~
