@@ -5,7 +5,9 @@ The architecture plan was reviewed before design work began, and a second review
 of the plan followed. Each finding below was worked through a concrete case. The
 table keeps the failing case, its severity, the fix and the test or run in this
 repository that covers it. Rows DR-8 to DR-12 come from the second review, and
-rows from DR-13 on from a review of the landed RTL. A
+rows from DR-13 on from a review of the landed RTL. Rows AA-1 to AA-4 come from the
+review of the anti-aging plan before its design work, and R-5 from a review of the
+landed dispatcher. A
 covering run marked *planned* does not exist yet, and the known-issues list carries
 it.
 
@@ -173,3 +175,70 @@ it.
        state table against the bounds in the interface specification, in an enroll
        and in a reconstruct that passes and one that fails its tag. It failed on
        the RTL before the fix. The assertions run in every top-level test.
+   * - AA-1
+     - A reconstruct's request falls after its dwell, the acknowledge stays high past
+       ``PWR_TIMEOUT``, the command fails and the next queued reconstruct powers up a
+       few cycles after the acknowledge finally falls. The off-time was waited only
+       at the normal end of a readout, so the SRAM still holds the complement, the
+       readout is close to the complement of r and the command ends with
+       ``ERR_TAG``. A zeroize or reset in the write phase or the dwell fails the same
+       way.
+     - medium
+     - The off-time is part of the power handshake. A counter that only reset
+       restarts, and no clear touches, counts the cycles with the acknowledge and
+       the request low, and the request rises only once it has reached ``PWR_OFF``.
+       The specification states the SRAM retention that the ``PWR_OFF`` reset value
+       assumes, and the SRAM model of the testbench retains its contents for a set
+       time.
+     - ``top_age_abort``: a falling-acknowledge timeout after a dwell of 500, a
+       zeroize in the write phase and one in the dwell, and resets in the write
+       phase, each followed at once by a reconstruct that must load the model's root
+       with the SRAM model's retention below the ``PWR_OFF`` in force. The SRAM
+       model fails any rise inside the off-time in every test. The sequencer's
+       ``a_rise_after_off`` assertion and the ``off_after_*`` cover points.
+   * - AA-2
+     - The write data register returns to zero around each write, so it toggles
+       2 x (32 - HW(w)) bits per word, a first-order leak of every word's Hamming
+       weight on the port.
+     - medium
+     - Not masked. The raw capture register and the health test's count of ones
+       expose the same weight, so masking the write port alone would remove no
+       leak. The specification names the raw capture and write data registers as
+       the two places that hold a word unmasked, and the known issues list the
+       leak.
+     - The key cone check lets the response reach ``o_puf_wdata`` and fails on any
+       key bit there (``make formal``). ``top_wipe`` checks that the write data
+       register is zero from the response wipe bound on.
+   * - AA-3
+     - Software writes ``AGE_CTRL`` while an enroll runs. As a configuration
+       register it would be refused, yet the plan let a write in mid-readout take
+       effect at the next readout, so readouts of one enroll could differ.
+     - low
+     - ``AGE_CTRL`` is a configuration register, refused with ``PSLVERR`` while a
+       command runs, so every readout of a command uses the value it started with.
+     - ``regs`` checks the refusal and that the register keeps its value.
+       ``top_age`` writes it in the reads of the third readout and in the dwell of
+       the eighth readout of an enroll, and checks ``PSLVERR``, the read-back and
+       every write and dwell of all 16 readouts against the model.
+   * - AA-4
+     - The planned test of a falling-acknowledge timeout in the dwell cannot happen,
+       because the request falls only when the dwell ends.
+     - low
+     - The test is a falling-acknowledge timeout after a nonzero dwell.
+     - ``top_age_abort`` holds the acknowledge high after a dwell of 500 until
+       ``PWR_TIMEOUT`` passes, expects ``ERR_POWER`` and then a reconstruct that
+       passes.
+   * - R-5
+     - The dispatcher's step sequencer mapped a unit status to a result with one
+       function whose ``default`` arm returned ``OK``. A unit status corrupted to one
+       of the three unused codes therefore posted ``OK``, and an enroll whose readout
+       ended that way reported success without writing a record.
+     - high
+     - A separate map for the PUF sequencer and for the helper manager, each of
+       which returns ``ERR_FAULT`` for any code outside its own set. The dispatcher
+       asserts that each unit reports only its own codes.
+     - ``top_status_fault`` forces the PUF status to 5, 6 and 7 in reconstructs and
+       to 6 in an enroll, and the helper status to 5, 6 and 7 in a record fetch. Each
+       must post ``ERR_FAULT`` with no root key and no key on any port. On the RTL
+       before the fix every forced code posted ``OK``. ``regs`` returns every unused
+       code from its unit models.
