@@ -67,6 +67,16 @@ select -count @apb_cone
 select -assert-none @apb_cone @secret %i
 log cone check: APB outputs clear of every listed register
 
+# Keys stay off the PUF SRAM write data. The complement of each readout word is
+# written back by design, so only the key registers and the key bus are listed.
+select -assert-count 1 w:u_keccak.o_key
+select -assert-count 1 w:key_bus
+select -set keys w:u_vault.root_key_r w:u_vault.slot_key_r w:u_keccak.key_r w:u_keccak.state_r w:u_keccak.o_key w:key_bus
+select -set puf_cone w:o_puf_wdata %ci*
+select -count @puf_cone
+select -assert-none @puf_cone @keys %i
+log cone check: PUF SRAM write data clear of every key register and the key bus
+
 # Cut the helper's read-ahead buffer of record rows. The helper proof shows that it
 # takes only record rows, and the tag reaches the bus only through those rows.
 select -assert-count 1 w:u_helper.u_reader.mem_r
