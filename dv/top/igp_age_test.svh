@@ -65,6 +65,9 @@
   task age_configure(string name, bit enable, int unsigned dwell);
     logic slverr;
     env.wait_idle();
+    if (env.result_cycle != 0)
+      $display("[%0d] %s: STATUS.busy clear %0d cycles after the last result", ctl.cycle, name,
+               ctl.cycle - env.result_cycle);
     env.write_age(enable, dwell, slverr);
     igp_check::equal({name, ": PSLVERR of the AGE_CTRL write"}, slverr, 1'b0);
   endtask
