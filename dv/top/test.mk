@@ -26,6 +26,8 @@ $(eval $(call top_test,power,200000))
 $(eval $(call top_test,bus,200000))
 $(eval $(call top_test,window,200000))
 $(eval $(call top_test,zeroize,400000))
+# Anti-aging holds each readout's request for 2H + dwell cycles and the off-time
+# is back at 256 cycles, so the zeroize sweep runs for about 1,020,000 cycles
 $(eval $(call top_test,zeroize_steps,1200000))
 $(eval $(call top_test,wipe,200000))
 $(eval $(call top_test,reset,300000))
