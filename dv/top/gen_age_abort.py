@@ -43,11 +43,12 @@ def case_age_abort(case, args):
         case.vault.zeroize()
         checked_root(case, f"{prefix}.after", port)
 
-    # Reset in the writes of a reconstruct and of an enroll. The aborted enroll
-    # leaves the offline record in NVM
+    # Reset in the writes of a reconstruct and of an enroll, and once more in a
+    # reconstruct before PWR_OFF is raised. The aborted enroll leaves the offline
+    # record in NVM
     record = case.record
     for prefix, port, command in (("rw", 0, "reconstruct"), ("re", 1, "enroll"),
-                                  ("rp", 2, "reconstruct")):
+                                  ("rp", 2, "reconstruct"), ("ro", 3, "reconstruct")):
         if command == "enroll":
             case.enroll(f"{prefix}.run")
             case.record = record

@@ -36,9 +36,9 @@
   localparam int unsigned PUSH_RESET_WORD = 100;
   localparam int unsigned RESET_HOLD = 4;
 
-  // A zeroize starts in the cycle after the ready cycle of its write, and the
-  // registered port outputs are low from the cycle after that
-  localparam int unsigned ZEROIZE_STOP_CYCLES = 2;
+  // Take the ready cycle of the ZEROIZE write as cycle 0. The PUF request, cs and we
+  // are low and the write data zero from this cycle on.
+  localparam int unsigned ZEROIZE_STOP_CYCLE = 3;
 
   localparam int unsigned PUF_WAIT_LIMIT = 400000;
 
@@ -63,6 +63,12 @@
   int unsigned zeroize_ready_cycle = 0;
   int unsigned retention_default = 0;
 
+  // Port activity from ZEROIZE_STOP_CYCLE of a watched zeroize on
+  bit zeroize_watch = 1'b0;
+  bit zeroize_seen = 1'b0;
+  int unsigned zeroize_active_cycles = 0;
+  int unsigned zeroize_first_active = 0;
+
   // Note the power cycles, the writes and the acknowledge at the PUF port and the
   // ready cycle of every ZEROIZE write, and check that reset restarts the off-time
   task automatic watch_puf();
@@ -83,8 +89,17 @@
         puf_reset_end_cycle = cycle;
       end
       if (bus.psel === 1'b1 && bus.penable === 1'b1 && bus.pready === 1'b1 &&
-          bus.pwrite === 1'b1 && bus.paddr == REG_ZEROIZE)
+          bus.pwrite === 1'b1 && bus.paddr == REG_ZEROIZE) begin
         zeroize_ready_cycle = cycle;
+        zeroize_seen = 1'b1;
+      end
+
+      // Count the cycles of a watched zeroize in which the PUF port is not yet quiet
+      if (zeroize_watch && zeroize_seen && cycle >= zeroize_ready_cycle + ZEROIZE_STOP_CYCLE &&
+          (vif.pwr_req !== 1'b0 || vif.cs !== 1'b0 || vif.we !== 1'b0 || vif.wdata !== '0)) begin
+        if (zeroize_active_cycles == 0) zeroize_first_active = cycle;
+        zeroize_active_cycles++;
+      end
       if (vif.cs === 1'b1 && vif.we === 1'b1) begin
         puf_last_write = int'(vif.addr);
         puf_last_write_cycle = cycle;
@@ -167,6 +182,18 @@
                          puf_writes > 0 && puf_writes < PUF_WORDS);
   endtask
 
+  // From cycle ZEROIZE_STOP_CYCLE of the zeroize to the end of its outcome checks the
+  // request, cs and we stayed low and the write data zero
+  task automatic check_zeroize_stop(string what);
+    igp_check::require({what, ": ready cycle of the ZEROIZE write seen"}, zeroize_seen);
+    $display("[%0d] %s: PUF port watched for %0d cycles from cycle %0d of the zeroize, active in %0d, first in cycle %0d",
+             ctl.cycle, what, ctl.cycle - zeroize_ready_cycle - ZEROIZE_STOP_CYCLE,
+             ZEROIZE_STOP_CYCLE, zeroize_active_cycles,
+             zeroize_active_cycles > 0 ? zeroize_first_active - zeroize_ready_cycle : 0);
+    igp_check::equal($sformatf("%s: cycles with the PUF port active from cycle %0d of the zeroize",
+                               what, ZEROIZE_STOP_CYCLE), zeroize_active_cycles, 0);
+  endtask
+
   // The command after an abort drew its last entropy word, just before its power-up,
   // inside the retention, so it passed only because the block kept the off-time
   task automatic check_inside_retention(string what, int unsigned ack_fall,
@@ -209,6 +236,7 @@
     abort_reset("rw", 1'b0, 1, RESET_WORD, ACCESS_AGE_CTRL);
     abort_reset("re", 1'b1, ENROLL_RESET_READOUT, ENROLL_RESET_WORD, ACCESS_STATUS);
     abort_reset("rp", 1'b0, 1, PUSH_RESET_WORD, ACCESS_PUSH);
+    abort_reset_off();
     $display("[%0d] age_abort: %0d power-ups, %0d of them inside the retention", ctl.cycle,
              puf_powerups, env.puf.retained_powerups);
     igp_check::equal("age_abort: power-ups inside the retention", env.puf.retained_powerups, 0);
@@ -261,12 +289,19 @@
     powerup = puf_powerups + 1;
     push_check(run, OP_RECONSTRUCT, 3'd0, 4'd0, 4'd0, 1'b0);
     wait_puf_write(run, powerup, in_dwell ? PUF_WORDS - 1 : ZEROIZE_WORD);
+
+    // Watch the port from the zeroize until its outcome is checked
+    zeroize_seen = 1'b0;
+    zeroize_active_cycles = 0;
+    zeroize_watch = 1'b1;
     zeroize(write_cycle);
     @(puf_sampled);
     $display("[%0d] %s: zeroize written in cycle %0d, %s", ctl.cycle, run, zeroize_ready_cycle,
              in_dwell ? "in the dwell" : "in the write phase");
     zeroize_outcome(run, 1);
-    check_abort_point(run, zeroize_ready_cycle + ZEROIZE_STOP_CYCLES, in_dwell);
+    zeroize_watch = 1'b0;
+    check_zeroize_stop(run);
+    check_abort_point(run, zeroize_ready_cycle + ZEROIZE_STOP_CYCLE, in_dwell);
     igp_check::equal({run, ": power cycles"}, puf_powerups, powerup);
     env.puf.clear_balance();
 
@@ -336,6 +371,70 @@
     end
     $display("[%0d] %s: request rose %0d cycles after reset, PWR_OFF %0d", ctl.cycle, after,
              puf_rise_cycle - puf_reset_end_cycle, puf_off);
+  endtask
+
+  // Reset in the writes of a reconstruct with a long retention, PWR_OFF raised in the
+  // first cycle after reset and a reconstruct pushed at once. The off-time restarts at
+  // reset and the rise is held to the written PWR_OFF, not to its reset value.
+  task automatic abort_reset_off();
+    string run = "ro.run";
+    string after = "ro.after";
+    int unsigned powerup;
+    int unsigned entropy_before;
+    int unsigned ack_fall;
+    int unsigned retained;
+    logic [31:0] result;
+    set_timing(LONG_OFF, LONG_RETENTION);
+    set_dwell(TIMEOUT_DWELL);
+    env.use_readout(run);
+    powerup = puf_powerups + 1;
+    push_check(run, OP_RECONSTRUCT, 3'd0, 4'd0, 4'd0, 1'b0);
+    wait_puf_write(run, powerup, RESET_WORD);
+    reset_release(RESET_HOLD);
+
+    // Raise PWR_OFF in the first cycle after reset, then push at once
+    apb.write(REG_PWR_OFF, 32'(LONG_OFF));
+    env.puf.off = LONG_OFF;
+    puf_off = LONG_OFF;
+    env.use_readout(after);
+    entropy_before = env.ent.delivered;
+    retained = env.puf.retained_powerups;
+    push_check({after, ": push after the PWR_OFF write"}, OP_RECONSTRUCT, 3'd0, 4'd0, 4'd0, 1'b0);
+    $display("[%0d] %s: reset in reconstruct readout 1, PWR_OFF %0d written and reconstruct pushed",
+             ctl.cycle, run, LONG_OFF);
+    check_abort_point(run, ctl.reset_cycle + 1, 1'b0);
+    igp_check::equal({run, ": power cycles"}, puf_powerups, powerup);
+    env.puf.clear_balance();
+
+    // Note the fall of the acknowledge that the reset brought
+    while (env.puf.vif.pwr_ack !== 1'b0) @(posedge ctl.clk);
+    @(puf_sampled);
+    ack_fall = puf_ack_fall_cycle;
+    igp_check::require($sformatf("%s: acknowledge fell in cycle %0d, request in cycle %0d", run,
+                                 ack_fall, puf_fall_cycle), ack_fall > puf_fall_cycle);
+
+    apb.write(REG_INTR_ENABLE, 32'h1 << INTR_RESULT);
+    env.wait_result(result);
+    igp_check::equal({after, ": result opcode"}, result[11:8], OP_RECONSTRUCT);
+    igp_check::equal({after, ": result status"}, result[7:0], exp.get({after, ".status"}));
+    igp_check::equal({after, ": entropy words"}, env.ent.delivered - entropy_before, DRAW_WORDS);
+    env.check_vault(after, exp.get({after, ".vault"}));
+    apb.read_check({after, ": PWR_OFF after the write"}, REG_PWR_OFF, 32'(LONG_OFF));
+    $display("[%0d] %s: status %02h", ctl.cycle, after, result[7:0]);
+
+    // One power-up since the reset, no earlier than PWR_OFF after the acknowledge fell
+    igp_check::equal({after, ": power cycles after reset"}, puf_powerups, powerup + 1);
+    $display("[%0d] %s: request rose %0d cycles after the acknowledge fell and %0d after reset ended, PWR_OFF %0d",
+             ctl.cycle, after, puf_rise_cycle - ack_fall, puf_rise_cycle - puf_reset_end_cycle,
+             LONG_OFF);
+    igp_check::require($sformatf("%s: request rose %0d cycles after the acknowledge fell, PWR_OFF %0d",
+                                 after, puf_rise_cycle - ack_fall, LONG_OFF),
+                       puf_rise_cycle - ack_fall >= LONG_OFF);
+    check_inside_retention(after, ack_fall, retained);
+
+    do_derive({after, ".derive"});
+    do_sideload({after, ".sideload"});
+    env.puf.check_balance(after);
   endtask
 
   // Unit status codes outside the unit status set fail the command closed
