@@ -67,15 +67,15 @@ def key_check(case, name, port):
 def case_age(case, args):
     case.device(0, 151, 0.15)
 
-    # AGE_CTRL at reset, with every bit written and with one byte strobe
-    case.set("reg.reset", aging.AGE_CTRL_RESET)
-    case.set("reg.all_ones", aging.written_age_ctrl(aging.AGE_CTRL_RESET, 0xFFFFFFFF))
-    case.set("reg.strobed", aging.written_age_ctrl(case.values["reg.all_ones"], 0x00AB0000, 0x4))
-
-    # Reset values: an enroll, then a reconstruct from its record
+    # AGE_CTRL unwritten since reset: an enroll, then a reconstruct from its record
     age_enroll(case, "en")
     age_reconstruct(case, "rc")
     key_check(case, "rc", 0)
+
+    # AGE_CTRL with every bit written and with one byte strobe
+    case.set("reg.reset", aging.AGE_CTRL_RESET)
+    case.set("reg.all_ones", aging.written_age_ctrl(aging.AGE_CTRL_RESET, 0xFFFFFFFF))
+    case.set("reg.strobed", aging.written_age_ctrl(case.values["reg.all_ones"], 0x00AB0000, 0x4))
 
     # Enable clear, a dwell, the longest dwell
     age_reconstruct(case, "off")

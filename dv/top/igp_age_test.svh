@@ -10,13 +10,13 @@
 
   task test_age();
     start_device(0, 16, PWR_OFF_RESET);
-    age_register();
 
-    // Reset values
-    age_command("en", OP_ENROLL);
-    age_command("rc", OP_RECONSTRUCT);
+    // AGE_CTRL never written since reset
+    age_command("en", OP_ENROLL, 1'b0);
+    age_command("rc", OP_RECONSTRUCT, 1'b0);
     do_derive("rc.derive");
     do_sideload("rc.sideload");
+    age_register();
 
     // Enable clear, a dwell and the longest dwell
     age_command("off", OP_RECONSTRUCT);
@@ -45,11 +45,10 @@
     age_uptake_check();
   endtask
 
-  // AGE_CTRL reset value, unlisted bits and byte strobes
+  // AGE_CTRL unlisted bits and byte strobes
   task age_register();
     logic slverr;
     logic [31:0] unused;
-    apb.read_check("AGE_CTRL at reset", env.AGE_CTRL_ADDR, exp.get("reg.reset"));
     apb.access(1'b1, env.AGE_CTRL_ADDR, 32'hffff_ffff, 4'hf, 3'b001, unused, slverr);
     igp_check::equal("AGE_CTRL written with every bit set: PSLVERR", slverr, 1'b0);
     env.puf.set_age(1'b1, 16'hffff);
@@ -73,11 +72,12 @@
   endtask
 
   // Run one enroll or reconstruct with its AGE_CTRL, then check its readouts
-  task automatic age_command(string name, logic [3:0] opcode);
+  task automatic age_command(string name, logic [3:0] opcode, bit write_ctrl = 1'b1);
     int unsigned first_cycle = env.puf.power_cycles.size();
     int unsigned first_write = env.puf.writes.size();
-    age_configure(name, exp.get_int({name, ".age_enable"}) != 0,
-                  exp.get_int({name, ".age_dwell"}));
+    if (write_ctrl)
+      age_configure(name, exp.get_int({name, ".age_enable"}) != 0,
+                    exp.get_int({name, ".age_dwell"}));
     apb.read_check({name, ": AGE_CTRL"}, env.AGE_CTRL_ADDR, exp.get({name, ".age_ctrl"}));
     env.puf.clear_balance();
     if (opcode == OP_ENROLL) do_enroll(name);
