@@ -186,7 +186,9 @@ module igp_dispatch_seq
 
     // Keep any helper failure inside the window for stage 4. The digest and the tag check
     // never fail in a working block, and the window must not end early.
-    if (hlp_fail && ((state_r & WINDOW_STATES) != '0)) begin
+    if (state_r[S_R_FETCH]) begin
+      window_fault_nxt = 1'b0;
+    end else if (hlp_fail && ((state_r & WINDOW_STATES) != '0)) begin
       window_fault_nxt = 1'b1;
     end
 
@@ -366,17 +368,16 @@ module igp_dispatch_seq
             step_end       = 1'b1;
           end else if (step_done(done_all, done_bit(D_HLP))) begin
             // Window stage 1: decode and digest side by side
-            window_fault_nxt = 1'b0;
-            gmd_start_nxt    = 1'b1;
-            enc_start_nxt    = 1'b1;
-            enc_op_nxt       = ENC_FEED;
-            hlp_start_nxt    = 1'b1;
-            hlp_op_nxt       = HLP_DIGEST;
-            kc_start_nxt     = 1'b1;
-            kc_mode_nxt      = KM_DIGEST;
-            kc_client_nxt    = KC_HELPER;
-            state_nxt        = state_t'(1) << S_R_DECODE;
-            step_end         = 1'b1;
+            gmd_start_nxt = 1'b1;
+            enc_start_nxt = 1'b1;
+            enc_op_nxt    = ENC_FEED;
+            hlp_start_nxt = 1'b1;
+            hlp_op_nxt    = HLP_DIGEST;
+            kc_start_nxt  = 1'b1;
+            kc_mode_nxt   = KM_DIGEST;
+            kc_client_nxt = KC_HELPER;
+            state_nxt     = state_t'(1) << S_R_DECODE;
+            step_end      = 1'b1;
           end
         end
 
