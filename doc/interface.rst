@@ -522,7 +522,10 @@ Every register is 32 bits wide. Unlisted bits read as zero. The C header
 The configuration registers are ``NVM_BASE``, ``BUS_RETRY``, ``PWR_TIMEOUT``,
 ``PWR_SETTLE``, ``PWR_OFF``, ``HEALTH_HW``, ``HEALTH_STUCK`` and ``AGE_CTRL``. They
 can be written only while no command runs, so every readout of one command, the 16
-of an enroll included, runs with the same values. No register returns a key, response, one-count,
+of an enroll included, runs with the same values. ``STATUS.busy`` shows when a
+command runs. It is set from the start of a command until the block is ready for
+the next one, which after an enroll or a reconstruct includes the wipe of the work
+RAM that follows the result (about 520 cycles). No register returns a key, response, one-count,
 share, decoder value or Keccak state bit.
 
 ``INTR_STATE.result`` is set when a result is posted, ``zeroize_done`` when a
