@@ -348,8 +348,8 @@ class igp_puf_model;
       end
     end
 
-    // Cycles with the request and the acknowledge both low
-    if (req || ack) quiet = 0;
+    // Cycles with the request and the acknowledge both low, counted again from reset
+    if (req || ack || ctl.rst_n !== 1'b1) quiet = 0;
     else if (quiet != QUIET_NEVER) quiet++;
 
     // Port access
