@@ -660,8 +660,11 @@ timed window opens. The window opens with the last data beat of the record on th
 AHB port (the cycle in which ``i_hready`` completes it) and closes with the cycle in
 which ``RESULT`` first shows the result and ``INTR_STATE.result`` is set. Its length
 is a constant that depends on no response bit, record bit, error pattern or
-outcome, and is at most 6,000 cycles. ``OK``, ``ERR_DECODE`` and ``ERR_TAG`` close
-the window at the same cycle. Sideload requests and APB accesses do not change it.
+outcome, and is at most 6,000 cycles. ``OK``, ``ERR_DECODE``, ``ERR_TAG`` and
+``ERR_FAULT`` close the window at the same cycle. Sideload requests and APB accesses
+do not change it. A unit status outside its defined set inside the window does not
+end it early. The window runs to its end, clears the root key and posts
+``ERR_FAULT``, which takes precedence over ``ERR_DECODE`` and ``ERR_TAG``.
 
 Response wipe
 ~~~~~~~~~~~~~
