@@ -197,6 +197,45 @@ then starts Keccak ``KM_DERIVE`` with the vault as client and key destination sl
 and starts the vault, which streams the parent key, the label and the policy lane.
 The vault writes the slot when the key arrives.
 
+Result codes
+~~~~~~~~~~~~
+
+The dispatcher turns each unit's status into a result code with a map of its own
+for each unit. A status outside the unit's own set can only come from a hardware
+fault, so it posts ``ERR_FAULT`` and never counts as success.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 40 34
+
+   * - Source
+     - Codes passed on
+     - Any other code
+   * - PUF sequencer
+     - ``UNIT_OK``, ``UNIT_POWER``, ``UNIT_HEALTH`` give ``OK``, ``ERR_POWER``,
+       ``ERR_HEALTH``
+     - ``ERR_FAULT``
+   * - Helper-data manager
+     - ``UNIT_OK``, ``UNIT_BUS``, ``UNIT_HEADER`` give ``OK``, ``ERR_BUS``,
+       ``ERR_HEADER``
+     - ``ERR_FAULT``
+   * - Vault derive check
+     - ``OK``, ``ERR_SLOT_LOCKED``, ``ERR_PARENT``, ``ERR_NO_ROOT`` unchanged
+     - ``ERR_FAULT``
+
+Any status other than ``UNIT_OK`` fails the step, so a failed readout or fetch of a
+reconstruct clears the root and loads no key, whatever the code. Inside the timed
+window the digest and the tag check report ``UNIT_OK`` in a working block. Any other
+status is kept in ``window_fault_r`` until stage 4, which then clears the root and
+posts ``ERR_FAULT`` in the cycle in which it would otherwise post, so the window
+keeps its length. A derive whose check is outside the vault's set starts neither the
+Keccak unit nor the vault.
+
+``AGE_CTRL`` is a configuration register like ``PWR_OFF``. The register front end
+drives its fields as ``cfg.age_enable`` and ``cfg.age_dwell`` and refuses a write
+while a command runs. The PUF sequencer takes ``age_enable`` at its start and adds
+``age_dwell`` to the hold count after the last write.
+
 Response wipe
 -------------
 
