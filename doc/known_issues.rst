@@ -13,9 +13,9 @@ Not built or not run yet
 * The kit's KLayout DRC deck has not been run in full on the merged layout (only its
   front-end tables, on an earlier layout), and its LVS not at all. DRC rests on the
   router's own check (``make pnr``).
-* Later work of the requirements is not started: anti-aging writes, a
-  ring-oscillator input, a duplicated decoder, masking through the Keccak unit,
-  generalized concatenated codes and an attestation key pair.
+* Later work of the requirements that is not started: a ring-oscillator input, a
+  duplicated decoder, masking through the Keccak unit, generalized concatenated
+  codes and an attestation key pair. Anti-aging writes are built.
 
 Limits of the design
 --------------------
@@ -35,6 +35,19 @@ Limits of the design
 * The reset port reaches ``o_pready`` and ``o_pslverr`` through one gate, within the
   time that the two port budgets leave. Layout must drive that gate ahead of the
   reset tree.
+* Each PUF word is held unmasked in the raw capture register and in the write data
+  register that drives ``o_puf_wdata``. Both are zero around the cycle that holds
+  the word, so their transitions (2 x (32 - HW(w)) toggles of the write data per
+  word) expose the Hamming weight of every word to a power or probing attacker. The
+  health test's count of ones exposes the same weight, so masking the write port
+  alone would remove no leak, and neither point is masked.
+* The ``PWR_OFF`` reset value of 256 cycles assumes that the PUF SRAM loses a written
+  value within 200 cycles of its acknowledge falling. Nothing in the block checks
+  that assumption. A macro that retains its contents longer needs software to raise
+  ``PWR_OFF`` after every reset, and a readout that starts before that write is not
+  covered.
+* ``ERR_FAULT`` sets no alert cause, so software sees a corrupted unit status only in
+  the result.
 
 Limits of the tests
 -------------------
@@ -62,10 +75,10 @@ Limits of the tests
   block, so the RM proof reads the decoder without its assertions and proves a copy
   of its three schedule assertions written in the harness. The other assertions of
   that block are checked in simulation only.
-* Verilator 5.052 never counts a ``case`` arm that ends in ``return``, so the six
-  arms of ``unit_error`` in the dispatcher's step sequencer stay at zero in
-  ``make coverage`` although every status they return is posted. They are counted
-  as misses.
+* Verilator 5.052 never counts a ``case`` arm that ends in ``return``, so the arms
+  of the status maps in the dispatcher's step sequencer (``puf_result``,
+  ``helper_result`` and ``derive_result``) stay at zero in ``make coverage`` although
+  every status they return is posted. They are counted as misses.
 * No test reaches the ``default`` arm of the dispatcher's state decoder, which only
   a corrupted state reaches (the fault test corrupts the state copy, not the
   state).
