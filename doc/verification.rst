@@ -36,23 +36,34 @@ Features
        by an access in the first cycle after reset and by commands equal to the
        model, with the lock cleared. ``top_fault``: a reset in the sixth enroll
        readout and inside a reconstruct window leaves every work RAM row zero
-       before the next command, which waits in the queue and then passes. ``regs``: outputs quiet in reset,
-       reset in mid-command, one wait state on the first access after reset.
-       ``helper``: reset in a burst. ``gmd``, ``rsdec`` and ``rmdec``: reset while a
-       word is in flight. ``wram_macro``: reset under traffic and the wipe after it
-     - ``a_quiet_in_reset``, ``a_enables_in_reset``, the testbench's
-       ``a_apb_reset_ready``, ``a_ahb_reset_idle``, ``a_puf_reset``,
+       before the next command, which waits in the queue and then passes.
+       ``regs``: outputs quiet in reset, reset in mid-command, one wait state on the
+       first access after reset.
+       ``top_age_abort``: a reset in the writes of a reconstruct and of an enroll's
+       third readout, each followed in the first cycle after reset by an ``AGE_CTRL``
+       read, a ``STATUS`` read or a reconstruct push that sees the reset values, and
+       a ``PWR_OFF`` of 2,000 written in the first cycle after reset that holds back
+       the next power-up. ``enroll``: a reset in the writes stops every PUF access
+       from the first reset cycle, and the first request after it waits for the
+       off-time. ``helper``: reset in a burst. ``gmd``, ``rsdec`` and ``rmdec``:
+       reset while a word is in flight. ``wram_macro``: reset under traffic and the
+       wipe after it
+     - ``a_quiet_in_reset``, ``a_enables_in_reset``, ``a_reset_stops``, the
+       testbench's ``a_apb_reset_ready``, ``a_ahb_reset_idle``, ``a_puf_reset``
+       (request, select, write enable and write data),
        ``a_ent_reset``, ``a_sl_reset`` and ``a_irq_reset``
-     - ``wram_mux``
+     - ``wram_mux``, ``puf_off_time``
    * - APB4 port
-     - ``regs``: reset values, byte strobes, unprivileged and unmapped accesses,
-       writes to read-only registers, partial strobes on ``CMD`` and ``ZEROIZE``,
-       configuration writes while busy, ``INTR_TEST`` and write-1-to-clear against a
-       set in the same cycle. ``top_backtoback``: partial strobes on ``CMD``, an
+     - ``regs``: reset values (``AGE_CTRL`` included), byte strobes, unprivileged
+       and unmapped accesses, writes to read-only registers, partial strobes on
+       ``CMD`` and ``ZEROIZE``, configuration writes while busy (``AGE_CTRL``
+       included), ``INTR_TEST`` and write-1-to-clear against a set in the same
+       cycle. ``top_backtoback``: partial strobes on ``CMD``, an
        unprivileged read returning zero and a read outside the map. ``regmap``: the C
        header, the package and the register table agree
      - ``a_apb_enable``, ``a_apb_stable``, ``a_ready_pulse``,
-       ``a_error_with_ready``, ``a_prdata_quiet``, ``a_apb_ready_access``
+       ``a_error_with_ready``, ``a_prdata_quiet``, ``a_apb_ready_access``,
+       ``a_config_stable``
      - ``apb_prdata``
    * - Commands and queues
      - ``top_backtoback``: four results fill the result queue, four commands wait
@@ -83,19 +94,72 @@ Features
    * - PUF power handshake and readout
      - ``top_power``: an acknowledge that never rises drops the request within 8
        cycles of ``PWR_TIMEOUT``, one that never falls fails within 64 cycles of it,
-       both with ``ERR_POWER`` and the power alert. ``enroll``: the same two timeouts,
-       no power-up while the acknowledge is still high, and a clear in a readout
-       drops the request at once
+       both with ``ERR_POWER`` and the power alert. ``top_age_abort``: a
+       falling-acknowledge timeout after a dwell of 500. ``enroll``: the same two
+       timeouts, no power-up while the acknowledge is still high, an acknowledge
+       that rises again on its own after the power-down ends the readout with a
+       power failure and the power alert, and a clear in a readout drops the
+       request, the select, the write enable and the write data at once
      - ``a_req_after_ack_low``, ``a_settle_after_ack``, ``a_off_after_fall``,
-       ``a_release_after_last``, ``a_cs_powered``, ``a_no_read_after_drop``,
-       ``a_addr_range``, ``a_puf_cs_powered``, ``a_puf_request_after_off``
+       ``a_cs_powered``, ``a_capture_powered``, ``a_no_read_after_drop``,
+       ``a_addr_range``, ``a_read_order``, ``a_timer_no_wrap``,
+       ``a_clear_stops``, the testbench's ``a_puf_cs_powered``,
+       ``a_puf_request_after_off`` and ``a_puf_ack_with_request``
      -
+   * - Anti-aging writes and dwell
+     - ``enroll`` runs the PUF sequencer with anti-aging on and a dwell of 0 or of
+       1 to 80 cycles drawn for each readout, and ``enroll_age_off`` runs the same
+       test with anti-aging off. The SRAM stub checks that each word is written once
+       per power-up, after its read, with the complement of the word read, that no
+       word is written with anti-aging off, and that write enable and write data are
+       low without a write. In every full readout the request falls H + dwell cycles
+       after the last write (H as in Anti-aging writes of the interface
+       specification), or in the cycle after the last read data with anti-aging
+       off. ``top_age``: every write of its enrolls and of reconstructs with dwells
+       of 0, 1,000 and 65,535 matches the model in address, data and order, every
+       request is held for H + dwell cycles after the last write, and in every
+       readout each cell spends at least as long at its complement as at its
+       power-up value. A reconstruct with anti-aging off writes nothing and balances
+       no cell, and the reconstructs that pass load the model's root. The SRAM
+       model of every top-level test checks each write against the word read
+     - ``a_write_in_phase``, ``a_wdata_zero``, ``a_write_follows_read``,
+       ``a_write_complement``, ``a_write_order``, ``a_all_written``,
+       ``a_no_write_disabled``, ``a_release_after_last``, ``a_release_after_dwell``,
+       ``a_no_early_release``, ``a_dwell_powered``, ``a_span_bound``,
+       ``a_h_bound``, ``a_hold_no_wrap``, ``a_raw_cleared``, ``a_no_overflow``, the
+       testbench's ``a_puf_we_with_cs``, ``a_puf_wdata_zero`` and
+       ``a_puf_write_powered``
+     -
+   * - Off-time
+     - ``enroll``: every rise of the request against a count of its own of the
+       cycles with the synchronized acknowledge and the request low, and a first
+       request after reset that waits for a ``PWR_OFF`` of 1,200. ``top_age_abort``:
+       a falling-acknowledge timeout, a zeroize in the writes and one in the dwell,
+       each with ``PWR_OFF`` at 2,000 and an SRAM that keeps its contents for 1,500
+       cycles, so the reconstruct that follows passes only if the off-time is kept.
+       The SRAM model of every top-level test fails a rise inside the off-time after
+       every fall of the request, whatever its cause
+     - ``a_rise_after_off``, ``a_off_no_wrap``
+     - ``puf_off_time``
+   * - ``AGE_CTRL``
+     - ``regs``: the reset value (enable set, dwell 0) on the register and on the
+       configuration outputs, unlisted bits reading zero, each byte strobe on its own
+       field, a write refused with ``PSLVERR`` while a command runs with the outputs
+       held, and a write accepted in idle. ``top_age``: a write of every bit and one
+       with a single byte strobe, and two writes refused during an enroll (one in
+       the reads of a readout and one in the dwell of another), each read back.
+       ``top_age_abort``: an ``AGE_CTRL`` read in the first cycle after reset
+     - ``a_config_stable``
+     - ``apb_prdata``
    * - Health tests
      - ``top_health``: an all-zero SRAM (both tests), one constant word (stuck-word
        test alone) and arrays of one-probability 0.25 or 0.75 (bias test alone) give
        ``ERR_HEALTH`` with the health alert and its interrupt, in a reconstruct or an
-       enroll, and a good SRAM then passes. ``enroll``: a constant readout (stuck words only) and a sparse readout
-       (bias) against the model's verdict
+       enroll, and a good SRAM then passes. ``top_age``: an all-zero reconstruct and
+       a stuck-word enroll with anti-aging on, the failing reconstruct readouts taking
+       as long from first read to last write as passing ones. ``enroll``: a
+       constant readout (stuck words only) and a sparse readout (bias) against the
+       model's verdict
      -
      -
    * - Enrollment and record
@@ -151,15 +215,31 @@ Features
        ``regs``: a second request ignored, a zeroize inside the timed window, a
        zeroize in each enroll and reconstruct step and in a derive (no later step
        starts, no result, ``DISCARDED`` 1), a sweep of zeroizes across the start of
-       a queued derive, and a late, long wipe. ``top_fault``: a fatal alert starts a zeroize
+       a queued derive, and a late, long wipe. ``top_age_abort``: a zeroize after the
+       write of word 2 and one in a dwell of 3,000, each with the PUF port quiet from
+       cycle 3 of the ``ZEROIZE`` write on and a reconstruct after it that loads the
+       model's root. ``top_fault``: a fatal alert starts a zeroize
      - ``a_zeroize_clears``, ``a_zeroize_stays_empty``, ``a_zeroize_only_empties``,
-       ``a_no_start_in_zeroize``, ``a_end_after_wipe``, ``a_enables_in_zeroize``
+       ``a_no_start_in_zeroize``, ``a_end_after_wipe``, ``a_enables_in_zeroize``,
+       ``a_clear_stops``
      - ``vault_zeroize``, ``zeroize_wiring``
-   * - No key or response bit on ``o_prdata`` or ``o_hwdata``
+   * - Response wipe
+     - ``top_wipe``: in an enroll and in reconstructs that pass and fail their tag,
+       every register that holds the response (the PUF write data register
+       included) and every share or count row reads zero from the specification's
+       bound on. ``enroll``: a clear leaves no share, raw word or write data in the
+       sequencer
+     - ``a_clear_in_time``, ``a_clear_with_wipe``, ``a_clear_units_idle``,
+       ``a_range_in_time``, ``a_store_after_wipe``, ``a_secret_clear_in_kdf``,
+       ``a_range_wipe_with_clear``, ``a_clear_zeroes``
+     -
+   * - No key or response bit on ``o_prdata`` or ``o_hwdata``, and no key on
+       ``o_puf_wdata``
      - ``helper`` checks every store beat against the model's record, and zero
-       write data after a clear. No simulation test looks for key bits on
-       ``o_prdata``
-     - ``a_prdata_quiet``, ``a_store_data``
+       write data after a clear. ``enroll`` and ``top_age`` check every PUF write
+       against the complement of the word read. No simulation test looks for key
+       bits on ``o_prdata``
+     - ``a_prdata_quiet``, ``a_store_data``, ``a_write_complement``
      - ``key_cone``, ``apb_prdata``, ``helper_hwdata``
    * - Alerts and interrupt
      - ``regs``: each recoverable cause, the new-cause interrupt, a cause still set
@@ -171,11 +251,29 @@ Features
      - ``a_fatal_sticky``, ``a_fatal_cause_sticky``, ``a_fatal_zeroizes``,
        ``a_copies_agree``, ``a_state_onehot``
      -
+   * - Unit status (fail closed)
+     - ``regs``: its PUF model returns the unused codes 5, 6 and 7 in an enroll
+       readout and a reconstruct readout, and its helper model returns them on the
+       fetch, header, store, digest and tag check. Codes of the other unit's set
+       and vault checks outside the vault's set are returned as well. Each posts
+       ``ERR_FAULT``. A reconstruct clears the root, an enroll stops, a fault in the
+       window keeps the window's length, and a derive starts neither the Keccak unit
+       nor the vault. ``top_status_fault``: the PUF status forced to 5, 6 and 7 in
+       reconstructs and to 6 in an enroll readout, and the helper status forced to 5,
+       6 and 7 in a record fetch, each give ``ERR_FAULT`` with no root key, no NVM
+       write, no fatal alert and an error acknowledge for every slot, and the next
+       reconstruct passes
+     - ``a_puf_fault_posted``, ``a_helper_fault_posted``, ``a_read_fail_clears``,
+       ``a_window_fault_no_promote``, ``a_derive_fault_no_start``,
+       ``a_result_defined``, ``a_puf_status_known`` and ``a_hlp_status_known``
+       (switched off while a test forces a code)
+     -
    * - Timed window
      - ``top_window``: one window length for ``OK`` and ``ERR_TAG`` with engines and
        APB reads busy inside one window, at most 6,000 cycles, no entropy inside.
        ``regs``: equal windows for ``OK``, ``ERR_DECODE`` and ``ERR_TAG`` from the
-       responder. ``encoder`` and ``helper``: schedules that depend on no data
+       responder, and for ``ERR_FAULT`` from a digest or tag check status outside
+       the helper's set. ``encoder`` and ``helper``: schedules that depend on no data
      - ``a_window_decode``, ``a_window_kdf``, ``a_window_hmac``,
        ``a_window_check``, ``a_window_post``, ``a_window_stage_order``, and the
        ``a_*_schedule`` assertions of the RM decoder, RS decoder and GMD sequencer
@@ -183,7 +281,8 @@ Features
    * - Work RAM and clock gates
      - ``wram_macro``: every client, wipe requests in traffic and read data kept
        through a wipe, on a model of the SRAM macro's pins. ``idle``: fewer than 5%
-       of flops toggle over 10,000 idle cycles
+       of flops toggle over 10,000 idle cycles. ``enroll`` runs the PUF sequencer
+       behind a clock gate that its clock request keeps open through the off-time
      - ``a_gnt_onehot``, ``a_gnt_to_req``, ``a_no_gnt_wipe``, ``a_wipe_step``
      - ``wram_mux``
 
@@ -218,6 +317,34 @@ Corner cases of the requirements
    * - A power-switch acknowledge that never comes
      - ``top_power`` and ``enroll``
      - ``c_ack_never_rises``
+   * - A power-down in the middle of the complement writes
+     - ``top_age_abort`` zeroizes after the write of word 2 and resets in the
+       writes of a reconstruct and of an enroll readout, and ``enroll`` resets in
+       the writes
+     - ``c_off_after_clear``, ``c_off_after_reset``
+   * - A falling-acknowledge timeout after a dwell
+     - ``top_age_abort`` holds the acknowledge high after a dwell of 500
+     - ``c_off_after_fall_timeout``
+
+Window and agreement
+~~~~~~~~~~~~~~~~~~~~
+
+Both tests run with ``AGE_CTRL`` at its reset value, so every readout writes the
+complement back before the window opens. The figures below are from ``make
+run-top_window`` and ``make run-top_agree`` on the RTL and tests of this commit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Result
+   * - ``top_window``
+     - 3,292 cycles for every window
+   * - ``top_agree``
+     - All 750 reconstructs agree with the model, and every window is 3,292 cycles.
+       598 end with ``OK`` and 152 with ``ERR_TAG``. The drifted responses pass at
+       GMD trials 0 to 3 in 52, 28, 12 and 6 cases, as in release 1.0
 
 Cover points
 ------------
@@ -252,7 +379,9 @@ property is never hit over the merged runs.
      - A result is posted with each status the block can post: ``OK``,
        ``ERR_POWER``, ``ERR_HEALTH``, ``ERR_BUS``, ``ERR_HEADER``, ``ERR_TAG``,
        ``ERR_NO_ROOT``, ``ERR_SLOT_LOCKED``, ``ERR_PARENT`` and ``ERR_LOCKED``.
-       ``ERR_DECODE`` has no bin, because the four-trial block cannot post it
+       ``ERR_DECODE`` has no bin, because the four-trial block cannot post it.
+       ``ERR_FAULT`` has none either, because only a hardware fault posts it, and
+       ``regs`` and ``top_status_fault`` check it directly
    * - ``locked_cg``
      - ``igp_regs``
      - An enroll, a reconstruct and a derive each end with ``ERR_LOCKED``
@@ -284,6 +413,23 @@ property is never hit over the merged runs.
    * - ``c_health_bias``, ``c_health_stuck``, ``c_health_both``
      - ``igp_puf_seq``
      - A readout fails the bias test alone, the stuck-word test alone, and both
+   * - ``c_write_phase``
+     - ``igp_puf_seq``
+     - A complement write is made
+   * - ``c_dwell_zero``, ``c_dwell_nonzero``
+     - ``igp_puf_seq``
+     - The dwell counter is loaded after the last write with ``AGE_CTRL.dwell``
+       zero, and with it nonzero
+   * - ``c_off_after_end``, ``c_off_after_rise_timeout``,
+       ``c_off_after_fall_timeout``, ``c_off_after_clear``, ``c_off_after_reset``
+     - ``igp_puf_seq``
+     - The off count takes its first step after each kind of power-down: the end
+       of a readout, a rising-acknowledge timeout, a falling-acknowledge timeout, a
+       clear and reset. The cover module records the last of these events itself
+   * - ``c_rise_held``
+     - ``igp_puf_seq``
+     - A power-up waits for the off-time alone, with the acknowledge low and the
+       synchronizer flushed
    * - ``zeroize_cg``
      - ``igp_dispatch``
      - A zeroize starts in idle, in each of the nine enroll steps, the eight
@@ -339,9 +485,10 @@ Every exclusion is a line of ``dv/coverage/exclusions.txt`` with its reason. A l
 names the file, the source text of the excluded statement (after an optional anchor
 line, written ``anchor >> text``) and the kind of point, so the exclusion follows
 the statement when lines move. Only code that the design cannot reach, and
-simulation-only code, is excluded. The dispatcher's ``ERR_DECODE`` arm needs no
-exclusion. The four-trial block never takes it, but ``regs`` reaches it through a
-behavioural GMD unit that reports a failed decode.
+simulation-only code, is excluded. The file holds 13 exclusions, and none was
+added for the anti-aging logic or the status maps. The dispatcher's ``ERR_DECODE``
+arm needs no exclusion. The four-trial block never takes it, but ``regs`` reaches
+it through a behavioural GMD unit that reports a failed decode.
 
 .. list-table::
    :header-rows: 1
@@ -406,15 +553,15 @@ instances and tests that reach them.
      - 54 of 54
      -
    * - ``puf``
-     - 24 of 24
-     - 70 of 70
+     - 34 of 34
+     - 88 of 88
      -
    * - ``regs``
-     - 78 of 85
-     - 132 of 132
-     - The six arms of ``unit_error`` in ``igp_dispatch_seq`` (see below) and the
-       ``default`` arm of the dispatcher state decoder, which only a corrupted state
-       reaches
+     - 83 of 94
+     - 136 of 136
+     - The ten arms of ``puf_result``, ``helper_result`` and ``derive_result`` in
+       ``igp_dispatch_seq`` (see below) and the ``default`` arm of the dispatcher
+       state decoder, which only a corrupted state reaches
    * - ``rmdec``
      - 46 of 46
      - 82 of 82
@@ -432,27 +579,31 @@ instances and tests that reach them.
      - 40 of 40
      -
    * - Whole block
-     - 424 of 431 (98.4%)
-     - 758 of 758 (100%)
+     - 439 of 450 (97.6%)
+     - 780 of 780 (100%)
      -
 
-Verilator 5.052 never counts a ``case`` arm that ends in ``return``. The function
-``unit_error`` maps unit codes to statuses with such arms, and its six arms stay at
-zero although ``status_cg`` shows every status they return posted. A small model
-with the same construct gives the same result. They are counted as misses, not
-excluded.
+Verilator 5.052 never counts a ``case`` arm that ends in ``return``. The status
+maps ``puf_result``, ``helper_result`` and ``derive_result`` are built of such
+arms, and their ten arms stay at zero although every status they return is posted
+(``status_cg`` shows the defined ones, and ``regs`` and ``top_status_fault`` check
+``ERR_FAULT``). A small model with the same construct gives the same result. They
+are counted as misses, not excluded.
 
-Every one of the 107 bins and cover properties is hit in the same run. The
+Every one of the 116 bins and cover properties is hit in the same run. The
 zeroize bins of the enroll, reconstruct and derive steps are hit by ``regs``, and
 those of the enroll read and store, the reconstruct fetch and decode and the derive
 run by the top-level tests too.
 
-``make coverage`` took 9 min 45 s with ``JOBS=3`` on the 8-core build machine while
-other jobs shared it, and used 22 min 45 s of processor time, most of it in the
+The run time of ``make coverage`` was last measured before the anti-aging tests
+were added. It then took 9 min 45 s with ``JOBS=3`` on the 8-core build machine
+while other jobs shared it, and used 22 min 45 s of processor time, most of it in the
 Verilator builds of the unit testbenches and in ``top_agree``. The top-level build
 and ``top_agree``, which runs after it on one processor, took about 5 min together
 in an earlier run under the same load, and this pair bounds the run from below at
-any ``JOBS``. A run with ``JOBS=8`` on an idle machine was not measured.
+any ``JOBS``. The anti-aging tests and the longer ``top_zeroize_steps`` add to
+that time by an amount that was not measured, and neither was a run with ``JOBS=8``
+on an idle machine.
 
 Formal proofs
 -------------
@@ -480,9 +631,11 @@ A ``prove`` task with ``abc pdr`` is unbounded. A ``prove`` task with ``smtbmc``
 is a k-induction, and the depth given is k, so it is unbounded as well once it
 passes. A ``cover`` task is a bounded search and states its depth. Every harness
 resets the design in its first cycle and leaves reset free afterwards unless the
-table says otherwise. One ``make formal`` with ``JOBS=4`` on the 8-core build
-machine ran all 24 proof tasks in 127 s, and the run times of the information
-flow, zeroize and ordering proofs below come from that run.
+table says otherwise. One ``make formal`` with ``JOBS=4`` ran all 26 proof tasks in
+56 s, and the run times of the off-time proof come from that run. The run times of
+the information flow, zeroize and ordering proofs come from an earlier run of the
+24 tasks then in place, which took 127 s with ``JOBS=4`` on the 8-core build
+machine. The key cone check had no PUF write data check yet in that run.
 
 Constant time
 ~~~~~~~~~~~~~
@@ -588,6 +741,10 @@ read data holds a value only in the ready cycle of an accepted read. The registe
 front end has no input that carries a key, so a two-copy proof of it would have
 nothing to vary, and the cone check takes its place.
 
+The claim for ``o_puf_wdata`` is narrower. The complement of each readout word is
+written back by design, so the response may reach the port, and the cone check
+shows only that no key does.
+
 Key and response cone (``key_cone``)
 
 .. list-table::
@@ -606,19 +763,23 @@ Key and response cone (``key_cone``)
        values, the PUF readout and shares with their ones count, the enrollment
        counts and response, the entropy word, the mask generator and the work RAM
        read register. With the helper's read-ahead buffer cut as well, none is in
-       the cone of ``o_hwdata``. Each listed register and each cut point must exist,
-       so a renamed register fails the check.
+       the cone of ``o_hwdata``. None of the root and slot keys, the Keccak key and
+       state registers, the Keccak key output and the key bus is in the cone of
+       ``o_puf_wdata``. Each listed register and each cut point must exist, so a
+       renamed register fails the check. On copies of the RTL that drove
+       ``o_puf_wdata`` from the key bus or from a sideload key, the check failed.
    * - Engine
      - Yosys ``select`` on the flattened design
    * - Mode and bound
      - Structural, unbounded
    * - Run time
-     - 40 s
+     - 40 s, without the PUF write data check
    * - Leaves out
      - What the four cut outcomes carry (each is a result code or alert cause of
        the specification), timing that reaches the outputs through control registers
        (the cone holds the control registers of every unit, and the constant-time
-       proofs cover the decoders), and the sideload key ports, which carry keys by
+       proofs cover the decoders), the sideload key ports, which carry keys by
+       design, and the response on ``o_puf_wdata``, which the write-back carries by
        design.
 
 APB read data (``apb_prdata``)
@@ -840,17 +1001,66 @@ Command and result queues (``queue_order``)
        excludes. The front end refuses such a push (``apb_prdata``), and the
        dispatcher pops only a waiting command.
 
+PUF power
+~~~~~~~~~
+
+PUF off-time (``puf_off_time``)
+
+.. list-table::
+   :widths: 22 78
+
+   * - Unit
+     - ``igp_puf_seq``
+   * - Size
+     - Full size
+   * - Property
+     - After reset and after every fall of ``o_puf_pwr_req``, whatever its cause,
+       the request rises only once the synchronized acknowledge and the request have
+       been low for ``PWR_OFF`` cycles in a row (``a_off_time``). ``PWR_OFF`` is the
+       value in the cycle before the rise. The harness counts these cycles behind a
+       two-flop synchronizer of its own, and leaves ``i_clear``, ``i_start``,
+       ``i_puf_pwr_ack``, the configuration and reset free after the first cycle.
+   * - Engine
+     - smtbmc with Yices
+   * - Mode and bound
+     - Prove, k-induction, k = 20. Cover, depth 30, reaches a rise after a drop by
+       a clear, one after a drop by reset, and one at the exact limit.
+   * - Run time
+     - 1 s and 1 s
+   * - Leaves out
+     - The clock gate. The proof counts cycles of the sequencer's own clock, which
+       ``o_clk_req`` keeps running until the off-time is over.
+
+Three lemmas close the induction. The state is one-hot (``a_state_onehot``), both
+synchronizers agree (``a_sync_match``), and the sequencer's off count never exceeds
+the harness count (``a_count_ahead``). ``abc pdr`` did not finish in 850 s, so the
+prove task uses k-induction. A fall after the normal end of a readout or after a
+falling-acknowledge timeout needs a full readout, which is deeper than the cover
+bound. The cover task therefore does not reach these rises, but the unbounded proof
+holds for them as for every other fall.
+
+On copies of the sequencer in which the off-time check was always true, the
+acknowledge did not restart the count, the limit was two cycles short, or reset set
+the count to its maximum, the proof failed.
+
 Mutants
 -------
 
-The mutant table ``dv/mutants/table.csv`` holds 30 deliberate test bugs. Each is a
+The mutant table ``dv/mutants/table.csv`` holds 38 deliberate test bugs. Each is a
 one-line fault that ``make mutants`` plants in a copy of the committed tree, never in
 the product, and each row names the test that must catch it. ``draw.py`` drew the
 lines once with ``shuf`` and a fixed random source, half from control logic
 (decisions, state, counters and handshakes) and half from the rest, and took each
 fault from a fixed operator list. Later draws only add rows, and a row leaves the
-table only when its line is gone or it does not build. ``dv/mutants/README.rst``
-keeps the history of every row that left, moved or survived.
+table only when its line is gone or it does not build. A draw can be limited to the
+lines changed since a revision in chosen files, and rows M33 to M40 were drawn that
+way over the anti-aging logic with::
+
+    python3 dv/mutants/draw.py --since 7f2eb3a --files rtl/puf rtl/regs/igp_apb_regs.sv \
+        --count 8 --control 4
+
+``dv/mutants/README.rst`` keeps the history of every row that left, moved or
+survived.
 
 A row counts as caught only when its test builds and then fails on a check, an
 assertion or the testbench's cycle watchdog. A build error or a wall-clock time-out
@@ -887,6 +1097,10 @@ catches nothing. At most two rows may be waived, each with its reason in the tab
      - 2
      - 0
      - ``keccak``
+   * - ``puf``
+     - 4
+     - 4
+     - ``enroll``
    * - ``regs``
      - 6
      - 0
@@ -904,9 +1118,51 @@ catches nothing. At most two rows may be waived, each with its reason in the tab
      - 1
      - ``top_policy``
 
-``make mutants`` catches 28 of the 30 rows. M15 and M22 survive and are waived as equivalent. M15 leaves two done
-bits of the dispatcher set for one more cycle, into the posting state, which reads
-neither of them. M22 changes a flag of the alert controller that never decides the
-end of a zeroize, because the work RAM raises its wipe flag in the cycle after the
-zeroize starts. Neither was proved equivalent by a tool: an equivalence run on M15
-with the dispatcher alone left its state free and did not finish the proof.
+The pool of that draw held 32 control and 12 data lines. Only one of them, the
+``AGE_CTRL`` write decode, was in the register file, and it was not drawn, so all
+eight rows come from the PUF sequencer. They run against the enroll unit test,
+which drives the sequencer with anti-aging on, and the first run of each through
+``dv/mutants/run.py`` caught it.
+
+.. list-table:: Anti-aging mutants
+   :header-rows: 1
+   :widths: 12 14 74
+
+   * - Row
+     - Kind
+     - Caught by
+   * - M33
+     - control
+     - The testbench's SRAM check (PUF access without power)
+   * - M34
+     - control
+     - The testbench's power request timing check
+   * - M35
+     - control
+     - The RTL assertion ``a_hold_no_wrap``
+   * - M36
+     - control
+     - The testbench's one-hot check
+   * - M37
+     - data
+     - The testbench's power request timing check
+   * - M38
+     - data
+     - The testbench's cycle watchdog
+   * - M39
+     - data
+     - The testbench's power request timing check
+   * - M40
+     - data
+     - The RTL assertion ``a_no_overflow``
+
+The first 30 rows are taken at their last recorded results of ``make mutants``,
+from before the anti-aging change. With them, 36 of the 38 rows are caught. M14 and
+M15 moved with the status maps of the dispatcher and M31 with ``AGE_CTRL``, and
+each row names its new line. M15 and M22 survive and are waived as equivalent. M15
+leaves two done bits of the dispatcher set for one more cycle, into the posting
+state, which reads neither of them. M22 changes a flag of the alert controller
+that never decides the end of a zeroize, because the work RAM raises its wipe flag
+in the cycle after the zeroize starts. Neither was proved equivalent by a tool. An
+equivalence run on M15 with the dispatcher alone left its state free and did not
+finish the proof.
