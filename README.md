@@ -1,6 +1,6 @@
 # Igil-PUF
 
-Release 1.0.
+Release 1.1, with anti-aging writes to the PUF SRAM.
 
 Igil-PUF is an SRAM-PUF root-key generator and key vault for a 130 nm secure
 element, written in SystemVerilog. It turns the power-up state of a 5,632-bit PUF
@@ -20,7 +20,7 @@ and derives eight purpose-bound keys that leave the block only on sideload ports
   zeroize, |  +-----v--------+   +-------------+   +--------------+
   alerts   |  | igp_puf_seq  |-->| igp_enroll  |-->|   igp_wram   |  512 x 64
            |  | power, read, |   | counts,     |   | macro, mux,  |  single port
-           |  | shares,      |   | majority,   |   | wipe         |
+           |  | write-back,  |   | majority,   |   | wipe         |
            |  | health       |   | classes     |   +------+-------+
            |  +-----^--------+   +------^------+          |
            |        |                   |                 v
@@ -51,6 +51,11 @@ and derives eight purpose-bound keys that leave the block only on sideload ports
 - Key vault with eight slots, per-slot policy (port, exportable, lock), derive by
   SHAKE256 and four round-robin sideload ports. Zeroize clears the vault in its first
   cycle.
+- Anti-aging: every PUF word is written back with its complement during the
+  readout, and the SRAM stays powered until every cell has held its complement at
+  least as long as its power-up value, plus a programmable dwell (`AGE_CTRL`). The
+  off-time before the next power-up is kept after every power-down, whatever ended
+  it, so a power-up never sees the written complement.
 - Power handshake with a synchronizer and timeouts, health tests on every readout,
   AHB burst retry on ERROR, sticky alerts, one-hot FSM checks with duplicated
   dispatcher and vault state.
@@ -101,17 +106,19 @@ clock gate for synthesis and layout.
 | Timed window, last record beat to posted result | at most 6,000 cycles, constant | 3,292 cycles for every response, record and outcome tried | `make run-top_window` |
 | Window of every agreement reconstruct | one length, at most 6,000 cycles | 3,292 cycles in all 750 | `make run-top_agree` |
 | RTL and model agreement | 500 responses at p_b 0.22 | 500 at 0.22 and 250 drifted to mean p_b 0.36, every status and key equal. First pass at GMD trial 0 to 3 in 552, 28, 12 and 6 responses, 152 decodes wrong and ended `ERR_TAG`, as the model says | `make run-top_agree` |
-| Idle flop toggles over 10,000 cycles | under 5% | 0 of 15,761 flop bits | `make py-idle_power` |
+| Anti-aging stress balance | every cell at its complement at least as long as at its power-up value | 0 of 5,632 cells unbalanced in every readout of an enroll (16 readouts) and of the reconstructs; request high exactly 2H + dwell in every readout (H 551 cycles in a reconstruct, at most 880 in an enroll) | `make run-top_age` |
+| Off-time after every power-down | next power-up only after `PWR_OFF` cycles with the acknowledge low | kept after a normal end, a falling-acknowledge timeout, a zeroize in the writes and in the dwell, and resets in the writes; every following reconstruct loads the model's root with the SRAM's retention below `PWR_OFF` | `make run-top_age_abort` |
+| Idle flop toggles over 10,000 cycles | under 5% | 0 of 15,945 flop bits | `make py-idle_power` |
 | Response wipe after the last response lane of the KDF | registers and rows zero within the bounds of the specification | reconstruct: registers zero from cycle 3, rows from cycle 179; enroll: 6 and 250, and the first NVM write at cycle 1,070 | `make run-top_wipe` |
 | RM decoder throughput | 56 cycles per symbol | 56 cycles, back to back | `make run-rmdec` |
 | GMD sequencer, last symbol to done | constant, inside the window | 361 cycles, constant | `make run-gmd` |
-| Line and branch coverage of the RTL | at least 90% each | lines 424 of 431 (98.4%), branches 758 of 758 (100%), 107 of 107 cover points hit | `make coverage` |
-| Formal proofs | every proof passes | 24 proof tasks in 12 proofs pass: constant time of the RM decoder, RS decoder and GMD sequencer (induction, small and full size), vault zeroize, sideload arbiter, queues, work RAM mux, AHB manager, APB read data, helper write data, and the key cone and zeroize wiring checks | `make formal` |
+| Line and branch coverage of the RTL | at least 90% each | lines 439 of 450 (97.6%), branches 780 of 780 (100%), 116 of 116 cover points hit | `make coverage` |
+| Formal proofs | every proof passes | 26 proof tasks in 13 proofs pass: constant time of the RM decoder, RS decoder and GMD sequencer (induction, small and full size), vault zeroize, sideload arbiter, queues, work RAM mux, AHB manager, APB read data, helper write data, the PUF off-time (induction), and the key cone (APB, AHB and PUF write data) and zeroize wiring checks | `make formal` |
 | Mutants | 30 rows, caught or waived (at most two) | 28 of 30 caught by their tests, M15 and M22 waived as equivalent with their reasons (15 rows in control logic) | `make mutants` |
-| Synthesis, slow corner, before layout | setup not negative | 93,637 cells, setup slack 0.16 ns (layout estimate), 11 clock gates, no latch | `make synth` |
-| Layout of the whole block, slow and fast corners | all nets routed, no DRC violation, no negative slack | 120,627 nets routed, 0 DRC violations; setup 0.259 and 1.384 ns, hold 0.643 and 0.143 ns | `make pnr` |
+| Synthesis, slow corner, before layout | setup not negative | 94,256 cells, setup slack 0.08 ns (layout estimate), 11 clock gates, no latch | `make synth` |
+| Layout of the whole block, slow and fast corners | all nets routed, no DRC violation, no negative slack | 122,092 nets routed, 0 DRC and 0 antenna violations; setup 1.012 and 1.970 ns, hold 0.621 and 0.123 ns | `make pnr` |
 | Equivalence of netlists and RTL | proved | synthesized and routed netlists equivalent | `make equiv` |
-| Gate-level simulation | one top-level test, known control outputs from X | `top_reconstruct` passes; every control output known after reset | `make gate` |
+| Gate-level simulation | one top-level test, known control outputs from X | `top_reconstruct` passes; every control output known after reset, `o_puf_we` and `o_puf_wdata` included | `make gate` |
 
 The block was laid out whole, not at reduced size or unit by unit. `make synth`,
 `make pnr`, `make equiv` and `make gate` are not part of CI.
@@ -119,7 +126,8 @@ The block was laid out whole, not at reduced size or unit by unit. `make synth`,
 ## Known issues
 
 The full list, with reasons, is in [doc/known_issues.rst](doc/known_issues.rst). In
-short: `ERR_DECODE` cannot occur with the four GMD trials, the kit's own DRC and LVS
+short: `ERR_DECODE` cannot occur with the four GMD trials, the PUF write data expose
+each word's Hamming weight as the health test's count already does, the kit's own DRC and LVS
 decks are not run on the layout, gate-level simulation runs without timing
 annotation, the share mask generator is not a cryptographic generator, and some
 proofs run at small sizes only or leave parts out, as the verification guide says.
