@@ -48,6 +48,12 @@ Limits of the design
   covered.
 * ``ERR_FAULT`` sets no alert cause, so software sees a corrupted unit status only in
   the result.
+* The unit status codes are not spaced apart, so the fail-closed maps only catch a
+  code outside a unit's set. One flipped bit turns ``UNIT_HEADER`` (4) or
+  ``UNIT_POWER`` (1) into ``UNIT_OK``. Synthesis also merges bits 1 and 0 of the
+  helper manager's status register, which are equal for every code that unit
+  returns, so in the netlist one upset of that flop turns ``UNIT_BUS`` into
+  ``UNIT_OK``.
 
 Limits of the tests
 -------------------
@@ -97,6 +103,17 @@ Limits of the tests
   and unused-signal warnings on them.
 * In Verilator, the fault test's ``$assertoff`` of one dispatcher assertion switches
   off every assertion for about 9 cycles around the injected fault.
+* ``top_status_fault`` and the ``regs`` test switch off the dispatcher's two
+  unit-status assertions while they force an unused code, because those assertions
+  fire on it by design. Verilator ignores the scope of ``$assertoff``, so there every
+  assertion is off for about 600 to 2,000 cycles around each forced code. The
+  simulator switches off only the dispatcher's.
+* ``top_agree`` programs ``PWR_OFF`` to 16 cycles, below the SRAM model's retention
+  of 200 cycles. Its readouts are thousands of cycles apart, so no power-up meets a
+  retained array, and the SRAM model would fail the run if one did.
+* ``make equiv`` writes its reference from the RTL as it is when it runs, and nothing
+  checks that the netlists came from the same RTL. A run on mismatched sources ends
+  without an answer, which fails, rather than passing.
 * The idle toggle count relies on a correction of Verilator 5.052's toggle counting
   for signals wider than 64 bits (``dv/idle/toggle_fix.h``), which uses internal
   names of that version. A probe signal in the idle testbench fails the test if the
