@@ -25,6 +25,7 @@ module igp_cover_regs
       bins err_slot_locked = {ST_ERR_SLOT_LOCKED};
       bins err_parent = {ST_ERR_PARENT};
       bins err_locked = {ST_ERR_LOCKED};
+      bins err_fault = {ST_ERR_FAULT};
     }
   endgroup
 
