@@ -378,10 +378,10 @@ property is never hit over the merged runs.
      - ``igp_regs``
      - A result is posted with each status the block can post: ``OK``,
        ``ERR_POWER``, ``ERR_HEALTH``, ``ERR_BUS``, ``ERR_HEADER``, ``ERR_TAG``,
-       ``ERR_NO_ROOT``, ``ERR_SLOT_LOCKED``, ``ERR_PARENT`` and ``ERR_LOCKED``.
-       ``ERR_DECODE`` has no bin, because the four-trial block cannot post it.
-       ``ERR_FAULT`` has none either, because only a hardware fault posts it, and
-       ``regs`` and ``top_status_fault`` check it directly
+       ``ERR_NO_ROOT``, ``ERR_SLOT_LOCKED``, ``ERR_PARENT``, ``ERR_LOCKED`` and
+       ``ERR_FAULT`` (posted only on a forced unit status, by ``regs`` and
+       ``top_status_fault``). ``ERR_DECODE`` has no bin, because the four-trial
+       block cannot post it
    * - ``locked_cg``
      - ``igp_regs``
      - An enroll, a reconstruct and a derive each end with ``ERR_LOCKED``
@@ -586,11 +586,10 @@ instances and tests that reach them.
 Verilator 5.052 never counts a ``case`` arm that ends in ``return``. The status
 maps ``puf_result``, ``helper_result`` and ``derive_result`` are built of such
 arms, and their ten arms stay at zero although every status they return is posted
-(``status_cg`` shows the defined ones, and ``regs`` and ``top_status_fault`` check
-``ERR_FAULT``). A small model with the same construct gives the same result. They
+(``status_cg`` shows each of them, ``ERR_FAULT`` included). A small model with the same construct gives the same result. They
 are counted as misses, not excluded.
 
-Every one of the 116 bins and cover properties is hit in the same run. The
+Every one of the 117 bins and cover properties is hit in the same run. The
 zeroize bins of the enroll, reconstruct and derive steps are hit by ``regs``, and
 those of the enroll read and store, the reconstruct fetch and decode and the derive
 run by the top-level tests too.
@@ -1156,8 +1155,8 @@ which drives the sequencer with anti-aging on, and the first run of each through
      - data
      - The RTL assertion ``a_no_overflow``
 
-The first 30 rows are taken at their last recorded results of ``make mutants``,
-from before the anti-aging change. With them, 36 of the 38 rows are caught. M14 and
+One ``make mutants`` on the RTL and tests of this release ran all 38 rows: 36 are
+caught by their tests and 2 are waived, and no row survives unwaived. M14 and
 M15 moved with the status maps of the dispatcher and M31 with ``AGE_CTRL``, and
 each row names its new line. M15 and M22 survive and are waived as equivalent. M15
 leaves two done bits of the dispatcher set for one more cycle, into the posting

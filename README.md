@@ -112,9 +112,9 @@ clock gate for synthesis and layout.
 | Response wipe after the last response lane of the KDF | registers and rows zero within the bounds of the specification | reconstruct: registers zero from cycle 3, rows from cycle 179; enroll: 6 and 250, and the first NVM write at cycle 1,070 | `make run-top_wipe` |
 | RM decoder throughput | 56 cycles per symbol | 56 cycles, back to back | `make run-rmdec` |
 | GMD sequencer, last symbol to done | constant, inside the window | 361 cycles, constant | `make run-gmd` |
-| Line and branch coverage of the RTL | at least 90% each | lines 439 of 450 (97.6%), branches 780 of 780 (100%), 116 of 116 cover points hit | `make coverage` |
+| Line and branch coverage of the RTL | at least 90% each | lines 439 of 450 (97.6%), branches 780 of 780 (100%), 117 of 117 cover points hit | `make coverage` |
 | Formal proofs | every proof passes | 26 proof tasks in 13 proofs pass: constant time of the RM decoder, RS decoder and GMD sequencer (induction, small and full size), vault zeroize, sideload arbiter, queues, work RAM mux, AHB manager, APB read data, helper write data, the PUF off-time (induction), and the key cone (APB, AHB and PUF write data) and zeroize wiring checks | `make formal` |
-| Mutants | 30 rows, caught or waived (at most two) | 28 of 30 caught by their tests, M15 and M22 waived as equivalent with their reasons (15 rows in control logic) | `make mutants` |
+| Mutants | 30 rows, caught or waived (at most two); later draws only add rows | 38 rows (8 added over the anti-aging lines, 19 in control logic): 36 caught by their tests, M15 and M22 waived as equivalent with their reasons | `make mutants` |
 | Synthesis, slow corner, before layout | setup not negative | 94,256 cells, setup slack 0.08 ns (layout estimate), 11 clock gates, no latch | `make synth` |
 | Layout of the whole block, slow and fast corners | all nets routed, no DRC violation, no negative slack | 122,092 nets routed, 0 DRC and 0 antenna violations; setup 1.012 and 1.970 ns, hold 0.621 and 0.123 ns | `make pnr` |
 | Equivalence of netlists and RTL | proved | synthesized and routed netlists equivalent | `make equiv` |
