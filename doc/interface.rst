@@ -326,7 +326,8 @@ are low from the first cycle of reset.
 
 A readout word is held unmasked in exactly two registers: the raw capture register,
 which feeds the health tests and the share split, and the write data register that
-drives ``o_puf_wdata``. Each holds the word for one cycle and is zero otherwise.
+drives ``o_puf_wdata`` with its complement. Each holds its value for one cycle and is
+zero otherwise.
 Their transitions expose the Hamming weight of every word, as the known issues
 describe.
 
