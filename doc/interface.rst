@@ -23,8 +23,9 @@ From the first rising clock edge with ``i_rst_n`` low until reset ends:
 * ``o_pready`` is low (it is low in every cycle with ``i_rst_n`` low), so an APB
   access started during reset waits and completes after reset like any other
   access.
-* ``o_htrans`` is IDLE, ``o_puf_pwr_req``, ``o_puf_cs``, ``o_puf_we`` and
-  ``o_ent_req`` are low, and ``o_puf_wdata`` is zero.
+* ``o_htrans`` is IDLE, ``o_puf_pwr_req``, ``o_puf_cs``, ``o_puf_we``,
+  ``o_ro_pwr_req``, ``o_ro_run``, ``o_ro_cs`` and ``o_ent_req`` are low, and
+  ``o_puf_wdata``, ``o_ro_group`` and ``o_ro_pair`` are zero.
 * ``o_sl_ack`` and ``o_sl_err`` are low and ``o_sl_key`` is zero on every port.
 * ``o_irq``, ``o_alert_fatal`` and ``o_alert_recov`` are low.
 
@@ -157,6 +158,34 @@ Ports
      - in
      - 1
      - PUF SRAM power-switch acknowledge, asynchronous
+   * - ``o_ro_pwr_req``
+     - out
+     - 1
+     - RO array power-switch request
+   * - ``i_ro_pwr_ack``
+     - in
+     - 1
+     - RO array power-switch acknowledge, asynchronous
+   * - ``o_ro_group``
+     - out
+     - 8
+     - RO group whose oscillators run and are read (0 to 175)
+   * - ``o_ro_run``
+     - out
+     - 1
+     - RO gate, the group's counters count while it is high
+   * - ``o_ro_cs``
+     - out
+     - 1
+     - RO count read
+   * - ``o_ro_pair``
+     - out
+     - 5
+     - RO pair to read (0 to 31)
+   * - ``i_ro_rdata``
+     - in
+     - 32
+     - RO counts of the pair read, one cycle after the read, count a in bits 15:0
    * - ``o_ent_req``
      - out
      - 1
@@ -220,7 +249,9 @@ cycle of a read without error. ``o_pslverr`` is high for:
   returns zero,
 * a write to ``CMD`` or ``ZEROIZE`` with ``i_pstrb`` other than ``4'hf``,
 * a push that is refused (see Commands),
-* a write to a configuration register while ``STATUS.busy`` is set.
+* a write to a configuration register while ``STATUS.busy`` is set,
+* a write to ``RO_CTRL`` that would set its gate field, after the byte strobes, to
+  a value outside 10 to 12.
 
 A refused access changes no state. Writes to read-only registers are ignored
 without an error. Writes to read-write registers honour ``i_pstrb`` per byte.
@@ -351,6 +382,187 @@ than 2.5 us (200 cycles) after the acknowledge falls, which a power switch that
 clamps the array supply to ground when it is off provides. For a macro that retains
 its contents longer, software must write ``PWR_OFF`` with a larger value after every
 reset, before it pushes the first command.
+
+Ring-oscillator array
+~~~~~~~~~~~~~~~~~~~~~
+
+The block can take its response from a ring-oscillator array instead of the PUF
+SRAM. ``RO_CTRL.source`` selects the source of every enroll and reconstruct, and
+only the selected source's domain is powered for a command. The array holds 176
+groups of 32 oscillator pairs, 11,264 oscillators in all, with a 16-bit counter per
+oscillator. Group g gives PUF word g and pair p gives bit p of that word, so the
+response, record and key conventions of the SRAM source apply unchanged.
+
+A measurement of group g runs as follows:
+
+1. ``o_ro_group`` is g from the first cycle in which ``o_ro_run`` is high until the
+   cycle of the read of pair 31, both included.
+2. ``o_ro_run`` is high for exactly G = 2^e consecutive cycles, with e from
+   ``RO_CTRL.gate``. The array clears the group's 64 counters at the clock edge that
+   first samples ``o_ro_run`` high and counts while it is high.
+3. ``o_ro_run`` falls, and stays low for at least the stop time of 8 cycles before
+   the first read, so the counters have settled.
+4. The pairs are read in pair order, 0 to 31, each exactly once. A read is a cycle
+   with ``o_ro_cs`` high and the pair on ``o_ro_pair``. ``i_ro_rdata`` carries the
+   pair's two counts in the cycle after the read, count a in bits 15:0 and count b
+   in bits 31:16. Reads may be spaced.
+5. ``o_ro_run`` rises for the next measurement no earlier than two cycles after the
+   read of pair 31.
+
+``o_ro_run`` and ``o_ro_cs`` are never high together, and ``o_ro_cs`` is high only
+while the domain is powered. Every output of the port is driven from a register.
+All are low or zero in every cycle without a measurement, from the first cycle of
+reset, and from cycle 3 of a ZEROIZE write in the same way as the PUF SRAM port.
+
+The array has its own power switch, with the same four-phase handshake as the PUF
+SRAM (see PUF SRAM and power switch). ``PWR_TIMEOUT``, ``PWR_SETTLE`` and
+``PWR_OFF`` apply to it, each failure gives ``ERR_POWER`` and the recoverable cause
+``power``, and its off-time is counted separately from the SRAM's. The first
+measurement starts once ``PWR_SETTLE`` cycles have passed after the synchronized
+acknowledge, and ``o_ro_pwr_req`` falls in the cycle after the read data of pair 31
+of the last measurement are sampled. Anti-aging writes do not apply to the array,
+because aging is common to all oscillators and cancels in a comparison (Section 3.2.1
+of "Channel Coding for Hardware-Intrinsic Security").
+
+A reconstruct measures groups 0 to 175 once each, in group order. An enroll
+measures each group 16 times back to back, group 0 first, so the readout takes
+2,816 measurements in one power cycle. Either readout takes about
+N x (G + 50) cycles for N measurements (0.73 million cycles for a reconstruct at
+the reset value of e). It ends before the record fetch, so the timed window does
+not change.
+
+Gate length
+^^^^^^^^^^^
+
+``RO_CTRL.gate`` holds e, from 10 to 12, with a reset value of 12 (51.2 us). A
+write that would set another value is refused with ``o_pslverr``.
+
+The upper bound keeps every counter below its maximum value. The specification
+assumes that no oscillator of the array runs faster than 1,000 MHz, which is 12.5
+counts per clock cycle, and 12.5 x 2^12 = 51,200 is below 65,535 while
+12.5 x 2^13 is not.
+
+The lower bound keeps quantization ties rare. A reconstruct bit whose two counts
+are equal is 0 (Section 3.2.2, eq. 3.18), so ties pull every word toward the lower
+limit of the bias test. At the frequency scale below, a pair's count difference
+has a spread of about 13.4 counts at e = 10, so about 3% of the bits tie (168 of
+5,632). This lowers the mean weight of a reconstruct from 2,816 to about 2,732,
+more than five standard deviations above ``HEALTH_HW.min``. At e = 8 the mean
+would fall below it. At e = 9 the class 0 boundary below would also fall under one
+count, so class 0 would mean a tie.
+
+Frequency scale
+^^^^^^^^^^^^^^^
+
+The thresholds and the count window are given in counts per gate cycle, so they
+keep their meaning for every gate length. Their reset values rest on the
+specification's own assumption about the array, which the testbench model
+follows:
+
+* Oscillator frequencies are in MHz against the 80 MHz clock, so a frequency f
+  gives f / 80 counts per clock cycle. The device mean is near 200 MHz (2.5 counts
+  per cycle).
+* The process variation and the measurement noise of every oscillator follow the
+  model of Section 3.2 of "Channel Coding for Hardware-Intrinsic Security", with
+  sigma_PV = 0.74 MHz and sigma_NOISE = 0.028 MHz, so lambda = 0.0378 (eq. 3.26).
+
+An array whose frequencies or noise differ from these must get thresholds
+recomputed by the rules below.
+
+Reconstruct bits
+^^^^^^^^^^^^^^^^
+
+In a reconstruct, bit p of word g is 1 when count a of pair p exceeds count b and 0
+otherwise, from the single measurement of group g. The word then takes the path of
+an SRAM word: health tests on the raw word, share split, and the work RAM share
+rows. The classes stored in the record are the only soft information used.
+
+Enroll bits and classes
+^^^^^^^^^^^^^^^^^^^^^^^
+
+In an enroll, let D_m = a - b be the signed count difference of pair p in
+measurement m of its group, and S = D_1 + ... + D_16. S is kept exactly, in 21 bits
+signed.
+
+* Bit p is 1 when S > 0 and 0 when S < 0. When S = 0 it is bit p of the group's
+  tie word (see Entropy order).
+* The class of bit p is 0 when S = 0. Otherwise it is the number of thresholds
+  T1, T2 and T3 (``RO_THRESH_LO`` and ``RO_THRESH_HI``) for which
+  |S| x 2^16 >= T x 2^e. The comparison is exact.
+
+The thresholds are unsigned numbers with 16 fraction bits, in counts per gate
+cycle summed over the 16 measurements. The class of an SRAM bit with a one-count n
+stands for a range of bit error probability, with boundaries at d = |n - 8| of 1.5,
+3.5 and 6.5, that is p_e of 6.5/16, 4.5/16 and 1.5/16. An RO bit has error
+probability Phi(-|f_a - f_b| / (sqrt(2) sigma_NOISE)) (Section 3.2.2, eq. 3.19, and
+Section 3.2.3, eq. 3.23), so boundary p_e lies at
+
+    |f_a - f_b| = sqrt(2) x sigma_NOISE x Phi^-1(1 - p_e)
+
+and the threshold is T = round(16 x |f_a - f_b| / 80 x 2^16). Each RO class thus
+stands for the same range of error probability as the SRAM class of the same
+number, and both sources use the same class weights.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Boundary
+     - p_e
+     - Phi^-1(1 - p_e)
+     - abs(f_a - f_b), MHz
+     - Threshold
+   * - Class 0 to 1
+     - 0.40625
+     - 0.2372
+     - 0.00939
+     - T1 = 123
+   * - Class 1 to 2
+     - 0.28125
+     - 0.5791
+     - 0.02293
+     - T2 = 301
+   * - Class 2 to 3
+     - 0.09375
+     - 1.3180
+     - 0.05219
+     - T3 = 684
+
+A tie always gets class 0 and a random bit, so a public class-0 mark never reveals
+its response bit.
+
+For every group the front end hands on the majority word with its 64 class bits,
+which take the place of the SRAM one-counts. The enrollment engine writes the word
+into the offset rows of its symbol and the classes into its class rows, both in
+the record layout. Its final pass reads each symbol's two offset rows, adds the
+codeword RM(c_j) in place, and sends the response to the KDF. From there the
+enroll is that of the SRAM source.
+
+RO health tests
+^^^^^^^^^^^^^^^
+
+Every count of every measurement, a and b, must lie in the count window. A count c
+fails when c = 65,535, when c x 2^16 < ``RO_WINDOW_MIN`` x 2^e, or when
+c x 2^16 > ``RO_WINDOW_MAX`` x 2^e. The window fields use the same fixed point as
+the thresholds, per single measurement. Their reset values, 1.0 and 8.0 counts per
+cycle (80 MHz and 640 MHz), fail a dead, slow or saturated oscillator.
+
+* A reconstruct fails when a count leaves the window, and the bias and stuck-word
+  tests run on its 176 words as for the SRAM.
+* An enroll fails when a count leaves the window, when the bias or stuck-word test
+  fails on its 176 majority words, or when more than ``RO_CTRL.class0_max`` bits
+  have class 0. The word tests do not run on single measurements, because the
+  measurements of one group are alike by design.
+
+The readout runs to its end whatever the data, so a failing readout takes as long
+as a passing one and an enroll draws all its tie words. A failure then ends the
+command with ``ERR_HEALTH`` and the recoverable cause ``health``, and the readout is
+wiped. An array whose oscillators all run at one frequency gives words of noise
+that pass the bias test, but almost every bit is class 0, so the class 0 limit
+fails its enroll.
+
+The counts, their differences, the sums S and the compare results are held
+unmasked inside the front end, beside the raw capture register, as the known issues
+describe. Each is zero outside a readout and after a clear or the response wipe.
 
 Entropy
 ~~~~~~~
@@ -491,7 +703,8 @@ Every register is 32 bits wide. Unlisted bits read as zero. The C header
      - ``ALERT_CAUSE``
      - RO
      - 0
-     - [3:0] recov: power, health, bus, sideload; [17:16] fatal: fsm, mismatch
+     - [3:0] recov: power, health, bus, sideload; [18:16] fatal: fsm, mismatch,
+       fault
    * - 0x044
      - ``ALERT_CLEAR``
      - WO
@@ -519,9 +732,37 @@ Every register is 32 bits wide. Unlisted bits read as zero. The C header
      - 0
      - Context label staged for the next push, ``LABELi`` holds label bits
        32i+31 to 32i
+   * - 0x080
+     - ``RO_CTRL``
+     - RW
+     - 0x02330C00
+     - [0] source, 0 PUF SRAM, 1 RO array; [11:8] gate, the exponent e of the
+       gate length (10 to 12); [28:16] class0_max, most class 0 bits an RO
+       enroll may have (563)
+   * - 0x084
+     - ``RO_THRESH_LO``
+     - RW
+     - 0x012D007B
+     - [15:0] T1 (123), [31:16] T2 (301), class thresholds
+   * - 0x088
+     - ``RO_THRESH_HI``
+     - RW
+     - 0x000002AC
+     - [15:0] T3 (684), class threshold
+   * - 0x08C
+     - ``RO_WINDOW_MIN``
+     - RW
+     - 0x00010000
+     - [19:0] lowest count per gate cycle (1.0)
+   * - 0x090
+     - ``RO_WINDOW_MAX``
+     - RW
+     - 0x00080000
+     - [19:0] highest count per gate cycle (8.0)
 
 The configuration registers are ``NVM_BASE``, ``BUS_RETRY``, ``PWR_TIMEOUT``,
-``PWR_SETTLE``, ``PWR_OFF``, ``HEALTH_HW``, ``HEALTH_STUCK`` and ``AGE_CTRL``. They
+``PWR_SETTLE``, ``PWR_OFF``, ``HEALTH_HW``, ``HEALTH_STUCK``, ``AGE_CTRL`` and the
+five ``RO_`` registers. They
 can be written only while no command runs, so every readout of one command, the 16
 of an enroll included, runs with the same values. ``STATUS.busy`` shows when a
 command runs. It is set from the start of a command until the block is ready for
@@ -616,7 +857,8 @@ The ``policy`` field holds [1:0] consumer port, [2] exportable and [3] lock.
    * - 0x0B
      - ``ERR_FAULT``
      - A unit reported a status outside its defined set, which only a hardware
-       fault gives. No alert cause is set
+       fault gives. The result is posted and the fatal cause ``fault`` is set,
+       so the block zeroizes and refuses commands until reset
 
 A command refused with ``ERR_LOCKED`` changes nothing. A reconstruct that runs
 first clears the root key. It ends with ``OK`` and a valid root key,
@@ -641,17 +883,29 @@ Writing 1 to ``ZEROIZE`` (or a fatal alert) starts a zeroize. It does not queue 
 posts no result. In its first cycle the root key and all eight slots are cleared,
 and from then until the zeroize ends no key is loaded into the vault. The zeroize
 then ends the running command without a result, empties the command queue, records
-the number of discarded commands (running and queued) in ``DISCARDED``, drops the
-PUF power and entropy requests, clears the Keccak state and decoder registers and
+the number of discarded commands in ``DISCARDED``, drops the PUF SRAM and RO
+power requests and the entropy request, clears the Keccak state and decoder registers and
 wipes the work RAM. It ends with ``INTR_STATE.zeroize_done``. The lock and the
 result queue are kept. An AHB burst in flight completes its remaining beats, with
 read data discarded and write data driven as zero. A second zeroize request while
 one runs is ignored. Sideload requests during a zeroize get error acknowledges.
 
+``DISCARDED`` counts the queued commands and the running command if it has not
+posted its result. A command that has posted its result and is still wiping the
+work RAM when the zeroize starts is not counted.
+
 For a zeroize written to ``ZEROIZE``, take the cycle in which ``o_pready`` completes
 the write as cycle 0. ``o_puf_pwr_req``, ``o_puf_cs`` and ``o_puf_we`` are low and
 ``o_puf_wdata`` is zero from cycle 3 on, so a readout in progress ends at once with
-no further write. The off-time then applies as after any other fall of the request.
+no further write. ``o_ro_pwr_req``, ``o_ro_run`` and ``o_ro_cs`` are low and
+``o_ro_group`` and ``o_ro_pair`` are zero from the same cycle. The off-time of each
+domain then applies as after any other fall of its request.
+
+A result of ``ERR_FAULT`` is a fatal event. ``ALERT_CAUSE.fault`` and
+``o_alert_fatal`` are set at the latest in the fourth cycle after the cycle in which
+``RESULT`` first shows the result, and a zeroize starts as for any fatal alert. The
+result stays in the result queue, and the command that posted it is not counted in
+``DISCARDED``.
 
 Timed window
 ~~~~~~~~~~~~
@@ -665,7 +919,9 @@ outcome, and is at most 6,000 cycles. ``OK``, ``ERR_DECODE``, ``ERR_TAG`` and
 ``ERR_FAULT`` close the window at the same cycle. Sideload requests and APB accesses
 do not change it. A unit status outside its defined set inside the window does not
 end it early. The window runs to its end, clears the root key and posts
-``ERR_FAULT``, which takes precedence over ``ERR_DECODE`` and ``ERR_TAG``.
+``ERR_FAULT``, which takes precedence over ``ERR_DECODE`` and ``ERR_TAG``. The fatal
+alert and its zeroize follow the posted result (see Zeroize), so they never change
+the window's length. An RO reconstruct has the same window as an SRAM one.
 
 Response wipe
 ~~~~~~~~~~~~~
@@ -850,7 +1106,8 @@ byte i mod 8 of row i div 8.
      - Format version, 0x01
    * - 1
      - 0
-     - Code identifier, 0x01 for RS(44,32) over RM(1,7)
+     - Code and source. Bits 3:0 are the code, 1 for RS(44,32) over RM(1,7).
+       Bits 7:4 are the source, 0 for the PUF SRAM and 1 for the RO array
    * - 2 to 3
      - 0
      - Record length in words, 536, little-endian
@@ -866,8 +1123,10 @@ byte i mod 8 of row i div 8.
      - Classes of symbol j. Row 6 + 6j + q bits 2i+1 to 2i hold the class of
        response bit 128j + 32q + i
 
-The header word is therefore 0x02180101. A reconstruct fails with ``ERR_HEADER``,
-before its window, when the header word differs.
+The header word is therefore 0x02180101 for a record of the PUF SRAM and
+0x02181101 for a record of the RO array. The digest and the tag cover it, so they
+cover the source. A reconstruct fails with ``ERR_HEADER``, before its window, when
+the header word differs from that of the source selected by ``RO_CTRL.source``.
 
 Keys and tag
 ------------
@@ -914,8 +1173,9 @@ The model must take entropy words in the order the block draws them.
      - Seed of the share mask generator
    * -
      - 176
-     - Tie words, drawn in PUF word order during the majority pass. Bit b of tie
-       word w decides response bit 32w + b when its count is exactly 8
+     - Tie words, drawn in PUF word order. Bit b of tie word w decides response
+       bit 32w + b when its one-count is exactly 8 (PUF SRAM) or its sum S is 0
+       (RO array)
    * - RECONSTRUCT
      - 8
      - Message words 0 to 7 of the mask codeword c_m
@@ -923,9 +1183,12 @@ The model must take entropy words in the order the block draws them.
      - 2
      - Seed of the share mask generator
 
-An enroll draws its message and seed words before the first readout and its tie
-words during the majority pass, after all 16 readouts have passed their health
-tests. A reconstruct draws all ten words before its readout. DERIVE and LOCK draw no
+An enroll draws its message and seed words before the first readout. With the PUF
+SRAM it draws its tie words during the majority pass, after all 16 readouts have
+passed their health tests. With the RO array it draws tie word g during the
+readout, after the 16th measurement of group g and whatever its data, so an RO
+enroll that reaches the end of its readout has drawn all 186 words, even one that
+then fails a health test. A reconstruct draws all ten words before its readout. DERIVE and LOCK draw no
 entropy. A command that fails stops drawing at the point where it fails, so an
 enroll that fails a readout has drawn ten words. The mask codeword does not change a correct result, but it
 decides which candidate wins a tie in the soft decoder, because the decoder works
@@ -935,7 +1198,8 @@ error pattern.
 Health tests
 ------------
 
-Each readout is tested on its raw words before they are split into shares.
+Each readout is tested on its raw words before they are split into shares. The
+RO array has tests of its own in addition (see RO health tests).
 
 * Bias: the readout fails if its number of ones is below ``HEALTH_HW.min`` or above
   ``HEALTH_HW.max``.
