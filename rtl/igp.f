@@ -18,7 +18,12 @@ rtl/regs/igp_dispatch_seq.sv
 rtl/regs/igp_dispatch.sv
 rtl/regs/igp_regs.sv
 rtl/alert/igp_alert_pwr.sv
+rtl/puf/igp_pwr_hs.sv
+rtl/puf/igp_puf_sram.sv
+rtl/puf/igp_puf_ro_class.sv
+rtl/puf/igp_puf_ro.sv
 rtl/puf/igp_puf_seq.sv
+rtl/enroll/igp_enroll_majority.sv
 rtl/enroll/igp_enroll.sv
 rtl/encoder/igp_rm_enc.sv
 rtl/encoder/igp_rs_enc.sv

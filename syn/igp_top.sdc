@@ -16,6 +16,7 @@ set_input_delay -min $io_min -clock clk $inputs
 set_output_delay -max $io_max -clock clk [all_outputs]
 set_output_delay -min $io_min -clock clk [all_outputs]
 
-# The power-switch acknowledge comes from another supply domain at any time and
-# enters through a two-flop synchronizer, so its first flop is not timed.
+# The power-switch acknowledges come from other supply domains at any time and
+# enter through two-flop synchronizers, so their first flops are not timed.
 set_false_path -from [get_ports i_puf_pwr_ack]
+set_false_path -from [get_ports i_ro_pwr_ack]

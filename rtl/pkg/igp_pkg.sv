@@ -13,6 +13,24 @@ package igp_pkg;
   localparam int unsigned READOUTS = 16;
   localparam int unsigned COUNT_W = 5;
 
+  // Ring-oscillator array: one group per PUF word, one pair per bit
+  localparam int unsigned RO_GROUPS = PUF_WORDS;
+  localparam int unsigned RO_PAIRS = PUF_WORD_W;
+  localparam int unsigned RO_GROUP_W = 8;
+  localparam int unsigned RO_PAIR_W = 5;
+  localparam int unsigned RO_COUNT_W = 16;
+  localparam int unsigned RO_DATA_W = 2 * RO_COUNT_W;
+  localparam int unsigned RO_STOP = 8;
+  localparam int unsigned RO_MEASURES = 16;
+  localparam int unsigned RO_SUM_W = 21;
+  localparam int unsigned RO_GATE_W = 4;
+  localparam int unsigned RO_GATE_MIN = 10;
+  localparam int unsigned RO_GATE_MAX = 12;
+  localparam int unsigned RO_FRAC_W = 16;
+  localparam int unsigned RO_THRESH_W = 16;
+  localparam int unsigned RO_WINDOW_W = 20;
+  localparam int unsigned RO_CLASS0_W = 13;
+
   localparam int unsigned GF_M = 8;
   localparam int unsigned RS_N = 44;
   localparam int unsigned RS_K = 32;
@@ -60,8 +78,12 @@ package igp_pkg;
   localparam int unsigned REC_SYM_ROW0 = 4;
   localparam int unsigned REC_ROWS_PER_SYM = 6;
   localparam logic [7:0] REC_VERSION = 8'h01;
-  localparam logic [7:0] REC_CODE_ID = 8'h01;
+  localparam logic [3:0] REC_CODE = 4'h1;
+  localparam logic [3:0] REC_SOURCE_SRAM = 4'h0;
+  localparam logic [3:0] REC_SOURCE_RO = 4'h1;
+  localparam logic [7:0] REC_CODE_ID = {REC_SOURCE_SRAM, REC_CODE};
   localparam logic [31:0] REC_HEADER = {16'(REC_WORDS), REC_CODE_ID, REC_VERSION};
+  localparam logic [31:0] REC_HEADER_RO = {16'(REC_WORDS), REC_SOURCE_RO, REC_CODE, REC_VERSION};
 
   // Response shares during reconstruct, two PUF words per row
   localparam int unsigned SHARE_A_ROW0 = 268;
@@ -153,6 +175,11 @@ package igp_pkg;
   localparam logic [11:0] REG_SLOT_POLICY  = 12'h04c;
   localparam logic [11:0] REG_AGE_CTRL     = 12'h050;
   localparam logic [11:0] REG_LABEL0       = 12'h060;
+  localparam logic [11:0] REG_RO_CTRL      = 12'h080;
+  localparam logic [11:0] REG_RO_THRESH_LO = 12'h084;
+  localparam logic [11:0] REG_RO_THRESH_HI = 12'h088;
+  localparam logic [11:0] REG_RO_WINDOW_MIN = 12'h08c;
+  localparam logic [11:0] REG_RO_WINDOW_MAX = 12'h090;
 
   localparam logic [31:0] ID_VALUE = 32'h4947_5001;
 
@@ -166,6 +193,14 @@ package igp_pkg;
   localparam logic [7:0]  HEALTH_STUCK_RESET = 8'd1;
   localparam logic        AGE_ENABLE_RESET = 1'b1;
   localparam logic [15:0] AGE_DWELL_RESET = 16'd0;
+  localparam logic        RO_SOURCE_RESET = 1'b0;
+  localparam logic [RO_GATE_W-1:0] RO_GATE_RESET = 4'd12;
+  localparam logic [RO_CLASS0_W-1:0] RO_CLASS0_MAX_RESET = 13'd563;
+  localparam logic [RO_THRESH_W-1:0] RO_T1_RESET = 16'd123;
+  localparam logic [RO_THRESH_W-1:0] RO_T2_RESET = 16'd301;
+  localparam logic [RO_THRESH_W-1:0] RO_T3_RESET = 16'd684;
+  localparam logic [RO_WINDOW_W-1:0] RO_WINDOW_MIN_RESET = 20'h10000;
+  localparam logic [RO_WINDOW_W-1:0] RO_WINDOW_MAX_RESET = 20'h80000;
 
   // Interrupt bits
   localparam int unsigned INTR_RESULT = 0;
@@ -181,7 +216,8 @@ package igp_pkg;
   localparam int unsigned NUM_RECOV = 4;
   localparam int unsigned FATAL_FSM = 0;
   localparam int unsigned FATAL_MISMATCH = 1;
-  localparam int unsigned NUM_FATAL = 2;
+  localparam int unsigned FATAL_FAULT = 2;
+  localparam int unsigned NUM_FATAL = 3;
 
   // Configuration registers as seen by the units
   typedef struct packed {
@@ -195,6 +231,14 @@ package igp_pkg;
     logic [7:0]  health_stuck;
     logic        age_enable;
     logic [15:0] age_dwell;
+    logic                    ro_source;
+    logic [RO_GATE_W-1:0]    ro_gate;
+    logic [RO_CLASS0_W-1:0]  ro_class0_max;
+    logic [RO_THRESH_W-1:0]  ro_t1;
+    logic [RO_THRESH_W-1:0]  ro_t2;
+    logic [RO_THRESH_W-1:0]  ro_t3;
+    logic [RO_WINDOW_W-1:0]  ro_window_min;
+    logic [RO_WINDOW_W-1:0]  ro_window_max;
   } config_t;
 
   // Unit status returned with done
@@ -232,7 +276,8 @@ package igp_pkg;
   // Entropy clients, lowest index wins
   localparam int unsigned EC_ENCODER = 0;
   localparam int unsigned EC_ENROLL = 1;
-  localparam int unsigned NUM_ENT_CLIENTS = 2;
+  localparam int unsigned EC_RO = 2;
+  localparam int unsigned NUM_ENT_CLIENTS = 3;
 
   // One-hot check sources
   typedef enum int unsigned {

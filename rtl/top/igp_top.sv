@@ -41,6 +41,15 @@ module igp_top
     output logic                               o_puf_pwr_req,
     input  logic                               i_puf_pwr_ack,
 
+    // Ring-oscillator array and power switch
+    output logic                               o_ro_pwr_req,
+    input  logic                               i_ro_pwr_ack,
+    output logic [RO_GROUP_W-1:0]              o_ro_group,
+    output logic                               o_ro_run,
+    output logic                               o_ro_cs,
+    output logic [RO_PAIR_W-1:0]               o_ro_pair,
+    input  logic [RO_DATA_W-1:0]               i_ro_rdata,
+
     // Entropy source
     output logic                               o_ent_req,
     input  logic                               i_ent_ack,
@@ -92,6 +101,7 @@ module igp_top
   logic [NUM_RECOV-1:0] recov_event;
   logic [NUM_FSM_SRC-1:0] fsm_err;
   logic [NUM_DUP-1:0] fsm_mismatch;
+  logic fault_posted;
 
   // Work RAM clients
   logic [NUM_WRAM_CLIENTS-1:0] wram_req;
@@ -130,6 +140,7 @@ module igp_top
   logic [PUF_ADDR_W-1:0] puf_word_index;
   logic [PUF_WORD_W-1:0] puf_word_a;
   logic [PUF_WORD_W-1:0] puf_word_b;
+  logic [2*PUF_WORD_W-1:0] puf_word_cls;
   logic puf_word_ready;
   logic recov_power;
   logic recov_health;
@@ -247,6 +258,7 @@ module igp_top
       .i_recov_new        (recov_new),
       .o_recov_clear      (recov_clear),
       .o_dispatch_idle    (dispatch_idle),
+      .o_fault_posted     (fault_posted),
       .i_root_valid       (root_valid),
       .i_slot_valid       (slot_valid),
       .i_slot_locked      (slot_locked),
@@ -317,6 +329,7 @@ module igp_top
       .i_recov_clear   (recov_clear),
       .i_fsm_err       (fsm_err),
       .i_fsm_mismatch  (fsm_mismatch),
+      .i_fault_posted  (fault_posted),
       .i_zeroize_req   (zeroize_req),
       .i_wipe_busy     (wram_wipe_busy),
       .i_dispatch_idle (dispatch_idle),
@@ -390,6 +403,7 @@ module igp_top
       .o_word_index   (puf_word_index),
       .o_word_a       (puf_word_a),
       .o_word_b       (puf_word_b),
+      .o_word_cls     (puf_word_cls),
       .i_word_ready   (puf_word_ready),
       .o_mask_next    (mask_next),
       .i_mask         (mask_word),
@@ -399,6 +413,9 @@ module igp_top
       .o_ram_wdata    (wram_wdata[WC_PUF]),
       .o_ram_wmask    (wram_wmask[WC_PUF]),
       .i_ram_gnt      (wram_gnt[WC_PUF]),
+      .o_ent_req      (ent_req[EC_RO]),
+      .i_ent_ack      (ent_ack[EC_RO]),
+      .i_ent_data     (ent_data),
       .o_puf_cs       (o_puf_cs),
       .o_puf_we       (o_puf_we),
       .o_puf_addr     (o_puf_addr),
@@ -406,6 +423,13 @@ module igp_top
       .i_puf_rdata    (i_puf_rdata),
       .o_puf_pwr_req  (o_puf_pwr_req),
       .i_puf_pwr_ack  (i_puf_pwr_ack),
+      .o_ro_pwr_req   (o_ro_pwr_req),
+      .i_ro_pwr_ack   (i_ro_pwr_ack),
+      .o_ro_group     (o_ro_group),
+      .o_ro_run       (o_ro_run),
+      .o_ro_cs        (o_ro_cs),
+      .o_ro_pair      (o_ro_pair),
+      .i_ro_rdata     (i_ro_rdata),
       .o_recov_power  (recov_power),
       .o_recov_health (recov_health),
       .o_fsm_err      (fsm_err[FS_PUF])
@@ -419,12 +443,14 @@ module igp_top
       .i_start       (enroll_start),
       .i_majority    (enroll_majority),
       .i_first       (enroll_first),
+      .i_ro          (cfg.ro_source),
       .o_busy        (enroll_busy),
       .o_done        (enroll_done),
       .i_word_valid  (puf_word_valid),
       .i_word_index  (puf_word_index),
       .i_word_a      (puf_word_a),
       .i_word_b      (puf_word_b),
+      .i_word_cls    (puf_word_cls),
       .o_word_ready  (puf_word_ready),
       .o_ram_req     (wram_req[WC_ENROLL]),
       .o_ram_we      (wram_we[WC_ENROLL]),
@@ -653,7 +679,7 @@ module igp_top
   end
 
   // Clock enables: a unit runs while busy and in the cycle it is started or cleared,
-  // and the PUF sequencer also until its off-time is over
+  // and the PUF sequencer also until the off-time of both domains is over
   always_comb begin
     unit_busy = '0;
     unit_wake = '0;
@@ -705,9 +731,15 @@ module igp_top
   // No transfer is offered while the block is in reset
   property p_quiet_in_reset;
     @(posedge i_clk) (check_armed && !i_rst_n && $past(!i_rst_n)) |-> (!o_pready && (o_htrans == 2'b00)
-        && !o_puf_pwr_req && !o_ent_req && (o_sl_ack == '0));
+        && !o_puf_pwr_req && !o_puf_cs && !o_puf_we && (o_puf_wdata == '0) && !o_ro_pwr_req &&
+        !o_ro_run && !o_ro_cs && (o_ro_group == '0) && (o_ro_pair == '0) && !o_ent_req &&
+        (o_sl_ack == '0));
   endproperty
   a_quiet_in_reset : assert property (p_quiet_in_reset);
+
+  // Only one power domain is requested at a time
+  a_one_domain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_puf_pwr_req && o_ro_pwr_req));
 
   // Sideload keys are zero outside the acknowledge cycle
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_sl_check
