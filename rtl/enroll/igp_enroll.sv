@@ -3,36 +3,38 @@
 module igp_enroll
   import igp_pkg::*;
 (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
-    input  logic                   i_clear,
-    input  logic                   i_start,
-    input  logic                   i_majority,
-    input  logic                   i_first,
-    output logic                   o_busy,
-    output logic                   o_done,
-    input  logic                   i_word_valid,
-    input  logic [ PUF_ADDR_W-1:0] i_word_index,
-    input  logic [ PUF_WORD_W-1:0] i_word_a,
-    input  logic [ PUF_WORD_W-1:0] i_word_b,
-    output logic                   o_word_ready,
-    output logic                   o_ram_req,
-    output logic                   o_ram_we,
-    output logic [WRAM_ADDR_W-1:0] o_ram_addr,
-    output logic [WRAM_DATA_W-1:0] o_ram_wdata,
-    output logic [WRAM_DATA_W-1:0] o_ram_wmask,
-    input  logic                   i_ram_gnt,
-    input  logic [WRAM_DATA_W-1:0] i_ram_rdata,
-    output logic                   o_ent_req,
-    input  logic                   i_ent_ack,
-    input  logic [           31:0] i_ent_data,
-    output logic [SYM_INDEX_W-1:0] o_cw_index,
-    input  logic [       RM_N-1:0] i_cw_bits,
-    output logic                   o_lane_valid,
-    output logic [     LANE_W-1:0] o_lane,
-    output logic                   o_lane_last,
-    input  logic                   i_lane_ready,
-    output logic                   o_fsm_err
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  logic                    i_clear,
+    input  logic                    i_start,
+    input  logic                    i_majority,
+    input  logic                    i_first,
+    input  logic                    i_ro,
+    output logic                    o_busy,
+    output logic                    o_done,
+    input  logic                    i_word_valid,
+    input  logic [  PUF_ADDR_W-1:0] i_word_index,
+    input  logic [  PUF_WORD_W-1:0] i_word_a,
+    input  logic [  PUF_WORD_W-1:0] i_word_b,
+    input  logic [2*PUF_WORD_W-1:0] i_word_cls,
+    output logic                    o_word_ready,
+    output logic                    o_ram_req,
+    output logic                    o_ram_we,
+    output logic [ WRAM_ADDR_W-1:0] o_ram_addr,
+    output logic [ WRAM_DATA_W-1:0] o_ram_wdata,
+    output logic [ WRAM_DATA_W-1:0] o_ram_wmask,
+    input  logic                    i_ram_gnt,
+    input  logic [ WRAM_DATA_W-1:0] i_ram_rdata,
+    output logic                    o_ent_req,
+    input  logic                    i_ent_ack,
+    input  logic [            31:0] i_ent_data,
+    output logic [ SYM_INDEX_W-1:0] o_cw_index,
+    input  logic [        RM_N-1:0] i_cw_bits,
+    output logic                    o_lane_valid,
+    output logic [      LANE_W-1:0] o_lane,
+    output logic                    o_lane_last,
+    input  logic                    i_lane_ready,
+    output logic                    o_fsm_err
 );
 
   typedef enum int unsigned {
@@ -51,19 +53,17 @@ module igp_enroll
   localparam int unsigned HALVES = PUF_WORDS / 2;
   localparam int unsigned HALF_W = 7;
   localparam int unsigned STEP_W = 4;
-  localparam int unsigned FRONTIER_W = WRAM_ADDR_W + 1;
   localparam logic [HALF_W-1:0] LAST_HALF = HALF_W'(HALVES - 1);
-  localparam logic [HALF_W-1:0] END_HALF = HALF_W'(HALVES);
   localparam logic [STEP_W-1:0] LAST_STEP = STEP_W'(2 * PLANES - 1);
   localparam logic [STEP_W-1:0] LAST_FIRST_STEP = STEP_W'(PLANES - 1);
-  localparam logic [PLANE_INDEX_W-1:0] ALL_PLANES = PLANE_INDEX_W'(PLANES);
+  localparam logic [STEP_W-1:0] LAST_RO_STEP = STEP_W'(1);
   localparam logic [WRAM_ADDR_W-1:0] COUNT_BASE = WRAM_ADDR_W'(COUNT_ROW0);
   localparam logic [WRAM_ADDR_W-1:0] RECORD_BASE = WRAM_ADDR_W'(REC_SYM_ROW0);
+  localparam logic [WRAM_ADDR_W-1:0] RECORD_END = WRAM_ADDR_W'(REC_ROWS);
   localparam logic [WRAM_ADDR_W-1:0] PLANE_STRIDE = WRAM_ADDR_W'(PLANES);
   localparam logic [WRAM_ADDR_W-1:0] RECORD_STRIDE = WRAM_ADDR_W'(REC_ROWS_PER_SYM);
   localparam logic [WRAM_ADDR_W-1:0] CLASS_ROW = WRAM_ADDR_W'(2);
-  localparam logic [1:0] TIE_WORDS = 2'd2;
-  localparam logic [1:0] RECORD_WRITES = 2'd3;
+  localparam logic [ROW_W-1:0] LOW_HALF = ROW_W'({PUF_WORD_W{1'b1}});
 
   logic [NUM_N-1:0] fsm_r;
   logic [NUM_N-1:0] fsm_nxt;
@@ -74,6 +74,8 @@ module igp_enroll
   logic majority;
   logic first_r;
   logic first_nxt;
+  logic ro_r;
+  logic ro_nxt;
 
   // Read returns and the row buffer (plane rows, or two read slots when counting)
   logic ret_r;
@@ -102,6 +104,8 @@ module igp_enroll
   logic [WRAM_ADDR_W-1:0] pair_row_nxt;
   logic [HALF_W-1:0] pairs_r;
   logic [HALF_W-1:0] pairs_nxt;
+  logic [1:0] quarter_r;
+  logic [1:0] quarter_nxt;
 
   logic accept;
   logic load_pair;
@@ -111,54 +115,35 @@ module igp_enroll
   logic acc_gnt;
   logic acc_finish;
   logic [ROW_W-1:0] old_plane;
+  logic [WRAM_ADDR_W-1:0] ro_addr;
+  logic [ROW_W-1:0] ro_data;
+  logic [ROW_W-1:0] ro_mask;
 
-  // Majority fetch stage
-  logic [FRONTIER_W-1:0] fetch_row_r;
-  logic [FRONTIER_W-1:0] fetch_row_nxt;
-  logic [PLANE_INDEX_W-1:0] fetch_plane_r;
-  logic [PLANE_INDEX_W-1:0] fetch_plane_nxt;
-  logic [HALF_W-1:0] fetch_half_r;
-  logic [HALF_W-1:0] fetch_half_nxt;
+  // Majority pass data
   logic [ROW_W-1:0] tie_r;
   logic [ROW_W-1:0] tie_nxt;
-  logic [1:0] tie_count_r;
-  logic [1:0] tie_count_nxt;
-
-  // Majority record and lane stage
-  logic res_valid_r;
-  logic res_valid_nxt;
-  logic [HALF_W-1:0] res_half_r;
-  logic [HALF_W-1:0] res_half_nxt;
-  logic [1:0] write_step_r;
-  logic [1:0] write_step_nxt;
-  logic lane_sent_r;
-  logic lane_sent_nxt;
   logic [ROW_W-1:0] response_r;
   logic [ROW_W-1:0] response_nxt;
   logic [ROW_W-1:0] offset_r;
   logic [ROW_W-1:0] offset_nxt;
   logic [2*ROW_W-1:0] class_r;
   logic [2*ROW_W-1:0] class_nxt;
-  logic [WRAM_ADDR_W-1:0] record_row_r;
-  logic [WRAM_ADDR_W-1:0] record_row_nxt;
-  logic read_locked_r;
-  logic read_locked_nxt;
 
-  logic fetching;
-  logic fetch_read;
-  logic planes_ready;
+  logic maj_read;
+  logic [WRAM_ADDR_W-1:0] maj_read_addr;
+  logic [PLANE_INDEX_W-1:0] maj_read_plane;
+  logic maj_write;
+  logic [WRAM_ADDR_W-1:0] maj_write_addr;
+  logic [1:0] maj_write_step;
+  logic maj_high_half;
+  logic tie_high;
   logic compute;
-  logic record_write;
-  logic select_read;
-  logic maj_gnt;
-  logic lane_move;
   logic res_complete;
   logic maj_finish;
   logic ent_move;
   logic [ROW_W-1:0] rm_half;
   logic [ROW_W-1:0] bit_value;
   logic [2*ROW_W-1:0] bit_class;
-  logic [WRAM_ADDR_W-1:0] record_addr;
   logic [ROW_W-1:0] record_data;
 
   // Control state flops
@@ -212,20 +197,22 @@ module igp_enroll
   end
 
   assign first_nxt = i_clear ? 1'b0 : (start ? i_first : first_r);
+  assign ro_nxt = i_clear ? 1'b0 : (start ? i_ro : ro_r);
 
-  // Accumulate pass, one readout rippled into the five count planes
+  // Accumulate pass. SRAM mode ripples one readout into the five count planes, RO mode
+  // writes each word and its classes straight into the record.
 
-  // Collect a word pair as shares
-  assign o_word_ready = accum && !stage_full_r;
+  // Collect a word pair as shares, or take one RO word when the last one is written
+  assign o_word_ready = accum && (ro_r ? !pair_busy_r : !stage_full_r);
   assign accept = i_word_valid && o_word_ready;
 
   // Order the accesses of a pair so each write follows its read by two steps:
   // read 0, read 1, write 0, read 2, write 1, read 3, write 2, read 4, write 3,
-  // write 4. The first readout only writes.
+  // write 4. The first readout and RO mode only write.
   always_comb begin
     step_we = 1'b1;
     step_plane = step_r[PLANE_INDEX_W-1:0];
-    if (!first_r) begin
+    if (!first_r && !ro_r) begin
       case (step_r)
         4'd0: {step_we, step_plane} = {1'b0, 3'd0};
         4'd1: {step_we, step_plane} = {1'b0, 3'd1};
@@ -241,9 +228,16 @@ module igp_enroll
     end
   end
 
-  assign step_last = first_r ? (step_r == LAST_FIRST_STEP) : (step_r == LAST_STEP);
+  always_comb begin
+    if (ro_r) begin
+      step_last = (step_r == LAST_RO_STEP);
+    end else begin
+      step_last = first_r ? (step_r == LAST_FIRST_STEP) : (step_r == LAST_STEP);
+    end
+  end
+
   assign acc_gnt = accum && pair_busy_r && i_ram_gnt;
-  assign acc_finish = acc_gnt && step_last && (pairs_r == LAST_HALF);
+  assign acc_finish = acc_gnt && step_last && (pairs_r == LAST_HALF) && (!ro_r || quarter_r[0]);
   assign old_plane = first_r ? '0 : buffer_r[step_plane[0]];
   assign load_pair = accum && stage_full_r && (!pair_busy_r || (acc_gnt && step_last));
 
@@ -257,6 +251,7 @@ module igp_enroll
     carry_nxt = carry_r;
     pair_row_nxt = pair_row_r;
     pairs_nxt = pairs_r;
+    quarter_nxt = quarter_r;
     if (wipe) begin
       stage_a_nxt = '0;
       stage_b_nxt = '0;
@@ -265,8 +260,37 @@ module igp_enroll
       pair_busy_nxt = 1'b0;
       step_nxt = '0;
       carry_nxt = '0;
-      pair_row_nxt = COUNT_BASE;
+      pair_row_nxt = (start && i_ro) ? RECORD_BASE : COUNT_BASE;
       pairs_nxt = '0;
+      quarter_nxt = '0;
+    end else if (ro_r) begin
+      // Take an RO word into its half of the row, the shares combined
+      if (accept) begin
+        carry_nxt = '0;
+        if (quarter_r[0]) begin
+          carry_nxt[ROW_W-1:PUF_WORD_W] = i_word_a ^ i_word_b;
+        end else begin
+          carry_nxt[PUF_WORD_W-1:0] = i_word_a ^ i_word_b;
+        end
+        pair_busy_nxt = 1'b1;
+        step_nxt = '0;
+      end
+
+      // Write the offset half and then the class row, dropping the word once written
+      if (acc_gnt) begin
+        step_nxt  = step_r + 1'b1;
+        carry_nxt = '0;
+        if (step_last) begin
+          pair_busy_nxt = 1'b0;
+          quarter_nxt   = quarter_r + 1'b1;
+          if (quarter_r[0]) begin
+            pairs_nxt = pairs_r + 1'b1;
+          end
+          if (quarter_r == 2'd3) begin
+            pair_row_nxt = pair_row_r + RECORD_STRIDE;
+          end
+        end
+      end
     end else begin
       // Take a word into its half of the pair
       if (accept && !stage_high_r) begin
@@ -305,26 +329,64 @@ module igp_enroll
     end
   end
 
-  // Majority pass, half a symbol (two PUF words, one lane) at a time
+  // Offset half of an RO word under the bit mask, then its class row in full
+  always_comb begin
+    ro_addr = pair_row_r + WRAM_ADDR_W'(quarter_r[1]);
+    ro_data = carry_r;
+    ro_mask = quarter_r[0] ? ~LOW_HALF : LOW_HALF;
+    if (step_r[0]) begin
+      ro_addr = pair_row_r + CLASS_ROW + WRAM_ADDR_W'(quarter_r);
+      ro_data = class_r[ROW_W-1:0];
+      ro_mask = '1;
+    end
+  end
 
-  // Fetch the five plane rows and the two tie words of the next half
-  assign fetching = majority && (fetch_half_r != END_HALF);
-  assign fetch_read = fetching && (fetch_plane_r != ALL_PLANES);
-  assign planes_ready = (fetch_plane_r == ALL_PLANES) && !ret_r;
-  assign o_ent_req = fetching && (tie_count_r != TIE_WORDS);
+  // Majority pass, half a symbol (two PUF words, one lane) at a time
+  igp_enroll_majority #(
+      .PLANE_INDEX_W(PLANE_INDEX_W)
+  ) u_majority (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_wipe      (wipe),
+      .i_start_ro  (start && i_ro),
+      .i_active    (majority),
+      .i_ro        (ro_r),
+      .i_ram_gnt   (i_ram_gnt),
+      .i_ret       (ret_r),
+      .o_read      (maj_read),
+      .o_read_addr (maj_read_addr),
+      .o_read_plane(maj_read_plane),
+      .o_write     (maj_write),
+      .o_write_addr(maj_write_addr),
+      .o_write_step(maj_write_step),
+      .o_compute   (compute),
+      .o_cw_index  (o_cw_index),
+      .o_high_half (maj_high_half),
+      .o_ent_req   (o_ent_req),
+      .i_ent_ack   (i_ent_ack),
+      .o_tie_high  (tie_high),
+      .o_release   (res_complete),
+      .o_lane_valid(o_lane_valid),
+      .o_lane_last (o_lane_last),
+      .i_lane_ready(i_lane_ready),
+      .o_finish    (maj_finish)
+  );
+
   assign ent_move = o_ent_req && i_ent_ack;
-  assign compute = fetching && planes_ready && (tie_count_r == TIE_WORDS) && !res_valid_r;
 
   // Codeword bits of the half being computed
-  assign o_cw_index = SYM_INDEX_W'(fetch_half_r[HALF_W-1:1]);
-  assign rm_half = fetch_half_r[0] ? i_cw_bits[RM_N-1:ROW_W] : i_cw_bits[ROW_W-1:0];
+  assign rm_half  = maj_high_half ? i_cw_bits[RM_N-1:ROW_W] : i_cw_bits[ROW_W-1:0];
 
-  // Majority bit and class of every bit from its count
+  // Majority bit and class of every bit from its count. In RO mode the bit is the
+  // offset row as read, and the classes are already in the record.
   always_comb begin
     for (int unsigned i = 0; i < ROW_W; i++) begin
       logic [PLANES-1:0] count;
       count = {buffer_r[4][i], buffer_r[3][i], buffer_r[2][i], buffer_r[1][i], buffer_r[0][i]};
       bit_value[i] = (count > 5'd8) || ((count == 5'd8) && tie_r[i]);
+      if (ro_r) begin
+        bit_value[i] = buffer_r[0][i];
+      end
       case (count)
         5'd7, 5'd8, 5'd9: bit_class[2*i+:2] = 2'd0;
         5'd5, 5'd6, 5'd10, 5'd11: bit_class[2*i+:2] = 2'd1;
@@ -334,110 +396,53 @@ module igp_enroll
     end
   end
 
-  // Write the offset row and two class rows, and send the lane
-  assign record_write = res_valid_r && (write_step_r != RECORD_WRITES);
-  assign select_read = fetch_read && (!record_write || read_locked_r);
-  assign maj_gnt = majority && o_ram_req && i_ram_gnt;
-  assign lane_move = o_lane_valid && i_lane_ready;
-  assign res_complete = res_valid_r && (write_step_r == RECORD_WRITES) && lane_sent_r;
-  assign maj_finish = res_complete && (res_half_r == LAST_HALF);
-
-  // Address and data of each record write
+  // Data of each record write: offset row, then two class rows
   always_comb begin
-    case (write_step_r)
-      2'd0: begin
-        record_addr = record_row_r + WRAM_ADDR_W'(res_half_r[0]);
-        record_data = offset_r;
-      end
-      2'd1: begin
-        record_addr = record_row_r + CLASS_ROW + WRAM_ADDR_W'({res_half_r[0], 1'b0});
-        record_data = class_r[ROW_W-1:0];
-      end
-      default: begin
-        record_addr = record_row_r + CLASS_ROW + WRAM_ADDR_W'({res_half_r[0], 1'b1});
-        record_data = class_r[2*ROW_W-1:ROW_W];
-      end
+    case (maj_write_step)
+      2'd0: record_data = offset_r;
+      2'd1: record_data = class_r[ROW_W-1:0];
+      default: record_data = class_r[2*ROW_W-1:ROW_W];
     endcase
   end
 
-  // Advance the fetch and record stages
+  // Hold the tie words and the record stage, or the classes of an RO word
   always_comb begin
-    fetch_row_nxt = fetch_row_r;
-    fetch_plane_nxt = fetch_plane_r;
-    fetch_half_nxt = fetch_half_r;
     tie_nxt = tie_r;
-    tie_count_nxt = tie_count_r;
-    res_valid_nxt = res_valid_r;
-    res_half_nxt = res_half_r;
-    write_step_nxt = write_step_r;
-    lane_sent_nxt = lane_sent_r;
     response_nxt = response_r;
     offset_nxt = offset_r;
     class_nxt = class_r;
-    record_row_nxt = record_row_r;
-    read_locked_nxt = 1'b0;
     if (wipe) begin
-      fetch_row_nxt = FRONTIER_W'(COUNT_BASE);
-      fetch_plane_nxt = '0;
-      fetch_half_nxt = '0;
       tie_nxt = '0;
-      tie_count_nxt = '0;
-      res_valid_nxt = 1'b0;
-      res_half_nxt = '0;
-      write_step_nxt = '0;
-      lane_sent_nxt = 1'b0;
       response_nxt = '0;
       offset_nxt = '0;
       class_nxt = '0;
-      record_row_nxt = RECORD_BASE;
-    end else if (majority) begin
-      // Plane reads
-      read_locked_nxt = o_ram_req && select_read && !i_ram_gnt;
-      if (maj_gnt && select_read) begin
-        fetch_row_nxt   = fetch_row_r + 1'b1;
-        fetch_plane_nxt = fetch_plane_r + 1'b1;
+    end else if (accum && ro_r) begin
+      if (accept) begin
+        class_nxt = {{ROW_W{1'b0}}, i_word_cls};
       end
-
+    end else if (majority) begin
       // Tie words, PUF word order
       if (ent_move) begin
-        if (tie_count_r[0]) begin
+        if (tie_high) begin
           tie_nxt[ROW_W-1:PUF_WORD_W] = i_ent_data;
         end else begin
           tie_nxt[PUF_WORD_W-1:0] = i_ent_data;
         end
-        tie_count_nxt = tie_count_r + 1'b1;
       end
 
-      // Record writes and lane
-      if (maj_gnt && !select_read) begin
-        write_step_nxt = write_step_r + 1'b1;
-      end
-      if (lane_move) begin
-        lane_sent_nxt = 1'b1;
-      end
+      // Drop the half once written and sent
       if (res_complete) begin
-        res_valid_nxt = 1'b0;
-        write_step_nxt = '0;
-        lane_sent_nxt = 1'b0;
         response_nxt = '0;
         offset_nxt = '0;
         class_nxt = '0;
-        if (res_half_r[0]) begin
-          record_row_nxt = record_row_r + RECORD_STRIDE;
-        end
       end
 
-      // Move a fetched half into the record stage
+      // Load a fetched half
       if (compute) begin
-        res_valid_nxt = 1'b1;
-        res_half_nxt = fetch_half_r;
         response_nxt = bit_value;
         offset_nxt = bit_value ^ rm_half;
-        class_nxt = bit_class;
-        fetch_plane_nxt = '0;
-        fetch_half_nxt = fetch_half_r + 1'b1;
+        class_nxt = ro_r ? '0 : bit_class;
         tie_nxt = '0;
-        tie_count_nxt = '0;
       end
     end
   end
@@ -450,9 +455,9 @@ module igp_enroll
       ret_nxt = 1'b1;
       ret_index_nxt = {2'b00, step_plane[0]};
     end
-    if (!wipe && maj_gnt && select_read) begin
+    if (!wipe && majority && maj_read && i_ram_gnt) begin
       ret_nxt = 1'b1;
-      ret_index_nxt = fetch_plane_r;
+      ret_index_nxt = maj_read_plane;
     end
   end
 
@@ -472,28 +477,34 @@ module igp_enroll
     o_ram_we = 1'b0;
     o_ram_addr = '0;
     o_ram_wdata = '0;
-    if (accum && pair_busy_r) begin
+    o_ram_wmask = '1;
+    if (accum && pair_busy_r && ro_r) begin
+      o_ram_req = 1'b1;
+      o_ram_we = 1'b1;
+      o_ram_addr = ro_addr;
+      o_ram_wdata = ro_data;
+      o_ram_wmask = ro_mask;
+    end else if (accum && pair_busy_r) begin
       o_ram_req = 1'b1;
       o_ram_we = step_we;
       o_ram_addr = pair_row_r + WRAM_ADDR_W'(step_plane);
       o_ram_wdata = step_we ? (old_plane ^ carry_r) : '0;
-    end else if (majority && select_read) begin
+    end else if (majority && maj_read) begin
       o_ram_req  = 1'b1;
-      o_ram_addr = fetch_row_r[WRAM_ADDR_W-1:0];
-    end else if (majority && record_write) begin
+      o_ram_addr = maj_read_addr;
+    end else if (majority && maj_write) begin
       o_ram_req = 1'b1;
       o_ram_we = 1'b1;
-      o_ram_addr = record_addr;
+      o_ram_addr = maj_write_addr;
       o_ram_wdata = record_data;
     end
   end
-
-  assign o_ram_wmask = '1;
 
   // Registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       first_r <= 1'b0;
+      ro_r <= 1'b0;
       ret_r <= 1'b0;
       ret_index_r <= '0;
       buffer_r <= '0;
@@ -506,22 +517,14 @@ module igp_enroll
       carry_r <= '0;
       pair_row_r <= COUNT_BASE;
       pairs_r <= '0;
-      fetch_row_r <= FRONTIER_W'(COUNT_BASE);
-      fetch_plane_r <= '0;
-      fetch_half_r <= '0;
+      quarter_r <= '0;
       tie_r <= '0;
-      tie_count_r <= '0;
-      res_valid_r <= 1'b0;
-      res_half_r <= '0;
-      write_step_r <= '0;
-      lane_sent_r <= 1'b0;
       response_r <= '0;
       offset_r <= '0;
       class_r <= '0;
-      record_row_r <= RECORD_BASE;
-      read_locked_r <= 1'b0;
     end else begin
       first_r <= first_nxt;
+      ro_r <= ro_nxt;
       ret_r <= ret_nxt;
       ret_index_r <= ret_index_nxt;
       buffer_r <= buffer_nxt;
@@ -534,33 +537,23 @@ module igp_enroll
       carry_r <= carry_nxt;
       pair_row_r <= pair_row_nxt;
       pairs_r <= pairs_nxt;
-      fetch_row_r <= fetch_row_nxt;
-      fetch_plane_r <= fetch_plane_nxt;
-      fetch_half_r <= fetch_half_nxt;
+      quarter_r <= quarter_nxt;
       tie_r <= tie_nxt;
-      tie_count_r <= tie_count_nxt;
-      res_valid_r <= res_valid_nxt;
-      res_half_r <= res_half_nxt;
-      write_step_r <= write_step_nxt;
-      lane_sent_r <= lane_sent_nxt;
       response_r <= response_nxt;
       offset_r <= offset_nxt;
       class_r <= class_nxt;
-      record_row_r <= record_row_nxt;
-      read_locked_r <= read_locked_nxt;
     end
   end
 
   // Outputs
-  assign o_lane_valid = res_valid_r && !lane_sent_r;
   assign o_lane = o_lane_valid ? response_r : '0;
-  assign o_lane_last = o_lane_valid && (res_half_r == LAST_HALF);
   assign o_busy = !fsm_r[N_IDLE];
   assign o_done = fsm_r[N_DONE];
   assign o_fsm_err = !$onehot(fsm_r);
 
 `ifndef SYNTHESIS
   logic [PUF_ADDR_W-1:0] words_seen_r;
+  logic secrets_zero;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || wipe) begin
@@ -570,29 +563,42 @@ module igp_enroll
     end
   end
 
-  // A clear leaves no share, count, response or tie word behind
+  assign secrets_zero = (stage_a_r == '0) && (stage_b_r == '0) && (carry_r == '0) &&
+      (buffer_r == '0) && (response_r == '0) && (offset_r == '0) && (tie_r == '0);
+
+  // A clear or the end of a pass leaves no share, count, response, offset or tie word
   a_clear_zeroes :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_clear |=> (stage_a_r == '0) && (stage_b_r == '0) && (carry_r == '0) && (buffer_r == '0) &&
-      (response_r == '0) && (tie_r == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |=> secrets_zero);
+  a_done_zeroes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> secrets_zero);
 
   // Words arrive in index order
   a_word_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) accept |-> (i_word_index == words_seen_r));
 
-  // A record write never reaches a count row that is still unread
-  a_record_below_frontier :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (majority && o_ram_req && o_ram_we) |->
-      (FRONTIER_W'(o_ram_addr) < fetch_row_r));
-
   // Count planes stay inside their rows
   a_count_rows :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (accum && o_ram_req) |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (accum && !ro_r && o_ram_req) |->
       (o_ram_addr >= COUNT_BASE));
+
+  // RO mode reaches only the symbol rows of the record, and accumulates without reading
+  a_ro_rows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (ro_r && o_ram_req) |->
+      (o_ram_addr >= RECORD_BASE) && (o_ram_addr < RECORD_END));
+  a_ro_accum_writes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (accum && ro_r && o_ram_req) |->
+      o_ram_we && (step_r[0] ? (o_ram_wmask == '1) :
+      ((o_ram_wmask == LOW_HALF) || (o_ram_wmask == ~LOW_HALF))));
+
+  // The dispatcher runs one RO accumulate pass, as the first
+  a_ro_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (start && i_ro && !i_majority) |->
+      i_first);
 
   // A read is back before the buffer entry is used
   a_write_after_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (accum && o_ram_req && o_ram_we && !first_r) |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (accum && o_ram_req && o_ram_we && !first_r && !ro_r) |->
       !(ret_r && (ret_index_r == {2'b00, step_plane[0]})));
 
   // The RAM request holds until granted
@@ -604,11 +610,9 @@ module igp_enroll
       o_ram_addr
   ) && $stable(
       o_ram_wdata
+  ) && $stable(
+      o_ram_wmask
   ));
-
-  // The entropy request holds until acknowledged
-  a_ent_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) !i_clear && (o_ent_req && !i_ent_ack) |=> o_ent_req);
 
   // The lane holds while stalled
   a_lane_held :
@@ -621,8 +625,8 @@ module igp_enroll
 
   // Counts never pass the number of readouts
   a_count_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) compute |-> ((buffer_r[4] & (buffer_r[3] |
-      buffer_r[2] | buffer_r[1] | buffer_r[0])) == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (compute && !ro_r) |->
+      ((buffer_r[4] & (buffer_r[3] | buffer_r[2] | buffer_r[1] | buffer_r[0])) == '0));
 
   // Starts arrive only while idle
   a_start_idle :
