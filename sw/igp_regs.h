@@ -28,6 +28,11 @@
 #define IGP_REG_LABEL0       0x060u
 #define IGP_LABEL_COUNT      8u
 #define IGP_REG_LABEL(i)     (IGP_REG_LABEL0 + 4u * (i))
+#define IGP_REG_RO_CTRL       0x080u
+#define IGP_REG_RO_THRESH_LO  0x084u
+#define IGP_REG_RO_THRESH_HI  0x088u
+#define IGP_REG_RO_WINDOW_MIN 0x08Cu
+#define IGP_REG_RO_WINDOW_MAX 0x090u
 
 /* Reset values */
 #define IGP_ID_RESET           0x49475001u
@@ -52,6 +57,11 @@
 #define IGP_SLOT_POLICY_RESET  0x00000000u
 #define IGP_AGE_CTRL_RESET     0x00000001u
 #define IGP_LABEL_RESET        0x00000000u
+#define IGP_RO_CTRL_RESET       0x02330C00u
+#define IGP_RO_THRESH_LO_RESET  0x012D007Bu
+#define IGP_RO_THRESH_HI_RESET  0x000002ACu
+#define IGP_RO_WINDOW_MIN_RESET 0x00010000u
+#define IGP_RO_WINDOW_MAX_RESET 0x00080000u
 
 /* STATUS */
 #define IGP_STATUS_BUSY_SHIFT         0u
@@ -123,17 +133,38 @@
 #define IGP_AGE_CTRL_DWELL_SHIFT   16u
 #define IGP_AGE_CTRL_DWELL_MASK    (0xFFFFu << 16)
 
+/* Ring-oscillator configuration, also writable only while STATUS.busy is clear */
+#define IGP_RO_CTRL_SOURCE_SHIFT       0u
+#define IGP_RO_CTRL_SOURCE_MASK        (0x1u << 0)
+#define IGP_RO_CTRL_GATE_SHIFT         8u
+#define IGP_RO_CTRL_GATE_MASK          (0xFu << 8)
+#define IGP_RO_CTRL_CLASS0_MAX_SHIFT   16u
+#define IGP_RO_CTRL_CLASS0_MAX_MASK    (0x1FFFu << 16)
+#define IGP_RO_SOURCE_SRAM             0u
+#define IGP_RO_SOURCE_RO               1u
+#define IGP_RO_GATE_MIN                10u
+#define IGP_RO_GATE_MAX                12u
+#define IGP_RO_THRESH_LO_T1_SHIFT      0u
+#define IGP_RO_THRESH_LO_T1_MASK       (0xFFFFu << 0)
+#define IGP_RO_THRESH_LO_T2_SHIFT      16u
+#define IGP_RO_THRESH_LO_T2_MASK       (0xFFFFu << 16)
+#define IGP_RO_THRESH_HI_T3_SHIFT      0u
+#define IGP_RO_THRESH_HI_T3_MASK       (0xFFFFu << 0)
+#define IGP_RO_WINDOW_MIN_MASK         0xFFFFFu
+#define IGP_RO_WINDOW_MAX_MASK         0xFFFFFu
+
 /* ALERT_CAUSE and ALERT_CLEAR */
 #define IGP_ALERT_CAUSE_RECOV_SHIFT 0u
 #define IGP_ALERT_CAUSE_RECOV_MASK  (0xFu << 0)
 #define IGP_ALERT_CAUSE_FATAL_SHIFT 16u
-#define IGP_ALERT_CAUSE_FATAL_MASK  (0x3u << 16)
+#define IGP_ALERT_CAUSE_FATAL_MASK  (0x7u << 16)
 #define IGP_ALERT_RECOV_POWER       (0x1u << 0)
 #define IGP_ALERT_RECOV_HEALTH      (0x1u << 1)
 #define IGP_ALERT_RECOV_BUS         (0x1u << 2)
 #define IGP_ALERT_RECOV_SIDELOAD    (0x1u << 3)
 #define IGP_ALERT_FATAL_FSM         (0x1u << 16)
 #define IGP_ALERT_FATAL_MISMATCH    (0x1u << 17)
+#define IGP_ALERT_FATAL_FAULT       (0x1u << 18)
 
 /* VAULT_STATUS and SLOT_POLICY */
 #define IGP_VAULT_STATUS_SLOT_VALID_SHIFT  0u

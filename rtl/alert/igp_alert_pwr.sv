@@ -17,6 +17,7 @@ module igp_alert_pwr
     input logic [  NUM_RECOV-1:0] i_recov_clear,
     input logic [NUM_FSM_SRC-1:0] i_fsm_err,
     input logic [    NUM_DUP-1:0] i_fsm_mismatch,
+    input logic                   i_fault_posted,
 
     // Zeroize
     input  logic i_zeroize_req,
@@ -71,6 +72,9 @@ module igp_alert_pwr
     end
     if (|i_fsm_mismatch) begin
       fatal_cause_nxt[FATAL_MISMATCH] = 1'b1;
+    end
+    if (i_fault_posted) begin
+      fatal_cause_nxt[FATAL_FAULT] = 1'b1;
     end
   end
 
@@ -178,6 +182,11 @@ module igp_alert_pwr
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_fatal_cause[cause] |=> o_fatal_cause[cause]);
   end
+  // A posted fault sets its cause at the next edge
+  a_fault_cause :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fault_posted |=> o_fatal_cause[FATAL_FAULT]);
+
   a_fatal_zeroizes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
       o_alert_fatal

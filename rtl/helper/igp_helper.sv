@@ -138,6 +138,7 @@ module igp_helper
   logic [WRAM_DATA_W-1:0] tag_mask;
   logic [WRAM_DATA_W-1:0] write_row;
   logic [WRAM_DATA_W-1:0] write_mask;
+  logic [HALF_W-1:0] source_header;
 
   // Control state flops
   igp_flop #(
@@ -255,9 +256,12 @@ module igp_helper
     endcase
   end
 
-  assign check_pop  = fsm_r[H_CHECK] && reader_valid;
+  assign check_pop = fsm_r[H_CHECK] && reader_valid;
 
   assign reader_pop = lane_pop || check_pop || (mgr_wr_pop && half_r);
+
+  // Header word of the selected response source
+  assign source_header = i_cfg.ro_source ? REC_HEADER_RO : REC_HEADER;
 
   // Rows 0 to 3 written by the header and tag operations
   always_comb begin
@@ -274,7 +278,7 @@ module igp_helper
         default: write_row = i_tag[HALF_W+2*WRAM_DATA_W+:WRAM_DATA_W];
       endcase
     end else if (row_r == '0) begin
-      write_row = {{HALF_W{1'b0}}, REC_HEADER};
+      write_row = {{HALF_W{1'b0}}, source_header};
     end
   end
 
@@ -371,7 +375,7 @@ module igp_helper
     end
 
     if (fsm_r[H_FLUSH] && !wreq_r) begin
-      if ((op_r == HLP_FETCH) && (status_r == UNIT_OK) && (header_r != REC_HEADER)) begin
+      if ((op_r == HLP_FETCH) && (status_r == UNIT_OK) && (header_r != source_header)) begin
         status_nxt = UNIT_HEADER;
       end
       fsm_nxt = FSM_DONE;
@@ -451,7 +455,7 @@ module igp_helper
   assign o_status = status_r;
   assign o_tag_match = match_r;
   assign o_recov_bus = fsm_r[H_DONE] && (status_r == UNIT_BUS);
-  // Only the bus settings are used here
+  // Only the bus settings and the source are used here
   logic unused_cfg;
   assign unused_cfg = ^{
     i_cfg.pwr_timeout,
@@ -461,7 +465,14 @@ module igp_helper
     i_cfg.health_hw_max,
     i_cfg.health_stuck,
     i_cfg.age_enable,
-    i_cfg.age_dwell
+    i_cfg.age_dwell,
+    i_cfg.ro_gate,
+    i_cfg.ro_class0_max,
+    i_cfg.ro_t1,
+    i_cfg.ro_t2,
+    i_cfg.ro_t3,
+    i_cfg.ro_window_min,
+    i_cfg.ro_window_max
   };
 
   assign o_fsm_err = (fsm_r == '0) || ((fsm_r & (fsm_r - 1'b1)) != '0) || mgr_fsm_err;
@@ -505,6 +516,13 @@ module igp_helper
       o_lane
   ) && $stable(
       o_lane_last
+  ));
+
+  // The source holds through an operation, so the header written and the one checked agree
+  a_source_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !fsm_r[H_IDLE] && !fsm_r[H_DONE] |=> $stable(
+      i_cfg.ro_source
   ));
 
   a_onehot :

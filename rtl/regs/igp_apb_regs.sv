@@ -84,6 +84,14 @@ module igp_apb_regs
   logic [7:0] health_stuck_r;
   logic age_enable_r;
   logic [15:0] age_dwell_r;
+  logic ro_source_r;
+  logic [RO_GATE_W-1:0] ro_gate_r;
+  logic [RO_CLASS0_W-1:0] ro_class0_max_r;
+  logic [RO_THRESH_W-1:0] ro_t1_r;
+  logic [RO_THRESH_W-1:0] ro_t2_r;
+  logic [RO_THRESH_W-1:0] ro_t3_r;
+  logic [RO_WINDOW_W-1:0] ro_window_min_r;
+  logic [RO_WINDOW_W-1:0] ro_window_max_r;
   logic [LABEL_W-1:0] label_r;
   logic zeroize_active_r;
 
@@ -97,6 +105,8 @@ module igp_apb_regs
   logic [2:0] label_index;
   logic err_strobe;
   logic err_opcode;
+  logic [RO_GATE_W-1:0] gate_written;
+  logic err_gate;
   logic decode_error;
   logic push_refused;
   logic err_busy;
@@ -125,7 +135,9 @@ module igp_apb_regs
     is_label = (addr >= REG_LABEL0) && (addr <= LABEL_LAST);
     label_index = 3'((addr - REG_LABEL0) >> 2);
     is_config   = addr inside {REG_NVM_BASE, REG_BUS_RETRY, REG_PWR_TIMEOUT, REG_PWR_SETTLE,
-                               REG_PWR_OFF, REG_HEALTH_HW, REG_HEALTH_STUCK, REG_AGE_CTRL};
+                               REG_PWR_OFF, REG_HEALTH_HW, REG_HEALTH_STUCK, REG_AGE_CTRL,
+                               REG_RO_CTRL, REG_RO_THRESH_LO, REG_RO_THRESH_HI,
+                               REG_RO_WINDOW_MIN, REG_RO_WINDOW_MAX};
     mapped      = is_label || is_config || (addr inside {REG_ID, REG_STATUS, REG_INTR_STATE,
         REG_INTR_ENABLE, REG_INTR_TEST, REG_CMD, REG_RESULT, REG_ZEROIZE, REG_DISCARDED,
         REG_ALERT_CAUSE, REG_ALERT_CLEAR, REG_VAULT_STATUS, REG_SLOT_POLICY});
@@ -147,7 +159,13 @@ module igp_apb_regs
     err_opcode = i_pwrite && (addr == REG_CMD) &&
         (!(opcode_e'(i_pwdata[3:0]) inside {OP_ENROLL, OP_RECONSTRUCT, OP_DERIVE, OP_LOCK}) ||
          ((opcode_e'(i_pwdata[3:0]) == OP_DERIVE) && (i_pwdata[11:8] > PARENT_ROOT)));
-    decode_error = !mapped || !i_pprot[0] || err_strobe || err_opcode;
+
+    // Gate field as the write would leave it
+    gate_written = i_pstrb[1] ? i_pwdata[8+:RO_GATE_W] : ro_gate_r;
+    err_gate = i_pwrite && (addr == REG_RO_CTRL) &&
+        ((gate_written < RO_GATE_W'(RO_GATE_MIN)) || (gate_written > RO_GATE_W'(RO_GATE_MAX)));
+
+    decode_error = !mapped || !i_pprot[0] || err_strobe || err_opcode || err_gate;
   end
 
   // Register the access in its first access cycle. APB holds the address, control and
@@ -233,6 +251,14 @@ module igp_apb_regs
       health_stuck_r   <= HEALTH_STUCK_RESET;
       age_enable_r     <= AGE_ENABLE_RESET;
       age_dwell_r      <= AGE_DWELL_RESET;
+      ro_source_r      <= RO_SOURCE_RESET;
+      ro_gate_r        <= RO_GATE_RESET;
+      ro_class0_max_r  <= RO_CLASS0_MAX_RESET;
+      ro_t1_r          <= RO_T1_RESET;
+      ro_t2_r          <= RO_T2_RESET;
+      ro_t3_r          <= RO_T3_RESET;
+      ro_window_min_r  <= RO_WINDOW_MIN_RESET;
+      ro_window_max_r  <= RO_WINDOW_MAX_RESET;
       label_r          <= '0;
       zeroize_active_r <= 1'b0;
     end else begin
@@ -268,6 +294,24 @@ module igp_apb_regs
           age_enable_r <= write_value[0];
           age_dwell_r  <= write_value[31:16];
         end
+        if (addr == REG_RO_CTRL) begin
+          ro_source_r     <= write_value[0];
+          ro_gate_r       <= write_value[8+:RO_GATE_W];
+          ro_class0_max_r <= write_value[16+:RO_CLASS0_W];
+        end
+        if (addr == REG_RO_THRESH_LO) begin
+          ro_t1_r <= write_value[0+:RO_THRESH_W];
+          ro_t2_r <= write_value[16+:RO_THRESH_W];
+        end
+        if (addr == REG_RO_THRESH_HI) begin
+          ro_t3_r <= write_value[0+:RO_THRESH_W];
+        end
+        if (addr == REG_RO_WINDOW_MIN) begin
+          ro_window_min_r <= write_value[0+:RO_WINDOW_W];
+        end
+        if (addr == REG_RO_WINDOW_MAX) begin
+          ro_window_max_r <= write_value[0+:RO_WINDOW_W];
+        end
         if (is_label) begin
           label_r[{label_index, 5'b0}+:32] <= write_value;
         end
@@ -282,7 +326,7 @@ module igp_apb_regs
       read_value = label_r[{label_index, 5'b0}+:32];
     end else begin
       case (addr)
-        REG_ID:           read_value = ID_VALUE;
+        REG_ID:            read_value = ID_VALUE;
         REG_STATUS: begin
           read_value[0]   = i_running;
           read_value[3:1] = i_cmd_count;
@@ -293,8 +337,8 @@ module igp_apb_regs
           read_value[10]  = i_wipe_busy;
           read_value[11]  = i_fatal;
         end
-        REG_INTR_STATE:   read_value[NUM_INTR-1:0] = intr_state_r;
-        REG_INTR_ENABLE:  read_value[NUM_INTR-1:0] = intr_enable_r;
+        REG_INTR_STATE:    read_value[NUM_INTR-1:0] = intr_state_r;
+        REG_INTR_ENABLE:   read_value[NUM_INTR-1:0] = intr_enable_r;
         REG_RESULT: begin
           if (!i_res_empty) begin
             read_value[7:0]  = i_res_head.status;
@@ -302,21 +346,33 @@ module igp_apb_regs
             read_value[31]   = 1'b1;
           end
         end
-        REG_DISCARDED:    read_value[2:0] = i_discarded;
-        REG_NVM_BASE:     read_value[31:6] = nvm_base_r;
-        REG_BUS_RETRY:    read_value[3:0] = bus_retry_r;
-        REG_PWR_TIMEOUT:  read_value[15:0] = pwr_timeout_r;
-        REG_PWR_SETTLE:   read_value[15:0] = pwr_settle_r;
-        REG_PWR_OFF:      read_value[15:0] = pwr_off_r;
+        REG_DISCARDED:     read_value[2:0] = i_discarded;
+        REG_NVM_BASE:      read_value[31:6] = nvm_base_r;
+        REG_BUS_RETRY:     read_value[3:0] = bus_retry_r;
+        REG_PWR_TIMEOUT:   read_value[15:0] = pwr_timeout_r;
+        REG_PWR_SETTLE:    read_value[15:0] = pwr_settle_r;
+        REG_PWR_OFF:       read_value[15:0] = pwr_off_r;
         REG_HEALTH_HW: begin
           read_value[12:0]  = health_min_r;
           read_value[28:16] = health_max_r;
         end
-        REG_HEALTH_STUCK: read_value[7:0] = health_stuck_r;
+        REG_HEALTH_STUCK:  read_value[7:0] = health_stuck_r;
         REG_AGE_CTRL: begin
           read_value[0]     = age_enable_r;
           read_value[31:16] = age_dwell_r;
         end
+        REG_RO_CTRL: begin
+          read_value[0]               = ro_source_r;
+          read_value[8+:RO_GATE_W]    = ro_gate_r;
+          read_value[16+:RO_CLASS0_W] = ro_class0_max_r;
+        end
+        REG_RO_THRESH_LO: begin
+          read_value[0+:RO_THRESH_W]  = ro_t1_r;
+          read_value[16+:RO_THRESH_W] = ro_t2_r;
+        end
+        REG_RO_THRESH_HI:  read_value[0+:RO_THRESH_W] = ro_t3_r;
+        REG_RO_WINDOW_MIN: read_value[0+:RO_WINDOW_W] = ro_window_min_r;
+        REG_RO_WINDOW_MAX: read_value[0+:RO_WINDOW_W] = ro_window_max_r;
         REG_ALERT_CAUSE: begin
           read_value[NUM_RECOV-1:0] = i_recov_cause;
           read_value[16+:NUM_FATAL] = i_fatal_cause;
@@ -331,7 +387,7 @@ module igp_apb_regs
             read_value[POLICY_W*slot+:POLICY_W] = i_slot_policy[slot];
           end
         end
-        default:          read_value = '0;
+        default:           read_value = '0;
       endcase
     end
   end
@@ -351,6 +407,14 @@ module igp_apb_regs
     o_cfg.health_stuck  = health_stuck_r;
     o_cfg.age_enable    = age_enable_r;
     o_cfg.age_dwell     = age_dwell_r;
+    o_cfg.ro_source     = ro_source_r;
+    o_cfg.ro_gate       = ro_gate_r;
+    o_cfg.ro_class0_max = ro_class0_max_r;
+    o_cfg.ro_t1         = ro_t1_r;
+    o_cfg.ro_t2         = ro_t2_r;
+    o_cfg.ro_t3         = ro_t3_r;
+    o_cfg.ro_window_min = ro_window_min_r;
+    o_cfg.ro_window_max = ro_window_max_r;
   end
 
   assign o_irq = |(intr_state_r & intr_enable_r);
@@ -403,6 +467,11 @@ module igp_apb_regs
       i_running |=> !i_running || (o_cfg == $past(
       o_cfg
   )));
+
+  // The gate exponent never leaves its range
+  a_gate_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (ro_gate_r >= RO_GATE_W'(RO_GATE_MIN)) && (ro_gate_r <= RO_GATE_W'(RO_GATE_MAX)));
 
   // A refused access has no side effect
   a_refused_quiet :

@@ -24,6 +24,9 @@ module igp_dispatch
     output logic [2:0] o_discarded,
     output logic       o_dispatch_idle,
 
+    // Response source
+    input logic i_ro_source,
+
     // Zeroize and alerts
     input logic i_zeroize_start,
     input logic i_zeroize_active,
@@ -354,6 +357,7 @@ module igp_dispatch
       .o_state_nxt      (seq_state_nxt),
       .o_status_nxt     (seq_status_nxt),
       .o_step_end       (seq_step_end),
+      .i_ro_source      (i_ro_source),
       .i_draw_start     (draw_start),
       .i_root_clear     (root_clear_req),
       .i_key_release    (key_release),

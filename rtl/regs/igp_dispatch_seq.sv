@@ -17,6 +17,9 @@ module igp_dispatch_seq
     output status_e o_status_nxt,
     output logic    o_step_end,
 
+    // Response source, fixed while a command runs
+    input logic i_ro_source,
+
     // Command start, zeroize and post requests
     input logic i_draw_start,
     input logic i_root_clear,
@@ -237,7 +240,8 @@ module igp_dispatch_seq
             step_end         = 1'b1;
             enroll_start_nxt = 1'b1;
             enroll_first_nxt = 1'b0;
-            if (readout_r == READOUT_W'(READOUTS - 1)) begin
+            // Go to the majority after the one RO readout, or after the 16th SRAM one
+            if (i_ro_source || (readout_r == READOUT_W'(READOUTS - 1))) begin
               enroll_majority_nxt = 1'b1;
               kc_start_nxt        = 1'b1;
               kc_mode_nxt         = KM_KDF;
@@ -565,6 +569,11 @@ module igp_dispatch_seq
   a_hold_outside_steps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_step_en |-> (state_nxt == state_r) && (status_nxt == i_status) && !step_end);
+
+  // An RO enroll starts no second readout
+  a_ro_one_readout :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_ro_source && state_r[S_E_READ] |-> !puf_start_nxt);
 
   // A unit status outside the unit's set ends the step with ERR_FAULT
   a_puf_fault_posted :

@@ -33,6 +33,7 @@ module igp_regs
     input  logic                 i_recov_new,
     output logic [NUM_RECOV-1:0] o_recov_clear,
     output logic                 o_dispatch_idle,
+    output logic                 o_fault_posted,
 
     // Vault status
     input logic                               i_root_valid,
@@ -231,6 +232,7 @@ module igp_regs
       .o_locked         (locked),
       .o_discarded      (discarded),
       .o_dispatch_idle  (o_dispatch_idle),
+      .i_ro_source      (o_cfg.ro_source),
       .i_zeroize_start  (i_zeroize_start),
       .i_zeroize_active (i_zeroize_active),
       .i_fatal          (i_fatal),
@@ -288,6 +290,10 @@ module igp_regs
       .o_fsm_mismatch   (o_fsm_mismatch)
   );
 
+  // Posted ERR_FAULT, a fatal event. It leaves here unregistered so that the fatal flag
+  // blocks the next command from the cycle after the post.
+  assign o_fault_posted = res_push && (res_push_data.status == ST_ERR_FAULT);
+
   // Clock request. The top level adds the APB select and the alert inputs as wake terms, and the
   // registered zeroize flag keeps the clock running for the edge that sees the zeroize end.
   assign o_busy = active || !cmd_empty || i_zeroize_active || zeroize_settling;
@@ -298,6 +304,10 @@ module igp_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !o_busy |-> !o_unit_clear && !o_wram_wipe && !res_push && !cmd_pop && !o_secret_clear &&
       !o_range_wipe);
+
+  // A posted ERR_FAULT is fatal from the next cycle on
+  a_fault_fatal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fault_posted |=> i_fatal);
 `endif
 
 endmodule
