@@ -7,7 +7,7 @@ import sys
 
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "..", "model"))
 
-from igp_model import block, record, rm, sram  # noqa: E402
+from igp_model import block, record, rm, rs, sram  # noqa: E402
 from igp_model.health import health  # noqa: E402
 
 READOUTS = 16
@@ -17,6 +17,8 @@ RECORD_FIRST_ROW = 4
 RECORD_ROWS = 268
 MSG_WORDS = 8
 SEED_WORDS = 2
+RAM_ROWS = 512
+LANE_BITS = 64
 
 
 def bits_to_int(bits):
@@ -29,12 +31,7 @@ def write_hex(path, values, digits):
             out.write(f"{value:0{digits}x}\n")
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--out", required=True)
-    parser.add_argument("--seed", type=int, default=1)
-    args = parser.parse_args()
-    os.makedirs(args.out, exist_ok=True)
+def sram_vectors(args):
     rng = random.Random(args.seed)
 
     # Device and its sixteen readouts
@@ -78,6 +75,68 @@ def main():
     write_hex(os.path.join(args.out, "lanes.hex"), lanes, 16)
     write_hex(os.path.join(args.out, "status.hex"), verdicts, 2)
     print(f"gen: wrote vectors to {args.out}")
+
+
+def symbol_rows(words):
+    """Rows 4 to 267 of a 536-word record."""
+    rows = [words[2 * i] | (words[2 * i + 1] << 32) for i in range(RECORD_ROWS)]
+    return rows[RECORD_FIRST_ROW:]
+
+
+def ro_vectors(args):
+    rng = random.Random(args.seed)
+
+    # Majority words and classes as the RO front end hands them on, and the shares
+    # the common part splits them into
+    print(f"gen: RO enroll, seed {args.seed}, {WORDS} words")
+    words = [rng.getrandbits(32) for _ in range(WORDS)]
+    shares = [rng.getrandbits(32) for _ in range(WORDS)]
+    classes = [rng.randrange(4) for _ in range(32 * WORDS)]
+    class_words = [sum(classes[32 * w + i] << (2 * i) for i in range(32)) for w in range(WORDS)]
+    response = block.words_to_bits(words)
+    print(f"gen: {sum(response)} ones, {classes.count(0)} class-0 bits")
+
+    # Random codeword from a message of eight entropy words
+    message = [rng.getrandbits(32) for _ in range(MSG_WORDS)]
+    codeword = rs.encode(block.message_symbols(message), block.FIELD, block.NSYM)
+    cw_bits = block.rm_bits(codeword)
+    cw_rows = [bits_to_int(rm.encode(s)) for s in codeword]
+
+    # Record rows after the accumulate pass (r in the offset rows) and after the
+    # majority pass (r XOR RM(c))
+    accum_rows = symbol_rows(record.build(response, classes))
+    offsets = [r ^ c for r, c in zip(response, cw_bits)]
+    record_rows = symbol_rows(record.build(offsets, classes))
+
+    # Response lanes in bit order
+    response_int = bits_to_int(response)
+    lanes = [(response_int >> (LANE_BITS * i)) & ((1 << LANE_BITS) - 1) for i in range(2 * SYMBOLS)]
+
+    # Work RAM contents before the enroll, to show which rows it writes
+    fill = [rng.getrandbits(64) for _ in range(RAM_ROWS)]
+
+    write_hex(os.path.join(args.out, "ro_words.hex"), words, 8)
+    write_hex(os.path.join(args.out, "ro_shares.hex"), shares, 8)
+    write_hex(os.path.join(args.out, "ro_classes.hex"), class_words, 16)
+    write_hex(os.path.join(args.out, "cw.hex"), cw_rows, 32)
+    write_hex(os.path.join(args.out, "ro_accum.hex"), accum_rows, 16)
+    write_hex(os.path.join(args.out, "record.hex"), record_rows, 16)
+    write_hex(os.path.join(args.out, "lanes.hex"), lanes, 16)
+    write_hex(os.path.join(args.out, "fill.hex"), fill, 16)
+    print(f"gen: wrote RO vectors to {args.out}")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--ro", action="store_true", help="vectors of the RO mode test")
+    args = parser.parse_args()
+    os.makedirs(args.out, exist_ok=True)
+    if args.ro:
+        ro_vectors(args)
+    else:
+        sram_vectors(args)
 
 
 if __name__ == "__main__":

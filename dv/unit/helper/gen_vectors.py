@@ -12,12 +12,21 @@ from igp_model import record  # noqa: E402
 RESPONSE_BITS = 5632
 RAM_ROWS = 512
 
+# Header byte 1: bits 3:0 the code, bits 7:4 the response source
+CODE_RS_RM = 1
+SOURCE_SRAM = 0
+SOURCE_RO = 1
+
 
 def random_record(rng):
     offsets = [rng.getrandbits(1) for _ in range(RESPONSE_BITS)]
     classes = [rng.randrange(4) for _ in range(RESPONSE_BITS)]
     tag = bytes(rng.getrandbits(8) for _ in range(record.TAG_BYTES))
     return record.build(offsets, classes, tag), tag
+
+
+def header_word(source):
+    return (record.WORDS << 16) | (((source << 4) | CODE_RS_RM) << 8) | record.VERSION
 
 
 def rows_of(words):
@@ -53,7 +62,15 @@ def main():
     bad[27] ^= 0x40
     tag_bad = bytes(bad)
 
+    # Record A as the RO array would have written it
+    if header_word(SOURCE_SRAM) != record.HEADER:
+        raise SystemExit(f"model header {record.HEADER:08x} is not the SRAM header {header_word(SOURCE_SRAM):08x}")
+    rec_ro = list(rec_a)
+    rec_ro[0] = header_word(SOURCE_RO)
+
     zero_tag = bytes(record.TAG_BYTES)
+    write_hex(os.path.join(args.out, "rec_ro.hex"), rec_ro, 32)
+    write_hex(os.path.join(args.out, "digest_ro.hex"), rows_of(record.with_tag(rec_ro, zero_tag)), 64)
     write_hex(os.path.join(args.out, "rec_a.hex"), rec_a, 32)
     write_hex(os.path.join(args.out, "rec_b.hex"), rec_b, 32)
     write_hex(os.path.join(args.out, "rec_c.hex"), rec_c, 32)
@@ -64,7 +81,7 @@ def main():
     write_hex(os.path.join(args.out, "store_a.hex"), record.with_tag(rec_a, tag_new), 32)
     write_hex(os.path.join(args.out, "ram_init.hex"),
               [rng.getrandbits(64) for _ in range(RAM_ROWS)], 64)
-    print(f"record A header {rec_a[0]:08x}, record B header {rec_b[0]:08x}")
+    print(f"record A header {rec_a[0]:08x}, record B header {rec_b[0]:08x}, RO record header {rec_ro[0]:08x}")
     print(f"wrote records, digest rows, tags and the expected store image to {args.out}")
 
 

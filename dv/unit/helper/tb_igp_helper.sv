@@ -102,9 +102,11 @@ module tb_igp_helper;
   logic [31:0] rec_a[REC_WORDS];
   logic [31:0] rec_b[REC_WORDS];
   logic [31:0] rec_c[REC_WORDS];
+  logic [31:0] rec_ro[REC_WORDS];
   logic [31:0] store_a[REC_WORDS];
   logic [WRAM_DATA_W-1:0] digest_a[REC_ROWS];
   logic [WRAM_DATA_W-1:0] digest_c[REC_ROWS];
+  logic [WRAM_DATA_W-1:0] digest_ro[REC_ROWS];
   logic [TAG_W-1:0] tags[3];
   logic [WRAM_DATA_W-1:0] ram_init[WRAM_ROWS];
 
@@ -580,9 +582,11 @@ module tb_igp_helper;
     $readmemh("rec_a.hex", rec_a);
     $readmemh("rec_b.hex", rec_b);
     $readmemh("rec_c.hex", rec_c);
+    $readmemh("rec_ro.hex", rec_ro);
     $readmemh("store_a.hex", store_a);
     $readmemh("digest_a.hex", digest_a);
     $readmemh("digest_c.hex", digest_c);
+    $readmemh("digest_ro.hex", digest_ro);
     $readmemh("tags.hex", tags);
     $readmemh("ram_init.hex", ram_init);
     ram = ram_init;
@@ -689,6 +693,39 @@ module tb_igp_helper;
     check("header error status", result == UNIT_HEADER);
     check("no alert for the header", recov_count == 2);
     nvm = rec_a;
+
+    // The header must be that of the selected source
+    $display("fetch against the header of each source");
+    cfg.ro_source = 1'b1;
+    run_op(HLP_FETCH, result, cycles);
+    check("SRAM record with the RO source selected", result == UNIT_HEADER);
+    nvm = rec_ro;
+    for (int row = 0; row < REC_ROWS; row++) ram[row] = '0;
+    run_op(HLP_FETCH, result, cycles);
+    check("RO record with the RO source selected", result == UNIT_OK);
+    check_ram_record("fetched RO record", rec_ro);
+    nvm = rec_b;
+    run_op(HLP_FETCH, result, cycles);
+    check("bad header with the RO source selected", result == UNIT_HEADER);
+    cfg.ro_source = 1'b0;
+    nvm = rec_ro;
+    run_op(HLP_FETCH, result, cycles);
+    check("RO record with the SRAM source selected", result == UNIT_HEADER);
+    check("no alert for the source headers", recov_count == 2);
+    nvm = rec_a;
+    run_op(HLP_FETCH, result, cycles);
+    check("SRAM record with the SRAM source selected", result == UNIT_OK);
+
+    // Header rows of an RO enroll
+    $display("header with the RO source selected");
+    for (int row = 0; row < 4; row++) ram[row] = '1;
+    cfg.ro_source = 1'b1;
+    run_op(HLP_HEADER, result, cycles);
+    cfg.ro_source = 1'b0;
+    check("RO header status", result == UNIT_OK);
+    for (int row = 0; row < 4; row++) begin
+      check($sformatf("RO header row %0d", row), ram[row] === digest_ro[row]);
+    end
 
     // Enroll path: header, tag, store with retries
     $display("header, tag write and store");

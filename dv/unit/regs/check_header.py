@@ -11,7 +11,19 @@ SPEC = os.path.join(ROOT, "doc", "interface.rst")
 
 # Registers whose content column is a list of named fields
 FIELD_REGISTERS = ["STATUS", "INTR_STATE", "CMD", "RESULT", "HEALTH_HW", "ALERT_CAUSE", "VAULT_STATUS",
-                   "AGE_CTRL"]
+                   "AGE_CTRL", "RO_CTRL", "RO_THRESH_LO", "RO_THRESH_HI"]
+
+# Registers with one field, whose header mask is IGP_<name>_MASK
+SINGLE_FIELD_REGISTERS = ["PWR_TIMEOUT", "PWR_SETTLE", "PWR_OFF", "HEALTH_STUCK", "RO_WINDOW_MIN",
+                          "RO_WINDOW_MAX"]
+
+# Package field widths of the RO registers, by register and field
+RO_FIELD_WIDTHS = [("RO_CTRL", "GATE", "RO_GATE_W"), ("RO_CTRL", "CLASS0_MAX", "RO_CLASS0_W"),
+                   ("RO_THRESH_LO", "T1", "RO_THRESH_W"), ("RO_THRESH_LO", "T2", "RO_THRESH_W"),
+                   ("RO_THRESH_HI", "T3", "RO_THRESH_W")]
+
+# Fraction bits of the RO thresholds and count window
+RO_FRACTION_BITS = 16
 
 
 class Checker:
@@ -212,6 +224,78 @@ def main():
     check.equal("HEALTH_HW limits in the content column", limits,
                 [package["HEALTH_HW_MIN_RESET"], package["HEALTH_HW_MAX_RESET"]])
 
+    # Ring-oscillator registers: reset values from the package fields, the values in the
+    # content column, the field widths and the gate range
+    print("check_header: ring-oscillator registers")
+    ro_fields = {register: {name: (high, low) for name, high, low, _ in field_list(contents[register])}
+                 for register in ("RO_CTRL", "RO_THRESH_LO", "RO_THRESH_HI")}
+
+    def place(register, field, value):
+        return value << ro_fields[register][field][1]
+
+    check.equal("RO_CTRL reset from the package",
+                place("RO_CTRL", "SOURCE", package["RO_SOURCE_RESET"]) |
+                place("RO_CTRL", "GATE", package["RO_GATE_RESET"]) |
+                place("RO_CTRL", "CLASS0_MAX", package["RO_CLASS0_MAX_RESET"]),
+                header["IGP_RO_CTRL_RESET"])
+    check.equal("RO_THRESH_LO reset from the package",
+                place("RO_THRESH_LO", "T1", package["RO_T1_RESET"]) |
+                place("RO_THRESH_LO", "T2", package["RO_T2_RESET"]), header["IGP_RO_THRESH_LO_RESET"])
+    check.equal("RO_THRESH_HI reset from the package", place("RO_THRESH_HI", "T3", package["RO_T3_RESET"]),
+                header["IGP_RO_THRESH_HI_RESET"])
+    for name in ("MIN", "MAX"):
+        check.equal(f"RO_WINDOW_{name}_RESET", package.get(f"RO_WINDOW_{name}_RESET"),
+                    header[f"IGP_RO_WINDOW_{name}_RESET"])
+        scale = re.findall(r"\(([\d.]+)\)", contents[f"RO_WINDOW_{name}"])
+        check.equal(f"RO_WINDOW_{name} value in the content column", len(scale), 1)
+        if scale:
+            check.equal(f"RO_WINDOW_{name} reset as a count per gate cycle",
+                        round(float(scale[0]) * (1 << RO_FRACTION_BITS)), header[f"IGP_RO_WINDOW_{name}_RESET"])
+    check.equal("RO_CTRL class0_max in the content column",
+                [int(value) for value in re.findall(r"\((\d+)\)", contents["RO_CTRL"])],
+                [package["RO_CLASS0_MAX_RESET"]])
+    check.equal("RO_THRESH_LO thresholds in the content column",
+                [int(value) for value in re.findall(r"\((\d+)\)", contents["RO_THRESH_LO"])],
+                [package["RO_T1_RESET"], package["RO_T2_RESET"]])
+    check.equal("RO_THRESH_HI threshold in the content column",
+                [int(value) for value in re.findall(r"\((\d+)\)", contents["RO_THRESH_HI"])],
+                [package["RO_T3_RESET"]])
+    for register, field, width in RO_FIELD_WIDTHS:
+        high, low = ro_fields[register][field]
+        check.equal(f"{width} against {register}.{field}", package.get(width), high - low + 1)
+    for name in ("MIN", "MAX"):
+        high, low, _ = field_list(contents[f"RO_WINDOW_{name}"])[0][1:]
+        check.equal(f"RO_WINDOW_W against RO_WINDOW_{name}", package.get("RO_WINDOW_W"), high - low + 1)
+    gate_range = re.search(r"\((\d+) to (\d+)\)", contents["RO_CTRL"])
+    check.equal("gate range in the content column", gate_range is not None, True)
+    refusal = re.search(r"``RO_CTRL`` that would set its gate field.*?outside (\d+) to (\d+)", spec, re.DOTALL)
+    check.equal("gate refusal in the APB section", refusal is not None, True)
+    for found in (gate_range, refusal):
+        if found:
+            bounds = [int(found.group(1)), int(found.group(2))]
+            check.equal("RO_GATE_MIN and RO_GATE_MAX", [package.get("RO_GATE_MIN"), package.get("RO_GATE_MAX")],
+                        bounds)
+            check.equal("IGP_RO_GATE_MIN and IGP_RO_GATE_MAX",
+                        [header.get("IGP_RO_GATE_MIN"), header.get("IGP_RO_GATE_MAX")], bounds)
+    check.equal("RO_GATE_RESET inside the gate range",
+                package["RO_GATE_MIN"] <= package["RO_GATE_RESET"] <= package["RO_GATE_MAX"], True)
+    sources = re.search(r"source, (\d+) PUF SRAM, (\d+) RO array", contents["RO_CTRL"])
+    check.equal("source values in the content column", sources is not None, True)
+    if sources:
+        check.equal("IGP_RO_SOURCE_SRAM", header.get("IGP_RO_SOURCE_SRAM"), int(sources.group(1)))
+        check.equal("IGP_RO_SOURCE_RO", header.get("IGP_RO_SOURCE_RO"), int(sources.group(2)))
+
+    # Record header words of the two sources
+    print("check_header: record header words")
+    words = re.search(r"header word is therefore (0x[0-9a-fA-F]+) for a record of the PUF SRAM and\s+"
+                      r"(0x[0-9a-fA-F]+) for a record of the RO array", spec)
+    check.equal("record header sentence found", words is not None, True)
+    if words:
+        for index, source in enumerate(("SRAM", "RO")):
+            built = ((package["REC_WORDS"] << 16) | (package[f"REC_SOURCE_{source}"] << 12) |
+                     (package["REC_CODE"] << 8) | package["REC_VERSION"])
+            check.equal(f"record header of the {source} source", built, parse_int(words.group(index + 1)))
+
     # Field positions
     print("check_header: register fields")
     for register in FIELD_REGISTERS:
@@ -221,6 +305,14 @@ def main():
             mask = ((1 << (high - low + 1)) - 1) << low
             check.equal(f"IGP_{register}_{name}_SHIFT", header.get(f"IGP_{register}_{name}_SHIFT"), low)
             check.equal(f"IGP_{register}_{name}_MASK", header.get(f"IGP_{register}_{name}_MASK"), mask)
+
+    for register in SINGLE_FIELD_REGISTERS:
+        fields = field_list(contents[register])
+        check.equal(f"{register} has one field", len(fields), 1)
+        if fields:
+            _, high, low, _ = fields[0]
+            check.equal(f"IGP_{register}_MASK", header.get(f"IGP_{register}_MASK"),
+                        ((1 << (high - low + 1)) - 1) << low)
 
     # Interrupt bits
     print("check_header: interrupt bits")

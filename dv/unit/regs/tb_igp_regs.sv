@@ -31,8 +31,22 @@ module tb_igp_regs;
   localparam logic [11:0] A_SLOT_POLICY = 12'h04C;
   localparam logic [11:0] A_AGE_CTRL = 12'h050;
   localparam logic [11:0] A_LABEL0 = 12'h060;
+  localparam logic [11:0] A_RO_CTRL = 12'h080;
+  localparam logic [11:0] A_RO_THRESH_LO = 12'h084;
+  localparam logic [11:0] A_RO_THRESH_HI = 12'h088;
+  localparam logic [11:0] A_RO_WINDOW_MIN = 12'h08C;
+  localparam logic [11:0] A_RO_WINDOW_MAX = 12'h090;
 
-  localparam int unsigned NUM_REGS = 29;
+  // Bits of the RO registers that hold a field: [0] source, [11:8] gate, [28:16] class0_max;
+  // [15:0] T1, [31:16] T2; [15:0] T3; [19:0] window
+  localparam logic [31:0] RO_CTRL_BITS = 32'h1FFF_0F01;
+  localparam logic [31:0] RO_THRESH_LO_BITS = 32'hFFFF_FFFF;
+  localparam logic [31:0] RO_THRESH_HI_BITS = 32'h0000_FFFF;
+  localparam logic [31:0] RO_WINDOW_BITS = 32'h000F_FFFF;
+  localparam logic [31:0] RO_CTRL_DEFAULT = 32'h0233_0C00;
+  localparam logic [31:0] RO_CTRL_SOURCE_RO = 32'h0233_0C01;
+
+  localparam int unsigned NUM_REGS = 34;
   localparam logic [11:0] RESET_ADDR[NUM_REGS] = '{
       12'h000,
       12'h004,
@@ -62,7 +76,12 @@ module tb_igp_regs;
       12'h070,
       12'h074,
       12'h078,
-      12'h07C
+      12'h07C,
+      12'h080,
+      12'h084,
+      12'h088,
+      12'h08C,
+      12'h090
   };
   localparam logic [31:0] RESET_VALUE[NUM_REGS] = '{
       32'h49475001,
@@ -93,7 +112,12 @@ module tb_igp_regs;
       32'h0,
       32'h0,
       32'h0,
-      32'h0
+      32'h0,
+      32'h02330C00,
+      32'h012D007B,
+      32'h000002AC,
+      32'h00010000,
+      32'h00080000
   };
 
   // Command words: [3:0] opcode, [6:4] slot, [11:8] parent, [15:12] policy
@@ -195,6 +219,7 @@ module tb_igp_regs;
   logic [LABEL_W-1:0] derive_label;
   logic regs_fsm_err;
   logic regs_fsm_mismatch;
+  logic fault_posted;
 
   // Alert controller outputs
   logic [NUM_CG-1:0] cg_en;
@@ -558,6 +583,7 @@ module tb_igp_regs;
       .i_recov_new      (recov_new),
       .o_recov_clear    (recov_clear),
       .o_dispatch_idle  (dispatch_idle),
+      .o_fault_posted   (fault_posted),
       .i_root_valid     (root_valid),
       .i_slot_valid     (slot_valid),
       .i_slot_locked    (slot_locked),
@@ -623,6 +649,7 @@ module tb_igp_regs;
       .i_recov_clear   (recov_clear),
       .i_fsm_err       (fsm_err),
       .i_fsm_mismatch  (fsm_mismatch),
+      .i_fault_posted  (fault_posted),
       .i_zeroize_req   (zeroize_req),
       .i_wipe_busy     (wipe_busy),
       .i_dispatch_idle (dispatch_idle),
@@ -683,6 +710,9 @@ module tb_igp_regs;
   int unsigned reset_cycles_checked = 0;
   int unsigned idle_key_dest_errors = 0;
   logic stage1_started = 1'b0;
+  int unsigned irq_rise_cycle = 0;
+  int unsigned fatal_rise_cycle = 0;
+  logic fatal_prev = 1'b0;
 
   always @(posedge regs_clk) begin
     regs_edges <= regs_edges + 1;
@@ -690,6 +720,9 @@ module tb_igp_regs;
 
   always @(posedge clk) begin
     irq_prev <= irq;
+    fatal_prev <= alert_fatal;
+    if (rst_n && irq && !irq_prev) irq_rise_cycle <= cycle;
+    if (rst_n && alert_fatal && !fatal_prev) fatal_rise_cycle <= cycle;
     if (rst_n && zeroize_start) zeroize_starts <= zeroize_starts + 1;
     if (rst_n && zeroize_req) zeroize_reqs <= zeroize_reqs + 1;
     if (rst_n && unit_clear) clears <= clears + 1;
@@ -1081,6 +1114,69 @@ module tb_igp_regs;
     expect_events(expected, what);
   endtask
 
+  // Reset the block and wait for the wipe that follows
+  task automatic reset_block();
+    rst_n <= 1'b0;
+    wait_cycles(3);
+    rst_n <= 1'b1;
+    wait_cycles(1);
+    wait_quiet();
+    check(!alert_fatal && !fatal, "reset clears the fatal alert");
+  endtask
+
+  // Run a command that ends with ERR_FAULT, with commands queued behind it. The result is
+  // posted and kept, the fault cause and the fatal alert follow it, the zeroize discards the
+  // queued commands only, and pushes are refused until the reset that ends the task. The
+  // start lines must begin with the given ones, and only unit clears may follow.
+  task automatic run_fault(input logic [31:0] word, input int unsigned queued,
+                           input string expected[$], input string what);
+    logic [31:0] data;
+    int unsigned zeroizes_before;
+    write_reg(A_INTR_STATE, 32'h7);
+    write_reg(A_INTR_ENABLE, 32'h1);
+    zeroizes_before = zeroize_starts;
+    events.delete();
+    push(word);
+    for (int index = 0; index < queued; index++) begin
+      push(cmd_word(C_DERIVE, 3'(index), 4'd7, 4'b0000));
+    end
+    wait_quiet();
+
+    check(alert_fatal && fatal, {what, ": fatal alert"});
+    check(zeroize_starts == zeroizes_before + 1, {what, ": one zeroize"});
+    check(fatal_rise_cycle >= irq_rise_cycle, {what, ": fatal alert not before the result"});
+    check(fatal_rise_cycle <= irq_rise_cycle + 4, $sformatf(
+          "%s: fatal alert in cycle %0d, result shown in cycle %0d", what, fatal_rise_cycle,
+          irq_rise_cycle));
+    expect_reg(A_ALERT_CAUSE, 32'h0004_0000, {what, ": ALERT_CAUSE.fault alone"});
+    expect_field(A_STATUS, 32'hE7F, 32'h810, {what, ": STATUS fatal, idle, one result"});
+    expect_reg(A_DISCARDED, 32'(queued), {what, ": DISCARDED counts the queued commands only"});
+    pop_result(word[3:0], R_ERR_FAULT, {what, ": result kept through the zeroize"});
+    expect_reg(A_RESULT, 32'h0, {what, ": no other result"});
+    push(cmd_word(C_LOCK, 3'd0, 4'd0, 4'd0), 1'b1);
+    push(word, 1'b1);
+    expect_field(A_STATUS, 32'hF, 32'h0, {what, ": pushes refused after the fault"});
+
+    checks++;
+    if (events.size() < expected.size() + 1) begin
+      errors++;
+      $error("%s: %0d start lines, expected %0d and the clears", what, events.size(),
+             expected.size());
+      foreach (events[i]) $display("  got      %0d: %s", i, events[i]);
+      foreach (expected[i]) $display("  expected %0d: %s", i, expected[i]);
+    end else begin
+      foreach (expected[i]) begin
+        check(events[i] == expected[i], $sformatf(
+              "%s: line %0d is '%s', expected '%s'", what, i, events[i], expected[i]));
+      end
+      for (int i = expected.size(); i < events.size(); i++) begin
+        check((events[i] == "clear") || (events[i] == "clear + wipe"), $sformatf(
+              "%s: line %0d after the fault is '%s'", what, i, events[i]));
+      end
+    end
+    reset_block();
+  endtask
+
   // Test sequence
   initial begin
     logic [31:0] data;
@@ -1130,6 +1226,11 @@ module tb_igp_regs;
           cfg.health_hw_max == 13'd3116 && cfg.health_stuck == 8'd1 && cfg.nvm_base == '0 &&
           cfg.age_enable == 1'b1 && cfg.age_dwell == 16'd0,
         "configuration outputs at reset");
+    check(
+        !cfg.ro_source && cfg.ro_gate == 4'd12 && cfg.ro_class0_max == 13'd563 &&
+          cfg.ro_t1 == 16'd123 && cfg.ro_t2 == 16'd301 && cfg.ro_t3 == 16'd684 &&
+          cfg.ro_window_min == 20'h10000 && cfg.ro_window_max == 20'h80000,
+        "RO configuration outputs at reset");
     check(!irq && !alert_fatal && !alert_recov, "interrupt and alerts low after reset");
     wait_quiet();
 
@@ -1194,6 +1295,101 @@ module tb_igp_regs;
     write_reg(A_AGE_CTRL, 32'h0000_0001);
     expect_reg(A_AGE_CTRL, 32'h0000_0001, "AGE_CTRL back to its reset value");
 
+    $display("phase: RO registers");
+    // All ones where the gate allows it, unlisted bits read zero
+    write_reg(A_RO_CTRL, 32'hFFFF_FBFF);
+    expect_reg(A_RO_CTRL, 32'hFFFF_FBFF & RO_CTRL_BITS, "RO_CTRL with gate 11, unlisted bits zero");
+    check(cfg.ro_source && (cfg.ro_gate == 4'd11) && (cfg.ro_class0_max == 13'h1FFF),
+          "configuration outputs follow RO_CTRL");
+    write_reg(A_RO_THRESH_LO, 32'hFFFF_FFFF);
+    expect_reg(A_RO_THRESH_LO, RO_THRESH_LO_BITS, "RO_THRESH_LO all ones");
+    write_reg(A_RO_THRESH_HI, 32'hFFFF_FFFF);
+    expect_reg(A_RO_THRESH_HI, RO_THRESH_HI_BITS, "RO_THRESH_HI all ones, bits 31:16 read zero");
+    write_reg(A_RO_WINDOW_MIN, 32'hFFFF_FFFF);
+    expect_reg(A_RO_WINDOW_MIN, RO_WINDOW_BITS, "RO_WINDOW_MIN all ones, bits 31:20 read zero");
+    write_reg(A_RO_WINDOW_MAX, 32'hFFFF_FFFF);
+    expect_reg(A_RO_WINDOW_MAX, RO_WINDOW_BITS, "RO_WINDOW_MAX all ones, bits 31:20 read zero");
+    check(
+        (cfg.ro_t1 == 16'hFFFF) && (cfg.ro_t2 == 16'hFFFF) && (cfg.ro_t3 == 16'hFFFF) &&
+          (cfg.ro_window_min == 20'hFFFFF) && (cfg.ro_window_max == 20'hFFFFF),
+        "configuration outputs follow the RO thresholds and window");
+
+    // Distinct values in every field
+    write_reg(A_RO_CTRL, 32'h1234_0A00);
+    expect_reg(A_RO_CTRL, 32'h1234_0A00, "RO_CTRL class0_max 0x1234, gate 10, source 0");
+    check(!cfg.ro_source && (cfg.ro_gate == 4'd10) && (cfg.ro_class0_max == 13'h1234),
+          "configuration outputs follow RO_CTRL fields");
+    write_reg(A_RO_THRESH_LO, 32'h89AB_4567);
+    write_reg(A_RO_THRESH_HI, 32'h5555_CDEF);
+    write_reg(A_RO_WINDOW_MIN, 32'h7654_3210);
+    write_reg(A_RO_WINDOW_MAX, 32'h0ABC_DEF0);
+    wait_cycles(1);
+    check(
+        (cfg.ro_t1 == 16'h4567) && (cfg.ro_t2 == 16'h89AB) && (cfg.ro_t3 == 16'hCDEF) &&
+          (cfg.ro_window_min == 20'h43210) && (cfg.ro_window_max == 20'hCDEF0),
+        "configuration outputs follow RO field values");
+
+    // Byte strobes, one byte at a time
+    write_reg(A_RO_THRESH_LO, 32'h1122_3344, 1'b0, 4'b0100);
+    expect_reg(A_RO_THRESH_LO, 32'h8922_4567, "RO_THRESH_LO byte 2 only");
+    write_reg(A_RO_THRESH_LO, 32'hAA00_00BB, 1'b0, 4'b1001);
+    expect_reg(A_RO_THRESH_LO, 32'hAA22_45BB, "RO_THRESH_LO bytes 3 and 0");
+    write_reg(A_RO_THRESH_HI, 32'h0000_77FF, 1'b0, 4'b1110);
+    expect_reg(A_RO_THRESH_HI, 32'h0000_77EF, "RO_THRESH_HI without byte 0 strobe");
+    write_reg(A_RO_WINDOW_MIN, 32'h00FF_FFFF, 1'b0, 4'b0100);
+    expect_reg(A_RO_WINDOW_MIN, 32'h000F_3210, "RO_WINDOW_MIN byte 2 holds bits 19:16 only");
+    write_reg(A_RO_WINDOW_MAX, 32'hFFFF_FF00, 1'b0, 4'b1011);
+    expect_reg(A_RO_WINDOW_MAX, 32'h000C_FF00, "RO_WINDOW_MAX without byte 2 strobe");
+    write_reg(A_RO_CTRL, 32'hFFFF_FFFF, 1'b0, 4'b0001);
+    expect_reg(A_RO_CTRL, 32'h1234_0A01, "RO_CTRL byte 0 sets source only");
+    write_reg(A_RO_CTRL, 32'h00AB_0000, 1'b0, 4'b0100);
+    expect_reg(A_RO_CTRL, 32'h12AB_0A01, "RO_CTRL byte 2, class0_max bits 23:16");
+    write_reg(A_RO_CTRL, 32'hFF00_0000, 1'b0, 4'b1000);
+    expect_reg(A_RO_CTRL, 32'h1FAB_0A01, "RO_CTRL byte 3, class0_max bits 28:24 only");
+    write_reg(A_RO_CTRL, 32'h0000_0C00, 1'b0, 4'b0010);
+    expect_reg(A_RO_CTRL, 32'h1FAB_0C01, "RO_CTRL byte 1, gate 12");
+    check(cfg.ro_source && (cfg.ro_gate == 4'd12) && (cfg.ro_class0_max == 13'h1FAB),
+          "configuration outputs after RO_CTRL byte writes");
+
+    // A gate outside 10 to 12 after the strobes is refused and changes nothing
+    for (int gate = 0; gate < 16; gate++) begin
+      logic refused;
+      refused = (gate < 10) || (gate > 12);
+      write_reg(A_RO_CTRL, {3'b000, 13'h0111, 4'h0, 4'(gate), 8'h00}, refused);
+      if (refused) begin
+        expect_reg(A_RO_CTRL, 32'h1FAB_0C01, $sformatf("RO_CTRL unchanged by gate %0d", gate));
+        check(cfg.ro_source && (cfg.ro_gate == 4'd12) && (cfg.ro_class0_max == 13'h1FAB),
+              $sformatf("configuration outputs unchanged by gate %0d", gate));
+      end else begin
+        expect_reg(A_RO_CTRL, {3'b000, 13'h0111, 4'h0, 4'(gate), 8'h00}, $sformatf(
+                   "RO_CTRL takes gate %0d", gate));
+        write_reg(A_RO_CTRL, 32'h1FAB_0C01);
+      end
+    end
+    // Only the strobed gate byte counts
+    write_reg(A_RO_CTRL, 32'h0000_0F00, 1'b1, 4'b0010);
+    write_reg(A_RO_CTRL, 32'h0000_0901, 1'b1, 4'b0011);
+    expect_reg(A_RO_CTRL, 32'h1FAB_0C01, "RO_CTRL unchanged by refused byte writes");
+    write_reg(A_RO_CTRL, 32'h0042_0F00, 1'b0, 4'b1101);
+    expect_reg(A_RO_CTRL, 32'h0042_0C00, "gate outside the range in an unstrobed byte");
+    write_reg(A_RO_CTRL, 32'h0000_0B00, 1'b0, 4'b0010);
+    expect_reg(A_RO_CTRL, 32'h0042_0B00, "gate 11 through its byte");
+    write_reg(A_RO_CTRL, 32'hFFFF_F0FF, 1'b1);
+    expect_reg(A_RO_CTRL, 32'h0042_0B00, "RO_CTRL unchanged by a gate of zero");
+    write_reg(A_RO_CTRL, 32'h0000_0D00, 1'b1, 4'b0010, 3'b000);
+    expect_reg(A_RO_CTRL, 32'h0042_0B00, "unprivileged RO_CTRL write ignored");
+
+    // Back to the reset values
+    write_reg(A_RO_CTRL, RO_CTRL_DEFAULT);
+    write_reg(A_RO_THRESH_LO, 32'h012D_007B);
+    write_reg(A_RO_THRESH_HI, 32'h0000_02AC);
+    write_reg(A_RO_WINDOW_MIN, 32'h0001_0000);
+    write_reg(A_RO_WINDOW_MAX, 32'h0008_0000);
+    for (int index = NUM_REGS - 5; index < NUM_REGS; index++) begin
+      expect_reg(RESET_ADDR[index], RESET_VALUE[index], $sformatf(
+                 "%03h back to its reset value", RESET_ADDR[index]));
+    end
+
     // Unprivileged accesses fail and change nothing
     write_reg(A_INTR_ENABLE, 32'h7, 1'b1, 4'hf, 3'b000);
     expect_reg(A_INTR_ENABLE, 32'h0, "unprivileged write ignored");
@@ -1207,8 +1403,12 @@ module tb_igp_regs;
     check_eq(data, 32'h0, "unmapped read returns zero");
     read_reg(12'h058, data, 1'b1);
     read_reg(12'h05C, data, 1'b1);
-    read_reg(12'h080, data, 1'b1);
+    read_reg(12'h094, data, 1'b1);
+    read_reg(12'h09C, data, 1'b1);
+    read_reg(12'h0A0, data, 1'b1);
+    check_eq(data, 32'h0, "unmapped read above the RO registers returns zero");
     read_reg(12'hFFC, data, 1'b1);
+    write_reg(12'h094, 32'hFFFF_FFFF, 1'b1);
     write_reg(12'h054, 32'hFFFF_FFFF, 1'b1);
     write_reg(12'h100, 32'hFFFF_FFFF, 1'b1);
 
@@ -1278,6 +1478,19 @@ module tb_igp_regs;
     write_reg(A_AGE_CTRL, 32'h0000_0000, 1'b1, 4'b0001);
     expect_reg(A_AGE_CTRL, 32'h0000_0001, "AGE_CTRL write refused while busy");
     check(cfg.age_enable && (cfg.age_dwell == 16'd0), "configuration outputs hold while busy");
+    write_reg(A_RO_CTRL, RO_CTRL_SOURCE_RO, 1'b1);
+    write_reg(A_RO_CTRL, 32'h0000_0B00, 1'b1, 4'b0010);
+    write_reg(A_RO_CTRL, 32'h0000_0F00, 1'b1, 4'b0010);
+    write_reg(A_RO_THRESH_LO, 32'h0001_0001, 1'b1);
+    write_reg(A_RO_THRESH_HI, 32'h0000_0001, 1'b1, 4'b0001);
+    write_reg(A_RO_WINDOW_MIN, 32'h0000_0001, 1'b1);
+    write_reg(A_RO_WINDOW_MAX, 32'h0000_0001, 1'b1, 4'b0100);
+    for (int index = NUM_REGS - 5; index < NUM_REGS; index++) begin
+      expect_reg(RESET_ADDR[index], RESET_VALUE[index], $sformatf(
+                 "%03h write refused while busy", RESET_ADDR[index]));
+    end
+    check(!cfg.ro_source && (cfg.ro_gate == 4'd12) && (cfg.ro_t1 == 16'd123),
+          "RO configuration outputs hold while busy");
     write_reg(A_LABEL0, 32'h1111_2222);
     expect_reg(A_LABEL0, 32'h1111_2222, "label write accepted while busy");
     pop_result(C_ENROLL, R_OK, "enroll result");
@@ -1291,6 +1504,74 @@ module tb_igp_regs;
     expect_reg(A_AGE_CTRL, 32'h0040_0000, "AGE_CTRL write accepted when idle");
     check(!cfg.age_enable && (cfg.age_dwell == 16'h0040), "configuration outputs follow AGE_CTRL");
     write_reg(A_AGE_CTRL, 32'h0000_0001);
+
+    $display("phase: RO enroll and reconstruct");
+    write_reg(A_RO_CTRL, RO_CTRL_SOURCE_RO);
+    wait_cycles(1);
+    check(cfg.ro_source, "source RO selected");
+    default_delays();
+    events.delete();
+    push(cmd_word(C_ENROLL, 3'd0, 4'd0, 4'd0));
+    write_reg(A_RO_CTRL, RO_CTRL_DEFAULT, 1'b1);
+    wait_cycles(1);
+    check(cfg.ro_source, "source held while the RO enroll runs");
+    pop_result(C_ENROLL, R_OK, "RO enroll result");
+    wait_quiet();
+    expected = {
+      "enc ENC_DRAW",
+      "seed",
+      "puf stream + enroll first",
+      "enroll majority + kc KM_KDF KC_ENROLL KD_NONE",
+      "hlp HLP_HEADER",
+      "hlp HLP_DIGEST + kc KM_DIGEST KC_HELPER KD_NONE",
+      "kc KM_HMAC KC_HELPER KD_NONE",
+      "hlp HLP_TAG_WRITE",
+      "hlp HLP_STORE",
+      "clear + wipe"
+    };
+    expect_events(expected, "RO enroll: one readout, then the majority");
+
+    // The majority waits for both the readout and the accumulate pass, whichever ends last
+    puf_delay = 60;
+    enroll_delay = 5;
+    events.delete();
+    push(cmd_word(C_ENROLL, 3'd0, 4'd0, 4'd0));
+    pop_result(C_ENROLL, R_OK, "RO enroll with a slow readout");
+    wait_quiet();
+    expect_events(expected, "RO enroll with a slow readout");
+    puf_delay = 5;
+    enroll_delay = 60;
+    events.delete();
+    push(cmd_word(C_ENROLL, 3'd0, 4'd0, 4'd0));
+    pop_result(C_ENROLL, R_OK, "RO enroll with a slow accumulate pass");
+    wait_quiet();
+    expect_events(expected, "RO enroll with a slow accumulate pass");
+    default_delays();
+
+    // A failing RO readout ends the enroll before the majority
+    events.delete();
+    puf_fail_at   = puf_starts + 1;
+    puf_fail_code = UNIT_HEALTH;
+    push(cmd_word(C_ENROLL, 3'd0, 4'd0, 4'd0));
+    pop_result(C_ENROLL, R_ERR_HEALTH, "RO enroll, health failure");
+    wait_quiet();
+    expected = {"enc ENC_DRAW", "seed", "puf stream + enroll first", "clear + wipe"};
+    expect_events(expected, "RO enroll stops at its readout");
+    default_delays();
+
+    // The reconstruct sequence does not depend on the source
+    write_reg(A_INTR_STATE, 32'h7);
+    run_reconstruct(R_OK, "root_promote", "RO reconstruct");
+    write_reg(A_INTR_STATE, 32'h7);
+    write_reg(A_RO_CTRL, RO_CTRL_DEFAULT);
+    wait_cycles(1);
+    check(!cfg.ro_source, "source back to the PUF SRAM");
+    events.delete();
+    push(cmd_word(C_ENROLL, 3'd0, 4'd0, 4'd0));
+    pop_result(C_ENROLL, R_OK, "SRAM enroll after the RO commands");
+    wait_quiet();
+    enroll_sequence(expected);
+    expect_events(expected, "SRAM enroll after the RO commands");
 
     $display("phase: reconstruct and the timed window");
     write_reg(A_INTR_STATE, 32'h7);
@@ -1405,82 +1686,59 @@ module tb_igp_regs;
       unit_status_e code;
       code = FAULT_CODES[index];
 
-      // PUF sequencer in an enroll readout and in the reconstruct readout
+      // PUF sequencer in an enroll readout, with commands queued behind it
       default_delays();
-      events.delete();
       puf_fail_at   = puf_starts + 3;
       puf_fail_code = code;
-      push(cmd_word(C_ENROLL, 3'd0, 4'd0, 4'd0));
-      pop_result(C_ENROLL, R_ERR_FAULT, $sformatf("enroll, PUF status %0d in readout 3", code));
-      wait_quiet();
       expected = {
         "enc ENC_DRAW",
         "seed",
         "puf stream + enroll first",
         "puf stream + enroll acc",
-        "puf stream + enroll acc",
-        "clear + wipe"
+        "puf stream + enroll acc"
       };
-      expect_events(expected, $sformatf("enroll stops at PUF status %0d", code));
+      run_fault(cmd_word(C_ENROLL, 3'd0, 4'd0, 4'd0), index, expected, $sformatf(
+                "enroll, PUF status %0d in readout 3, %0d queued", code, index));
 
-      events.delete();
+      // PUF sequencer in the reconstruct readout
       puf_fail_at = puf_starts + 1;
-      push(cmd_word(C_RECONSTRUCT, 3'd0, 4'd0, 4'd0));
-      pop_result(C_RECONSTRUCT, R_ERR_FAULT, $sformatf("reconstruct, PUF status %0d", code));
-      wait_quiet();
-      expected = {"root_clear + enc ENC_DRAW", "seed", "puf store", "root_clear", "clear + wipe"};
-      expect_events(expected, $sformatf("reconstruct clears the root on PUF status %0d", code));
-      expect_field(A_STATUS, 32'h80, 32'h0, $sformatf("no root after PUF status %0d", code));
-      write_reg(A_INTR_STATE, 32'h1);
+      expected = {"root_clear + enc ENC_DRAW", "seed", "puf store", "root_clear"};
+      run_fault(cmd_word(C_RECONSTRUCT, 3'd0, 4'd0, 4'd0), 0, expected, $sformatf(
+                "reconstruct, PUF status %0d", code));
 
       // Helper manager on the fetch, the header and the store
       default_delays();
       hlp_fail_op   = HLP_FETCH;
       hlp_fail_code = code;
-      events.delete();
-      push(cmd_word(C_RECONSTRUCT, 3'd0, 4'd0, 4'd0));
-      pop_result(C_RECONSTRUCT, R_ERR_FAULT, $sformatf("reconstruct, fetch status %0d", code));
-      wait_quiet();
-      expected = {
-        "root_clear + enc ENC_DRAW",
-        "seed",
-        "puf store",
-        "hlp HLP_FETCH",
-        "root_clear",
-        "clear + wipe"
-      };
-      expect_events(expected, $sformatf("reconstruct clears the root on fetch status %0d", code));
-      write_reg(A_INTR_STATE, 32'h1);
+      expected = {"root_clear + enc ENC_DRAW", "seed", "puf store", "hlp HLP_FETCH", "root_clear"};
+      run_fault(cmd_word(C_RECONSTRUCT, 3'd0, 4'd0, 4'd0), 0, expected, $sformatf(
+                "reconstruct, fetch status %0d", code));
 
       hlp_fail_op = HLP_HEADER;
-      events.delete();
-      push(cmd_word(C_ENROLL, 3'd0, 4'd0, 4'd0));
-      pop_result(C_ENROLL, R_ERR_FAULT, $sformatf("enroll, header status %0d", code));
-      wait_quiet();
       enroll_sequence(expected);
       expected = expected[0:READOUTS+3];
-      expected.push_back("clear + wipe");
-      expect_events(expected, $sformatf("enroll stops at header status %0d", code));
+      run_fault(cmd_word(C_ENROLL, 3'd0, 4'd0, 4'd0), 0, expected, $sformatf(
+                "enroll, header status %0d", code));
 
       hlp_fail_op = HLP_STORE;
-      push(cmd_word(C_ENROLL, 3'd0, 4'd0, 4'd0));
-      pop_result(C_ENROLL, R_ERR_FAULT, $sformatf("enroll, store status %0d", code));
-      wait_quiet();
-      write_reg(A_INTR_STATE, 32'h1);
+      enroll_sequence(expected);
+      void'(expected.pop_back());
+      run_fault(cmd_word(C_ENROLL, 3'd0, 4'd0, 4'd0), 0, expected, $sformatf(
+                "enroll, store status %0d", code));
 
       // Helper manager inside the timed window: the window keeps its length
       hlp_fail_op = HLP_DIGEST;
       window_length = 0;
-      run_reconstruct(R_ERR_FAULT, "root_clear", $sformatf("reconstruct, digest status %0d",
-                                                           code));
+      reconstruct_sequence(expected, "root_clear");
+      void'(expected.pop_back());
+      run_fault(cmd_word(C_RECONSTRUCT, 3'd0, 4'd0, 4'd0), 0, expected, $sformatf(
+                "reconstruct, digest status %0d", code));
       check(window_length == window_ok, $sformatf("window with digest status %0d", code));
-      write_reg(A_INTR_STATE, 32'h1);
       hlp_fail_op = HLP_TAG_CHECK;
       window_length = 0;
-      run_reconstruct(R_ERR_FAULT, "root_clear", $sformatf("reconstruct, tag check status %0d",
-                                                           code));
+      run_fault(cmd_word(C_RECONSTRUCT, 3'd0, 4'd0, 4'd0), 1, expected, $sformatf(
+                "reconstruct, tag check status %0d", code));
       check(window_length == window_ok, $sformatf("window with tag check status %0d", code));
-      write_reg(A_INTR_STATE, 32'h1);
     end
 
     // Codes of another unit's set are faults as well
@@ -1488,46 +1746,38 @@ module tb_igp_regs;
     foreach (FOREIGN_PUF_CODES[index]) begin
       puf_fail_at   = puf_starts + 1;
       puf_fail_code = FOREIGN_PUF_CODES[index];
-      push(cmd_word(C_RECONSTRUCT, 3'd0, 4'd0, 4'd0));
-      pop_result(C_RECONSTRUCT, R_ERR_FAULT, $sformatf("reconstruct, PUF status %0d",
-                                                       FOREIGN_PUF_CODES[index]));
-      wait_quiet();
+      expected = {"root_clear + enc ENC_DRAW", "seed", "puf store", "root_clear"};
+      run_fault(cmd_word(C_RECONSTRUCT, 3'd0, 4'd0, 4'd0), 0, expected, $sformatf(
+                "reconstruct, PUF status %0d", FOREIGN_PUF_CODES[index]));
     end
     default_delays();
     foreach (FOREIGN_HELPER_CODES[index]) begin
       hlp_fail_op   = HLP_FETCH;
       hlp_fail_code = FOREIGN_HELPER_CODES[index];
-      push(cmd_word(C_RECONSTRUCT, 3'd0, 4'd0, 4'd0));
-      pop_result(C_RECONSTRUCT, R_ERR_FAULT, $sformatf("reconstruct, fetch status %0d",
-                                                       FOREIGN_HELPER_CODES[index]));
-      wait_quiet();
+      expected = {"root_clear + enc ENC_DRAW", "seed", "puf store", "hlp HLP_FETCH", "root_clear"};
+      run_fault(cmd_word(C_RECONSTRUCT, 3'd0, 4'd0, 4'd0), 0, expected, $sformatf(
+                "reconstruct, fetch status %0d", FOREIGN_HELPER_CODES[index]));
     end
-    write_reg(A_INTR_STATE, 32'h1);
     hlp_fail_op   = HLP_TAG_CHECK;
     hlp_fail_code = UNIT_BUS;
     window_length = 0;
-    run_reconstruct(R_ERR_FAULT, "root_clear", "reconstruct, bus status on the tag check");
+    reconstruct_sequence(expected, "root_clear");
+    void'(expected.pop_back());
+    run_fault(cmd_word(C_RECONSTRUCT, 3'd0, 4'd0, 4'd0), 0, expected,
+              "reconstruct, bus status on the tag check");
     check(window_length == window_ok, "window with a bus status on the tag check");
-    write_reg(A_INTR_STATE, 32'h1);
-    write_reg(A_INTR_ENABLE, 32'h0);
     default_delays();
 
-    // Vault check outside the vault's set: no derive starts
-    run_reconstruct(R_OK, "root_promote", "reconstruct ahead of the derive faults");
+    // Vault check outside the vault's set: no derive starts, and a derive queued behind it
+    // must not start in the cycle after the post
     foreach (FOREIGN_DERIVE_CODES[index]) begin
-      events.delete();
       derive_check_force  = FOREIGN_DERIVE_CODES[index];
       derive_check_forced = 1'b1;
-      push(cmd_word(C_DERIVE, 3'd1, 4'd8, 4'b0000));
-      pop_result(C_DERIVE, R_ERR_FAULT, $sformatf("derive, vault check %02h",
-                                                  FOREIGN_DERIVE_CODES[index]));
-      derive_check_forced = 1'b0;
-      wait_quiet();
       expected.delete();
-      expect_events(expected, $sformatf("no derive starts on vault check %02h",
-                                        FOREIGN_DERIVE_CODES[index]));
+      run_fault(cmd_word(C_DERIVE, 3'd1, 4'd8, 4'b0000), 1, expected, $sformatf(
+                "derive, vault check %02h", FOREIGN_DERIVE_CODES[index]));
+      derive_check_forced = 1'b0;
     end
-    expect_reg(A_VAULT_STATUS, 32'h0001_0000, "no slot written by a faulty derive check");
     $asserton(0, tb_igp_regs.u_regs.u_dispatch.a_puf_status_known);
     $asserton(0, tb_igp_regs.u_regs.u_dispatch.a_hlp_status_known);
     default_delays();

@@ -1,0 +1,1 @@
+dv/unit/enroll/tb_igp_enroll_ro.sv
