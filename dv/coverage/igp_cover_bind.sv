@@ -54,22 +54,23 @@ bind igp_alert_pwr igp_cover_alert u_cover_alert (
 bind igp_puf_seq igp_cover_puf u_cover_puf (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
-    .i_wait_rise  (fsm_r[P_WAIT_ACK]),
-    .i_wait_fall  (fsm_r[P_WAIT_FALL]),
-    .i_timed_out  (timed_out),
-    .i_ack        (ack_sync),
-    .i_done       (fsm_r[P_DONE]),
-    .i_power_fail (power_fail_r),
+    .i_wait_rise  (u_sram_hs.fsm_r[u_sram_hs.H_WAIT_ACK]),
+    .i_wait_fall  (u_sram_hs.fsm_r[u_sram_hs.H_WAIT_FALL]),
+    .i_timed_out  (u_sram_hs.timed_out),
+    .i_ack        (u_sram_hs.ack_sync),
+    .i_done       (fsm_r[C_DONE]),
+    .i_power_fail (power_fail),
     .i_bias_fail  ((ones_r < i_cfg.health_hw_min) || (ones_r > i_cfg.health_hw_max)),
     .i_stuck_fail (stuck_r > i_cfg.health_stuck),
     .i_clear      (i_clear),
-    .i_req        (pwr_req_r),
-    .i_write      (we_r),
-    .i_dwell_start(hold_load),
+    .i_req        (o_puf_pwr_req),
+    .i_write      (o_puf_we),
+    .i_dwell_start(u_sram.hold_load),
     .i_dwell_zero (i_cfg.age_dwell == '0),
-    .i_release    ((fsm_r[P_READ] || fsm_r[P_DWELL]) && fsm_nxt[P_WAIT_FALL]),
-    .i_off_start  (off_step && (off_r == '0)),
-    .i_rise_held  (fsm_r[P_WAIT_LOW] && !ack_sync && flushed && !off_done)
+    .i_release    (sram_release),
+    .i_off_start  (u_sram_hs.off_step && (u_sram_hs.off_r == '0)),
+    .i_rise_held  (u_sram_hs.fsm_r[u_sram_hs.H_WAIT_LOW] && !u_sram_hs.ack_sync && u_sram_hs.flushed &&
+                   !u_sram_hs.off_done)
 );
 
 bind igp_ahb_mgr igp_cover_ahb u_cover_ahb (

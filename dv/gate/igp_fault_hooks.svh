@@ -9,6 +9,9 @@
   always @(negedge clk) begin
     fault.secret_set = 'x;
     fault.kdf_last_lane = 1'bx;
+    fault.keccak_mode = 'x;
+    fault.keccak_lane = 1'bx;
+    fault.raw_word = 'x;
     if (fault.served != fault.requests) $fatal(1, "fault requests need the RTL, not a netlist");
     if (fault.secret_watch === 1'b1) $fatal(1, "response peeks need the RTL, not a netlist");
   end

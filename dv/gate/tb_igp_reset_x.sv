@@ -29,6 +29,11 @@ module tb_igp_reset_x;
   logic [PUF_ADDR_W-1:0] puf_addr;
   logic [PUF_WORD_W-1:0] puf_wdata;
   logic puf_pwr_req;
+  logic ro_pwr_req;
+  logic [RO_GROUP_W-1:0] ro_group;
+  logic ro_run;
+  logic ro_cs;
+  logic [RO_PAIR_W-1:0] ro_pair;
   logic ent_req;
   logic [NUM_PORTS-1:0] sl_ack;
   logic [NUM_PORTS-1:0] sl_err;
@@ -70,6 +75,13 @@ module tb_igp_reset_x;
       .i_puf_rdata  ('0),
       .o_puf_pwr_req(puf_pwr_req),
       .i_puf_pwr_ack(1'b0),
+      .o_ro_pwr_req (ro_pwr_req),
+      .i_ro_pwr_ack (1'b0),
+      .o_ro_group   (ro_group),
+      .o_ro_run     (ro_run),
+      .o_ro_cs      (ro_cs),
+      .o_ro_pair    (ro_pair),
+      .i_ro_rdata   ('0),
       .o_ent_req    (ent_req),
       .i_ent_ack    (1'b0),
       .i_ent_data   ('0),
@@ -84,7 +96,7 @@ module tb_igp_reset_x;
   );
 
   // Control outputs and their names
-  localparam int unsigned NUM_CONTROLS = 12;
+  localparam int unsigned NUM_CONTROLS = 17;
   localparam int unsigned PSLVERR_INDEX = 1;
   localparam string CONTROL_NAMES[NUM_CONTROLS] = '{
       "o_pready",
@@ -98,7 +110,12 @@ module tb_igp_reset_x;
       "o_irq",
       "o_alert_fatal/o_alert_recov",
       "o_puf_we",
-      "o_puf_wdata"
+      "o_puf_wdata",
+      "o_ro_pwr_req",
+      "o_ro_run",
+      "o_ro_cs",
+      "o_ro_group",
+      "o_ro_pair"
   };
 
   int unsigned errors = 0;
@@ -117,7 +134,12 @@ module tb_igp_reset_x;
       8: return NUM_PORTS'(irq);
       9: return NUM_PORTS'({alert_recov, alert_fatal});
       10: return NUM_PORTS'(puf_we);
-      default: return NUM_PORTS'({^puf_wdata, |puf_wdata});
+      11: return NUM_PORTS'({^puf_wdata, |puf_wdata});
+      12: return NUM_PORTS'(ro_pwr_req);
+      13: return NUM_PORTS'(ro_run);
+      14: return NUM_PORTS'(ro_cs);
+      15: return NUM_PORTS'({^ro_group, |ro_group});
+      default: return NUM_PORTS'({^ro_pair, |ro_pair});
     endcase
   endfunction
 

@@ -12,9 +12,10 @@ module tb_igp_idle;
   localparam int unsigned REPORT_CYCLES = 2500;
   localparam int unsigned PROBE_W = 96;
 
-  // Output bits: APB, AHB, PUF and entropy, sideload, interrupt and alerts
+  // Output bits: APB, AHB, PUF SRAM, RO array and entropy, sideload, interrupt and alerts
   localparam int unsigned OUTPUTS_W = (32 + 2) + (32 + 2 + 1 + 3 + 3 + 4 + 1 + 32) +
-      (1 + PUF_ADDR_W + 1 + 1) + NUM_PORTS * (2 + KEY_W) + 3;
+      (1 + 1 + PUF_ADDR_W + PUF_WORD_W + 1) + (1 + RO_GROUP_W + 1 + 1 + RO_PAIR_W) + 1 +
+      NUM_PORTS * (2 + KEY_W) + 3;
 
   // Register map
   localparam logic [11:0] ADDR_ID = 12'h000;
@@ -59,6 +60,11 @@ module tb_igp_idle;
   logic [PUF_ADDR_W-1:0] puf_addr;
   logic [PUF_WORD_W-1:0] puf_wdata;
   logic puf_pwr_req;
+  logic ro_pwr_req;
+  logic [RO_GROUP_W-1:0] ro_group;
+  logic ro_run;
+  logic ro_cs;
+  logic [RO_PAIR_W-1:0] ro_pair;
   logic ent_req;
 
   logic [NUM_PORTS-1:0] sl_ack;
@@ -119,6 +125,13 @@ module tb_igp_idle;
       .i_puf_rdata  ('0),
       .o_puf_pwr_req(puf_pwr_req),
       .i_puf_pwr_ack(1'b0),
+      .o_ro_pwr_req (ro_pwr_req),
+      .i_ro_pwr_ack (1'b0),
+      .o_ro_group   (ro_group),
+      .o_ro_run     (ro_run),
+      .o_ro_cs      (ro_cs),
+      .o_ro_pair    (ro_pair),
+      .i_ro_rdata   ('0),
       .o_ent_req    (ent_req),
       .i_ent_ack    (1'b0),
       .i_ent_data   ('0),
@@ -152,6 +165,11 @@ module tb_igp_idle;
     puf_addr,
     puf_wdata,
     puf_pwr_req,
+    ro_pwr_req,
+    ro_group,
+    ro_run,
+    ro_cs,
+    ro_pair,
     ent_req,
     sl_ack,
     sl_err,
@@ -195,12 +213,14 @@ module tb_igp_idle;
 
   // Check that the idle controls sit at their reset values
   task automatic check_quiet(input int unsigned cycle);
-    if (htrans !== HTRANS_IDLE || puf_cs !== 1'b0 || puf_pwr_req !== 1'b0 || ent_req !== 1'b0 ||
-        sl_ack !== '0 || sl_err !== '0 || sl_key !== '0 || pready !== 1'b0 || pslverr !== 1'b0 ||
-        irq !== 1'b0 || alert_fatal !== 1'b0 || alert_recov !== 1'b0) begin
+    if (htrans !== HTRANS_IDLE || puf_cs !== 1'b0 || puf_pwr_req !== 1'b0 || ro_pwr_req !== 1'b0 ||
+        ro_run !== 1'b0 || ro_cs !== 1'b0 || ro_group !== '0 || ro_pair !== '0 ||
+        ent_req !== 1'b0 || sl_ack !== '0 || sl_err !== '0 || sl_key !== '0 || pready !== 1'b0 ||
+        pslverr !== 1'b0 || irq !== 1'b0 || alert_fatal !== 1'b0 || alert_recov !== 1'b0) begin
       $error(
-          "Idle cycle %0d: htrans %b puf_cs %b pwr_req %b ent_req %b sl_ack %b irq %b alerts %b%b",
-          cycle, htrans, puf_cs, puf_pwr_req, ent_req, sl_ack, irq, alert_fatal, alert_recov);
+          "Idle cycle %0d: htrans %b puf_cs %b pwr_req %b ro %b%b%b ent_req %b sl_ack %b irq %b alerts %b%b",
+          cycle, htrans, puf_cs, puf_pwr_req, ro_pwr_req, ro_run, ro_cs, ent_req, sl_ack, irq,
+          alert_fatal, alert_recov);
       errors++;
     end
     checks++;

@@ -155,9 +155,27 @@ module apb_prdata_harness
   assert property (@(posedge i_clk) !checking || !refused_r ||
       ((cfg == cfg_r) && (u_apb_regs.label_r == label_r)));
 
+  // A write that would leave the gate outside its range is refused, and the gate never leaves it
+  logic [RO_GATE_W-1:0] gate_written;
+  assign gate_written = i_pstrb[1] ? i_pwdata[8+:RO_GATE_W] : cfg.ro_gate;
+
+  a_gate_refused :
+  assert property (@(posedge i_clk) !checking || !(pready && i_pwrite && i_pprot[0] &&
+      ({i_paddr[11:2], 2'b00} == REG_RO_CTRL) && ((gate_written < RO_GATE_W'(RO_GATE_MIN)) ||
+      (gate_written > RO_GATE_W'(RO_GATE_MAX)))) || pslverr);
+
+  a_gate_range :
+  assert property (@(posedge i_clk) !checking ||
+      ((cfg.ro_gate >= RO_GATE_W'(RO_GATE_MIN)) && (cfg.ro_gate <= RO_GATE_W'(RO_GATE_MAX))));
+
   always_ff @(posedge i_clk) begin
     if (checking) begin
       c_read : cover (pready && !pslverr && !i_pwrite && (prdata != '0));
+      c_gate_refused : cover (pslverr && i_pwrite && ({i_paddr[11:2], 2'b00} == REG_RO_CTRL) &&
+                              !i_running);
+      c_gate_written : cover (pready && !pslverr && i_pwrite && i_pstrb[1] &&
+                              ({i_paddr[11:2], 2'b00} == REG_RO_CTRL) &&
+                              (i_pwdata[8+:RO_GATE_W] == RO_GATE_W'(RO_GATE_MIN)));
       c_refused_push : cover (pslverr && i_pwrite && (i_paddr == REG_CMD) && i_cmd_full);
     end
   end

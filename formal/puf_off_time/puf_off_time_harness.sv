@@ -3,57 +3,41 @@
 module puf_off_time_harness
   import igp_pkg::*;
 (
-    input logic                     i_clk,
-    input logic                     i_rst_n,
-    input config_t                  i_cfg,
-    input logic                     i_clear,
-    input logic                     i_start,
-    input logic                     i_store,
-    input logic                     i_word_ready,
-    input logic    [PUF_WORD_W-1:0] i_mask,
-    input logic                     i_ram_gnt,
-    input logic    [PUF_WORD_W-1:0] i_puf_rdata,
-    input logic                     i_puf_pwr_ack
+    input logic    i_clk,
+    input logic    i_rst_n,
+    input config_t i_cfg,
+    input logic    i_clear,
+    input logic    i_start,
+    input logic    i_release,
+    input logic    i_pwr_ack
 );
 
   localparam int unsigned OFF_W = $bits(i_cfg.pwr_off);
 
   logic pwr_req;
 
-  igp_puf_seq u_seq (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_cfg         (i_cfg),
-      .i_clear       (i_clear),
-      .i_start       (i_start),
-      .i_store       (i_store),
-      .o_busy        (),
-      .o_clk_req     (),
-      .o_done        (),
-      .o_status      (),
-      .o_word_valid  (),
-      .o_word_index  (),
-      .o_word_a      (),
-      .o_word_b      (),
-      .i_word_ready  (i_word_ready),
-      .o_mask_next   (),
-      .i_mask        (i_mask),
-      .o_ram_req     (),
-      .o_ram_we      (),
-      .o_ram_addr    (),
-      .o_ram_wdata   (),
-      .o_ram_wmask   (),
-      .i_ram_gnt     (i_ram_gnt),
-      .o_puf_cs      (),
-      .o_puf_we      (),
-      .o_puf_addr    (),
-      .o_puf_wdata   (),
-      .i_puf_rdata   (i_puf_rdata),
-      .o_puf_pwr_req (pwr_req),
-      .i_puf_pwr_ack (i_puf_pwr_ack),
-      .o_recov_power (),
-      .o_recov_health(),
-      .o_fsm_err     ()
+  // One power domain, with start, release and clear at any time. Both domains of the
+  // sequencer are instances of this handshake.
+  igp_pwr_hs #(
+      .TIMER_W(OFF_W)
+  ) u_hs (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_timeout (i_cfg.pwr_timeout),
+      .i_settle  (i_cfg.pwr_settle),
+      .i_off     (i_cfg.pwr_off),
+      .i_clear   (i_clear),
+      .i_start   (i_start),
+      .i_release (i_release),
+      .o_powered (),
+      .o_up_fail (),
+      .o_down_end(),
+      .o_fail    (),
+      .o_pwr_req (pwr_req),
+      .i_pwr_ack (i_pwr_ack),
+      .o_clk_req (),
+      .o_busy    (),
+      .o_fsm_err ()
   );
 
   // Reset in the first cycle, free afterwards
@@ -73,7 +57,7 @@ module puf_off_time_harness
       ack_meta_r <= 1'b0;
       ack_sync_r <= 1'b0;
     end else begin
-      ack_meta_r <= i_puf_pwr_ack;
+      ack_meta_r <= i_pwr_ack;
       ack_sync_r <= ack_meta_r;
     end
   end
@@ -105,16 +89,16 @@ module puf_off_time_harness
       (off_count_r >= {1'b0, pwr_off_r}));
 
   // Lemmas that close the induction: the state is one-hot, both synchronizers agree,
-  // and the sequencer's own off count never runs ahead of the harness count
+  // and the handshake's own off count never runs ahead of the harness count
   a_state_onehot :
-  assert property (@(posedge i_clk) init_r || ($countones(u_seq.fsm_r) == 1));
+  assert property (@(posedge i_clk) init_r || ($countones(u_hs.fsm_r) == 1));
 
   a_sync_match :
-  assert property (@(posedge i_clk) init_r || ((u_seq.u_ack_sync.meta_r == ack_meta_r) &&
-      (u_seq.u_ack_sync.sync_r == ack_sync_r)));
+  assert property (@(posedge i_clk) init_r || ((u_hs.u_ack_sync.meta_r == ack_meta_r) &&
+      (u_hs.u_ack_sync.sync_r == ack_sync_r)));
 
   a_count_ahead :
-  assert property (@(posedge i_clk) init_r || ({1'b0, u_seq.off_r} <= off_count_r));
+  assert property (@(posedge i_clk) init_r || ({1'b0, u_hs.off_r} <= off_count_r));
 
   // Show rises after a power-down, after a drop by a clear and after a drop by reset,
   // and one at the exact limit
