@@ -2,7 +2,7 @@
 
 import hmac
 
-from . import gmd, hashing, record, rm, rs
+from . import gmd, hashing, record, rm, ro, rs
 from .gf import GF
 from .health import health
 
@@ -33,6 +33,7 @@ MSG_WORDS = 8
 SEED_WORDS = 2
 WEIGHTS = (0, 1, 3, 7)
 HEALTH_DEFAULTS = {"hw_min": 2516, "hw_max": 3116, "stuck_max": 1}
+RO_DEFAULTS = ro.DEFAULTS
 
 FIELD = GF(8, 0x11D)
 
@@ -117,6 +118,13 @@ def enroll(readouts16, entropy_words, health_limits=HEALTH_DEFAULTS):
             response.append(1 if n > 8 else 0 if n < 8 else (tie >> b) & 1)
     classes = [reliability_class(n) for n in counts]
 
+    return _result("OK", entropy, counts=counts,
+                   **_bind(response, classes, msg_words, record.SOURCE_SRAM))
+
+
+def _bind(response, classes, msg_words, source):
+    """Offsets, keys, record and tag of an enrolled response."""
+
     # Bind the random codeword to the response
     codeword = rs.encode(message_symbols(msg_words), FIELD, NSYM)
     offsets = [r ^ c for r, c in zip(response, rm_bits(codeword))]
@@ -124,32 +132,75 @@ def enroll(readouts16, entropy_words, health_limits=HEALTH_DEFAULTS):
     # Key, digest and tag
     response_bytes = bits_to_bytes(response)
     k_root, k_tag = hashing.kdf(response_bytes)
-    words = record.build(offsets, classes)
+    words = record.build(offsets, classes, source=source)
     digest = hashing.digest(record.words_to_bytes(words))
     tag = hashing.tag(k_tag, digest)
     words = record.with_tag(words, tag)
 
-    return _result(
-        "OK", entropy,
-        record=words, response=response_bytes, counts=counts, classes=classes,
+    return dict(
+        record=words, response=response_bytes, classes=classes,
         codeword=codeword, message=msg_words, k_root=k_root, k_tag=k_tag,
         digest=digest, tag=tag,
     )
 
 
+def enroll_ro(counts, entropy_words, health_limits=HEALTH_DEFAULTS, config=RO_DEFAULTS):
+    """Enroll from an RO readout, counts[176][16][64] in measurement order."""
+    entropy = EntropySource(entropy_words)
+
+    # Draw the codeword message and the share mask seed
+    msg_words = entropy.draw(MSG_WORDS)
+    entropy.draw(SEED_WORDS)
+
+    # Draw one tie word per group, whatever its data, then test the readout
+    ties = [entropy.draw(1)[0] for _ in range(PUF_WORDS)]
+    front = ro.enroll_front_end(counts, ties, config, health_limits)
+    detail = {key: front[key] for key in ("words", "sums", "window", "ones", "stuck", "class0")}
+    if not front["passed"]:
+        return _result("ERR_HEALTH", entropy, **detail)
+
+    response = words_to_bits(front["words"])
+    bound = _bind(response, front["classes"], msg_words, record.SOURCE_RO)
+    return _result("OK", entropy, **detail, **bound)
+
+
 def reconstruct(readout, record_words, entropy_words, health_limits=HEALTH_DEFAULTS):
     """Reconstruct the root key from one readout and the record."""
     entropy = EntropySource(entropy_words)
-
-    # Draw the mask codeword message and the share mask seed
-    mask_words = entropy.draw(MSG_WORDS)
-    entropy.draw(SEED_WORDS)
-    mask = rs.encode(message_symbols(mask_words), FIELD, NSYM)
+    mask = _draw_mask(entropy)
 
     # Check the readout, then the header
     if not health(readout, **health_limits)[0]:
         return _result("ERR_HEALTH", entropy, k_root=None, mask=mask)
-    if record_words[0] != record.HEADER:
+    return _decode(readout, record_words, entropy, mask, record.HEADER)
+
+
+def reconstruct_ro(counts, record_words, entropy_words, health_limits=HEALTH_DEFAULTS,
+                   config=RO_DEFAULTS):
+    """Reconstruct the root key from an RO readout, counts[176][64], and the record."""
+    entropy = EntropySource(entropy_words)
+    mask = _draw_mask(entropy)
+
+    # Check the readout, then the header
+    front = ro.reconstruct_front_end(counts, config, health_limits)
+    detail = {key: front[key] for key in ("words", "window", "ones", "stuck")}
+    if not front["passed"]:
+        return _result("ERR_HEALTH", entropy, k_root=None, mask=mask, **detail)
+    result = _decode(front["words"], record_words, entropy, mask, record.HEADER_RO)
+    result.update(detail)
+    return result
+
+
+def _draw_mask(entropy):
+    """Draw the mask codeword message and the share mask seed."""
+    mask_words = entropy.draw(MSG_WORDS)
+    entropy.draw(SEED_WORDS)
+    return rs.encode(message_symbols(mask_words), FIELD, NSYM)
+
+
+def _decode(readout, record_words, entropy, mask, header):
+    """Header check, soft decoding, GMD trials and tag check of a tested readout."""
+    if record_words[0] != header:
         return _result("ERR_HEADER", entropy, k_root=None, mask=mask)
     fields = record.parse(record_words)
 

@@ -1,5 +1,7 @@
 # Readout health tests
 
+import numpy as np
+
 WORD_MASK = 0xFFFFFFFF
 
 
@@ -18,3 +20,36 @@ def health(readout, hw_min=2516, hw_max=3116, stuck_max=1):
     stuck = stuck_words(readout)
     passed = hw_min <= ones <= hw_max and stuck <= stuck_max
     return passed, ones, stuck
+
+
+def count_in_window(count, gate, window_min, window_max):
+    """Return whether one RO count passes the count window at gate exponent e."""
+    if count == 0xFFFF:
+        return False
+    scaled = count << 16
+    return window_min << gate <= scaled <= window_max << gate
+
+
+def window_failures(counts, gate, window_min, window_max):
+    """Count the RO counts outside the window."""
+    counts = np.asarray(counts, dtype=np.int64)
+    scaled = counts << 16
+    outside = (counts == 0xFFFF) | (scaled < window_min << gate) | (scaled > window_max << gate)
+    return int(np.count_nonzero(outside))
+
+
+def ro_health(words, counts, config, classes=None, hw_min=2516, hw_max=3116, stuck_max=1):
+    """Return the RO health outcome of a readout as a dict.
+
+    words are the 176 compare or majority words and counts every count of the
+    readout. With classes given (an enroll), the class-0 limit applies too.
+    """
+    window = window_failures(counts, config["gate"], config["window_min"], config["window_max"])
+    word_passed, ones, stuck = health(words, hw_min, hw_max, stuck_max)
+    outcome = {"window": window, "ones": ones, "stuck": stuck, "class0": None}
+    passed = window == 0 and word_passed
+    if classes is not None:
+        outcome["class0"] = sum(1 for c in classes if c == 0)
+        passed = passed and outcome["class0"] <= config["class0_max"]
+    outcome["passed"] = passed
+    return outcome

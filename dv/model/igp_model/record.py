@@ -1,10 +1,12 @@
 # Helper record layout
 
 VERSION = 0x01
-CODE_ID = 0x01
+CODE = 0x1
+SOURCE_SRAM = 0x0
+SOURCE_RO = 0x1
+CODE_ID = (SOURCE_SRAM << 4) | CODE
 WORDS = 536
 ROWS = WORDS // 2
-HEADER = (WORDS << 16) | (CODE_ID << 8) | VERSION
 TAG_FIRST = 4
 TAG_BYTES = 28
 SYMBOLS = 44
@@ -13,6 +15,23 @@ SYMBOL_ROW0 = 4
 ROWS_PER_SYMBOL = 6
 CLASS_ROWS = 4
 CLASSES_PER_ROW = 32
+
+
+def header(source=SOURCE_SRAM):
+    """Header word: version, code and source byte, record length."""
+    return (WORDS << 16) | (((source << 4) | CODE) << 8) | VERSION
+
+
+HEADER = header(SOURCE_SRAM)
+HEADER_RO = header(SOURCE_RO)
+
+
+def source_of(header_word):
+    """Return the source named by a header word, or None if it is not a valid header."""
+    for source in (SOURCE_SRAM, SOURCE_RO):
+        if header_word == header(source):
+            return source
+    return None
 
 
 def words_to_bytes(words):
@@ -31,13 +50,13 @@ def _split_rows(rows):
     return words
 
 
-def build(offsets, classes, tag=bytes(TAG_BYTES)):
+def build(offsets, classes, tag=bytes(TAG_BYTES), source=SOURCE_SRAM):
     """Return the 536 record words from 5632 offset bits, 5632 classes and the tag."""
     rows = [0] * ROWS
 
     # Write header and tag into rows 0 to 3
     head = bytearray(32)
-    head[0:4] = HEADER.to_bytes(4, "little")
+    head[0:4] = header(source).to_bytes(4, "little")
     head[TAG_FIRST:TAG_FIRST + TAG_BYTES] = bytes(tag)
     for row in range(4):
         rows[row] = int.from_bytes(head[8 * row:8 * row + 8], "little")

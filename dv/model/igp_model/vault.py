@@ -36,40 +36,85 @@ def key_to_int(key):
 class Vault:
     """Root key, eight slots and the lock, changed by commands in order."""
 
-    def __init__(self, health_limits=block.HEALTH_DEFAULTS):
+    def __init__(self, health_limits=block.HEALTH_DEFAULTS, ro_config=block.RO_DEFAULTS):
         self.health_limits = dict(health_limits)
+        self.ro_config = dict(ro_config)
         self.reset()
 
     def reset(self):
         self.locked = False
+        self.fatal = False
         self.zeroize()
 
+    def accepts(self, opcode, parent=0):
+        """Return whether a push is accepted, queue state aside."""
+        return not self.fatal and push_accepted(opcode, parent)
+
     def zeroize(self):
-        """Clear the root and every slot. The lock is kept."""
+        """Clear the root and every slot. The lock and the fatal state are kept."""
         self.root = None
         self.slots = [None] * SLOTS
 
     # Commands, each returning a dict with at least status and code
 
     def enroll(self, readouts16, entropy_words, fault=None):
+        self._check_accepting()
         if self.locked:
             return _refused()
         if fault:
-            return _fault(fault)
+            return self._fault(fault)
         return block.enroll(readouts16, entropy_words, self.health_limits)
 
+    def enroll_ro(self, counts, entropy_words, fault=None):
+        """Enroll from an RO readout, counts[176][16][64]."""
+        self._check_accepting()
+        if self.locked:
+            return _refused()
+        if fault:
+            return self._fault(fault)
+        return block.enroll_ro(counts, entropy_words, self.health_limits, self.ro_config)
+
     def reconstruct(self, readout, record_words, entropy_words, fault=None):
+        self._check_accepting()
         if self.locked:
             return _refused()
         self.root = None
         if fault:
-            return _fault(fault)
+            return self._fault(fault)
         result = block.reconstruct(readout, record_words, entropy_words, self.health_limits)
         if result["status"] == "OK":
             self.root = result["k_root"]
         return result
 
+    def reconstruct_ro(self, counts, record_words, entropy_words, fault=None):
+        """Reconstruct from an RO readout, counts[176][64]."""
+        self._check_accepting()
+        if self.locked:
+            return _refused()
+        self.root = None
+        if fault:
+            return self._fault(fault)
+        result = block.reconstruct_ro(counts, record_words, entropy_words, self.health_limits,
+                                      self.ro_config)
+        if result["status"] == "OK":
+            self.root = result["k_root"]
+        return result
+
+    def _fault(self, status):
+        """Post an injected failure. ERR_FAULT is fatal and zeroizes the vault."""
+        result = _fault(status)
+        if status == "ERR_FAULT":
+            self.fatal = True
+            self.zeroize()
+        return result
+
+    def _check_accepting(self):
+        # A push after a fatal alert is refused, so no command can run
+        if self.fatal:
+            raise ValueError("command pushed after a fatal alert")
+
     def derive(self, slot, parent, policy, label_words):
+        self._check_accepting()
         status = self.derive_status(slot, parent)
         if status != "OK":
             return {"status": status, "code": STATUS[status], "entropy_used": 0}
@@ -94,14 +139,23 @@ class Vault:
         return "OK"
 
     def lock(self):
+        self._check_accepting()
         self.locked = True
         return {"status": "OK", "code": STATUS["OK"], "entropy_used": 0}
 
     def apply(self, command, **inputs):
-        """Run one command dict (opcode, slot, parent, policy, label)."""
+        """Run one command dict (opcode, slot, parent, policy, label).
+
+        An enroll or reconstruct with counts given takes the RO array.
+        """
         opcode = command["opcode"]
+        if opcode == OP_ENROLL and "counts" in inputs:
+            return self.enroll_ro(inputs["counts"], inputs["entropy"], inputs.get("fault"))
         if opcode == OP_ENROLL:
             return self.enroll(inputs["readouts"], inputs["entropy"], inputs.get("fault"))
+        if opcode == OP_RECONSTRUCT and "counts" in inputs:
+            return self.reconstruct_ro(inputs["counts"], inputs["record"], inputs["entropy"],
+                                       inputs.get("fault"))
         if opcode == OP_RECONSTRUCT:
             return self.reconstruct(inputs["readout"], inputs["record"], inputs["entropy"],
                                     inputs.get("fault"))
