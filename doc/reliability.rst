@@ -1,10 +1,11 @@
 Reliability
 ===========
 
-The key is reconstructed from one SRAM readout through the RM(1,7) soft decoder
-and the RS(44,32) GMD decoder. The requirement is a key error rate P_err of at most
-10^-9 when the PUF SRAM has a mean bit error probability p_b of 0.15. You measure
-the RM symbol error rate on the SRAM model and bound P_err from it.
+The key is reconstructed from one readout through the RM(1,7) soft decoder and the
+RS(44,32) GMD decoder. The requirement is a key error rate P_err of at most 10^-9
+when the PUF SRAM has a mean bit error probability p_b of 0.15, and when the
+ring-oscillator array has lambda = 0.0378. You measure the RM symbol error rate on
+the model of each source and bound P_err from it.
 
 SRAM model
 ----------
@@ -83,6 +84,98 @@ is far below the one at 0.15, so 0.22 is much nearer the decoder's limit. With
 20,000 symbols the measurement can show no p_s below 1.5 x 10^-4, so both rows give
 the same P_err. The script fails when P_err at 0.15 is above 10^-9.
 
+Ring-oscillator array
+---------------------
+
+The RO model follows Section 3.2 of "Channel Coding for Hardware-Intrinsic
+Security". Every oscillator of a device has a frequency drawn once from
+N(200 MHz, sigma_PV), and every measurement adds noise drawn from
+N(0, sigma_NOISE) to each oscillator. A count is floor((f + noise) / 80 x G + phi)
+with G = 2^e gate cycles and a phase phi drawn uniformly from 0 to 1, clamped to 0
+to 65,535. The reliability script draws the noise and the phase with numpy as true
+Gaussians and uniforms. The testbench form of the model approximates the Gaussian
+by a sum of twelve uniforms and is not used for these figures.
+
+An enroll sums the count differences a - b of 16 measurements per pair, takes the
+sign of the sum S as the bit (a random bit when S is 0) and assigns the class with
+the exact rule |S| x 2^16 >= T x 2^e. A reconstruct takes one measurement and sets
+a bit when a > b. The rest is the SRAM method: a random codeword, a random mask
+codeword, the soft decoder with the class weights 0, 1, 3 and 7, and the
+comparison of the first 20,000 symbols of 455 devices with c XOR c_m. The script
+checks the words and classes of its first device against ``igp_model.ro`` and its
+soft decisions against ``igp_model.rm.decode``.
+
+With lambda = sigma_NOISE / sigma_PV, the mean error of one measurement against the
+sign of f_a - f_b is arctan(lambda) / pi, which is 0.0120 at lambda = 0.0378 and
+0.22 at the stressed lambda = tan(0.22 pi) = 0.8273 (sigma_NOISE = 0.6122 MHz).
+
+``make py-reliability`` measures the four rows below. The requirement is met at
+the reset gate, e = 12, with the reset register values. The other rows are figures
+and not targets. The P_err column uses the one-sided
+95% upper bound of p_s, which is 3/20,000 when no symbol error is seen and
+6.3/20,000 after two.
+
+.. list-table::
+   :header-rows: 1
+
+   * - lambda
+     - e
+     - T1, T2, T3
+     - Bit error
+     - Symbol errors
+     - Smallest margin
+     - P_err
+     - Class-0 bits, mean and largest
+   * - 0.0378
+     - 12
+     - 123, 301, 684
+     - 0.0130
+     - 0
+     - 684
+     - 6.5 x 10^-20
+     - 39, 64
+   * - 0.0378
+     - 10
+     - 123, 301, 684
+     - 0.0214
+     - 0
+     - 638
+     - 6.5 x 10^-20
+     - 32, 52
+   * - 0.8273
+     - 12
+     - 123, 301, 684
+     - 0.228
+     - 2
+     - 4
+     - 1.2 x 10^-17
+     - 38, 61
+   * - 0.8273
+     - 12
+     - 2692, 6572, 14957
+     - 0.228
+     - 0
+     - 54
+     - 6.5 x 10^-20
+     - 861, 938
+
+The bit error column is the reconstruct error against the enrolled bit, measured
+over all bits. It is above arctan(lambda) / pi mostly because the count is
+quantized, and at e = 10 the quantization is as large as the noise itself (0.36 counts of noise
+against a quantization spread of up to 0.5 counts). The thresholds do not account
+for it.
+
+At the stressed lambda the reset thresholds put 96% of the bits in class 3, so the
+decoder works nearly on hard decisions, and two symbols of 20,000 were wrong. The
+thresholds recomputed for sigma_NOISE = 0.6122 MHz restore the soft information,
+but every one of the 455 enrolls then has more class-0 bits than the reset
+``RO_CTRL.class0_max`` of 563 and fails with ``ERR_HEALTH``. An array this noisy
+needs a larger class-0 limit as well as its own thresholds.
+
+The script fails when P_err at lambda = 0.0378 and e = 12 is above 10^-9, or when
+any count window, word test or class-0 limit fails on one of its good devices at
+that point.
+
 Health test thresholds
 ----------------------
 
@@ -108,3 +201,11 @@ meets 10^-9. ``make py-reliability`` prints this figure too, fails if it is abov
 10^-9, and counts the health failures of its own 7,735 model readouts at each error
 rate (none were seen). A biased array (mu other than 0) moves the mean of the
 count and needs its own check.
+
+For the RO array the same figures hold over devices, since the sign of f_a - f_b is
+equally likely either way. Within one device the words hardly change between
+readouts, so a device that fails the bias or stuck-word test fails every command,
+and 8.7 x 10^-15 is a rate per device rather than per readout. The reset count
+window (80 to 640 MHz) lies more than 160 sigma_PV from the device mean, and the
+class-0 count of a good device (largest 64 in the runs above) is far below 563.
+None of the RO health tests failed on the model devices at lambda = 0.0378.
