@@ -484,7 +484,7 @@ module igp_puf_ro
       if (count_valid_r && (outside_a || outside_b)) begin
         window_fail_nxt = 1'b1;
       end
-      if (class_write && tie) begin
+      if (class_write && (bit_class == '0)) begin
         class0_nxt = class0_r + 1'b1;
       end
     end
@@ -733,7 +733,7 @@ module igp_puf_ro
 
   a_class0_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (class_write && tie) |-> (class0_r != '1));
+      (class_write && (bit_class == '0)) |-> (class0_r != '1));
 
   // A word in the build registers is never written over, and the output word holds
   // until taken
