@@ -23,8 +23,9 @@ Units
      - One-hot check collection, sticky alerts, zeroize flag, clock-gate enables
    * - PUF sequencer
      - ``igp_puf_seq``
-     - Power handshake, settle, dwell and off counters, readout into two shares,
-       complement writes, health tests
+     - Power handshake per domain, settle, dwell and off counters, SRAM readout
+       with complement writes, RO measurements, readout into two shares, health
+       tests
    * - Enrollment engine
      - ``igp_enroll``
      - One-counts in the work RAM, majority and class, record rows in place
@@ -170,6 +171,20 @@ Enroll:
 5. Helper ``HLP_HEADER``, then ``HLP_DIGEST`` with Keccak ``KM_DIGEST``.
 6. Keccak ``KM_HMAC``, then helper ``HLP_TAG_WRITE`` and ``HLP_STORE``.
 
+An RO enroll replaces steps 3 and 4. One readout runs with the enrollment engine in
+its RO accumulate pass (``i_first`` set, ``i_ro`` from ``RO_CTRL.source``). The
+engine writes each majority word unmasked into its half of the symbol's offset row,
+with the work RAM's bit mask, and its 64 class bits into the class row. The RO front
+end has drawn the tie words during the readout. The majority pass in RO mode then
+reads the two offset rows of each symbol, writes back the word XOR RM(c_j) and
+streams r to the Keccak unit, with no tie word and no class row. The count rows are
+not used. The majority pass control sits in ``igp_enroll_majority`` for both
+sources.
+
+The helper manager writes and expects the header of the source selected by
+``RO_CTRL.source``, so a record of the other source fails its fetch with
+``UNIT_HEADER``.
+
 Reconstruct:
 
 1. Vault root clear, encoder ``ENC_DRAW`` (mask codeword c_m), mask seed.
@@ -223,6 +238,12 @@ fault, so it posts ``ERR_FAULT`` and never counts as success.
      - ``OK``, ``ERR_SLOT_LOCKED``, ``ERR_PARENT``, ``ERR_NO_ROOT`` unchanged
      - ``ERR_FAULT``
 
+A posted ``ERR_FAULT`` also pulses ``o_fault_posted`` of the register front end in
+the posting cycle. The alert controller sets the fatal cause ``fault`` from it, so
+``o_alert_fatal`` and the zeroize follow one cycle after the post, when ``RESULT``
+first shows the result. The command that posted has already cleared its active
+flag, so ``DISCARDED`` counts only the queued commands.
+
 Any status other than ``UNIT_OK`` fails the step, so a failed readout or fetch of a
 reconstruct clears the root and loads no key, whatever the code. Inside the timed
 window the digest and the tag check report ``UNIT_OK`` in a working block. Any other
@@ -231,7 +252,10 @@ posts ``ERR_FAULT`` in the cycle in which it would otherwise post, so the window
 keeps its length. A derive whose check is outside the vault's set starts neither the
 Keccak unit nor the vault.
 
-``AGE_CTRL`` is a configuration register like ``PWR_OFF``. The register front end
+``AGE_CTRL`` and the five ``RO_`` registers are configuration registers like
+``PWR_OFF``. A write to ``RO_CTRL`` whose gate field would leave 10 to 12 is
+refused in the register file, so the RO front end always sees a legal exponent.
+``AGE_CTRL`` is one such register. The register front end
 drives its fields as ``cfg.age_enable`` and ``cfg.age_dwell`` and refuses a write
 while a command runs. The PUF sequencer takes ``age_enable`` at its start and adds
 ``age_dwell`` to the hold count after the last write.
@@ -274,6 +298,14 @@ is listed here, with its name below ``igp_top``.
        ``u_puf_seq.slot_b_r``
      - Raw PUF word, its complement for the write-back, shares A and B of the
        buffered words
+   * - RO front end
+     - ``u_puf_seq.u_ro.count_r``, ``u_puf_seq.u_ro.diff_r``,
+       ``u_puf_seq.u_ro.total_r``, ``u_puf_seq.u_ro.sum_r``,
+       ``u_puf_seq.u_ro.bits_r``, ``u_puf_seq.u_ro.ties_r``,
+       ``u_puf_seq.u_ro.out_word_r``
+     - The counts of a pair, their difference, a finished sum, the sums S, the word
+       being built, its tied bits and the finished word. The classes
+       (``cls_r``, ``out_cls_r``, ``raw_cls_r``, ``slot_cls_r``) are public
    * - Enrollment engine
      - ``u_enroll.stage_a_r``, ``u_enroll.stage_b_r``, ``u_enroll.carry_r``,
        ``u_enroll.buffer_r``, ``u_enroll.response_r``, ``u_enroll.tie_r``
@@ -308,6 +340,10 @@ is listed here, with its name below ``igp_top``.
    * - Work RAM
      - ``u_wram.u_ram.mem``, rows 268 to 511
      - One-counts above the record during an enroll
+   * - Work RAM
+     - ``u_wram.u_ram.mem``, rows 4 + 6j and 5 + 6j
+     - r of an RO enroll, from its readout until its majority pass turns each row
+       into the offset
 
 The Keccak unit takes a lane in a cycle in which ``u_keccak.i_lane_valid`` and
 ``u_keccak.o_lane_ready`` are both high. The last response lane of a KDF is the one
@@ -340,43 +376,75 @@ rows of the ranged wipe.
 PUF sequencer
 -------------
 
-The sequencer's one-hot state register steps through the power-up (``P_WAIT_LOW``,
-``P_WAIT_ACK``, ``P_SETTLE``), the readout (``P_READ``), the dwell (``P_DWELL``) and
-the power-down (``P_WAIT_FALL``, ``P_OFF``, ``P_DRAIN``), and reports its status in
-``P_DONE``. ``AGE_CTRL.enable`` is sampled into ``age_r`` when the sequencer starts.
+The sequencer is built from four modules. ``igp_puf_seq`` is the common part and
+the one the top level instantiates. It holds the command control, the source
+selection, the raw capture register, the health tests, the share split, the share
+buffer and the output stage. ``igp_puf_sram`` is the SRAM front end (reads, capture
+timing, complement write-back, H and the dwell), and ``igp_puf_ro`` the RO front end
+(gate timer, count reads, sums and classes). ``igp_pwr_hs`` runs the power handshake
+of one domain and is instantiated twice, as ``u_sram_hs`` and ``u_ro_hs``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 10 68
+   :widths: 22 78
+
+   * - Module
+     - State
+   * - ``igp_puf_seq``
+     - ``C_IDLE``, ``C_POWER`` (a readout in progress), ``C_DRAIN`` and ``C_DONE``,
+       which reports the status. ``RO_CTRL.source`` is sampled into ``ro_r`` at the
+       start, and only the selected domain's handshake is started.
+   * - ``igp_pwr_hs``
+     - ``H_WAIT_LOW``, ``H_WAIT_ACK`` and ``H_SETTLE`` for the power-up, ``H_ON``
+       while the front end works (``o_powered``), and ``H_WAIT_FALL`` and ``H_OFF``
+       for the power-down after the front end's release
+   * - ``igp_puf_sram``
+     - ``S_READ`` and ``S_DWELL``. ``AGE_CTRL.enable`` is sampled into ``age_r``
+       at the start
+   * - ``igp_puf_ro``
+     - ``R_POWER``, then per measurement ``R_RUN``, ``R_STOP``, ``R_READ`` and
+       ``R_GAP``, and ``R_DRAIN`` after the last one
+
+Both front ends hand their words to the raw capture register ``raw_r``, so the
+health tests, the share split, the share buffer and the work RAM stores are the same
+for both sources. A word is taken only while the share buffer has room for it. The
+RO class bits of an enroll ride beside each word in ``raw_cls_r`` and ``slot_cls_r``
+to ``o_word_cls``, which is zero for SRAM words and in a reconstruct. The common part
+finishes when the handshake's off-time wait is over and its own pipeline and the
+front end are empty.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 10 62
 
    * - Register
      - Bits
      - Content
-   * - ``timer_r``
+   * - ``timer_r`` (``igp_pwr_hs``)
      - 16
      - Cycles in the current waiting state, for the timeouts and the settle time
-   * - ``flush_r``
+   * - ``flush_r`` (``igp_pwr_hs``)
      - 2
-     - Cycles in ``P_WAIT_LOW`` until the acknowledge synchronizer is flushed
-   * - ``off_r``
+     - Cycles in ``H_WAIT_LOW`` until the acknowledge synchronizer is flushed
+   * - ``off_r`` (``igp_pwr_hs``)
      - 16
      - Off-time, reset by ``i_rst_n`` only
-   * - ``hold_r``
+   * - ``hold_r`` (``igp_puf_sram``)
      - 18
      - H while the request is high, then the rest of the dwell
-   * - ``age_r``
-     - 1
-     - Anti-aging enable of the running readout
-   * - ``cs_r``, ``we_r``, ``addr_r``
+   * - ``cs_r``, ``we_r``, ``addr_r`` (``igp_puf_sram``)
      - 1, 1, 8
      - PUF SRAM select, write enable and address
-   * - ``sample_addr_r``
+   * - ``sample_addr_r`` (``igp_puf_sram``)
      - 8
      - Address of the word whose read data are on ``i_puf_rdata``
-   * - ``raw_r``, ``wdata_r``
+   * - ``raw_r``, ``wdata_r`` (``igp_puf_seq``)
      - 32, 32
-     - Sampled word for the health tests and the shares, and its complement for the
-       write-back. Each is zero in every other cycle
+     - Word for the health tests and the shares, and the SRAM word's complement for
+       the write-back. Each is zero in every other cycle
+   * - ``sum_r`` (``igp_puf_ro``)
+     - 32 x 21
+     - The sums S of an RO enroll, one per pair
 
 Reads and writes
 ~~~~~~~~~~~~~~~~
@@ -384,7 +452,7 @@ Reads and writes
 A read of word k in cycle t returns its data in cycle t + 1. ``raw_r`` takes the word
 and, with anti-aging on, ``wdata_r`` takes its complement straight from
 ``i_puf_rdata``, so the write data are never rebuilt from the shares. Cycle t + 2 is
-the write of word k, and the sequencer issues no read for that cycle. A read is
+the write of word k, and the SRAM front end issues no read for that cycle. A read is
 issued only while the two-entry share buffer has room for its data, so reads and
 writes interleave singly or in pairs, depending on how fast the words are taken. In
 store mode a word is read and written every three cycles, and in an enroll the
@@ -392,51 +460,73 @@ enrollment engine sets the pace at about five cycles a word. Both stay well insi
 the specification's bound of 1,024 cycles from the first read to the last write,
 which an assertion checks.
 
-With anti-aging off no write is made, and ``P_READ`` drops the request in the cycle
-after the last read data are sampled.
+With anti-aging off no write is made, and the front end releases the request in the
+cycle after the last read data are sampled.
 
 Dwell
 ~~~~~
 
 One counter holds both H and the dwell. ``hold_r`` counts the cycles with the request
 high from the first one, so it holds H - 1 in the cycle of the last write. In that
-cycle it is loaded with H - 1 plus ``AGE_CTRL.dwell`` and the sequencer enters
-``P_DWELL``, where the counter counts down. The request falls in the cycle after the
+cycle it is loaded with H - 1 plus ``AGE_CTRL.dwell`` and the front end enters
+``S_DWELL``, where the counter counts down. The request falls in the cycle after the
 counter reaches zero, which is cycle W + H + dwell + 1. The 18 bits hold the largest
 H plus the largest dwell, and assertions check the specification's bounds on both.
+
+RO measurements
+~~~~~~~~~~~~~~~
+
+The RO front end samples the gate exponent at its start and times each run with a
+12-bit timer, so ``o_ro_run`` is high for exactly 2^e cycles. The stop wait and the
+gap before the next run use the same timer. The read data pass through a pipeline of
+registers: the port data, the two counts with their window checks, the difference
+(enroll only) and the new sum of the pair. The class of a finished sum is decided in
+``igp_puf_ro_class`` from the sum and the thresholds, shifted by 16 - e so that the
+compare is exact. A word is built in ``bits_r`` (with ``ties_r`` and ``cls_r`` in an
+enroll), the tie word is requested once the word is complete, and the finished word
+waits in ``out_word_r`` until the common part takes it. The measurement that would
+complete the next word does not start its reads while the build registers are still
+full, so a slow consumer stalls the front end and never loses a word.
+
+Each count is checked against the window as it arrives, and ``window_fail_r`` stays
+set until the next start. The class 0 count is compared with ``RO_CTRL.class0_max``
+once the last word has left, and the common part adds both flags to its own bias and
+stuck-word tests.
 
 Off-time
 ~~~~~~~~
 
 ``off_r`` counts the consecutive cycles in which the synchronized acknowledge and the
-request are both low, and restarts whenever either is high. It stops once it reaches
-``PWR_OFF``, so it does not toggle in idle. The request rises only from
-``P_WAIT_LOW`` with the counter at ``PWR_OFF``, the acknowledge low and ``flush_r`` at
-two. A normal power-down waits in ``P_OFF`` for the same counter, so the readout
-ends at the cycle that a count in ``P_OFF`` alone would give.
+request of its domain are both low, and restarts whenever either is high. It stops
+once it reaches ``PWR_OFF``, so it does not toggle in idle. The request rises only
+from ``H_WAIT_LOW`` with the counter at ``PWR_OFF``, the acknowledge low and
+``flush_r`` at two. A normal power-down waits in ``H_OFF`` for the same counter, so
+the readout ends at the cycle that a count in ``H_OFF`` alone would give. Each domain
+keeps its own counter.
 
 Only reset restarts the counter, and no clear does. A zeroize can drop the request in
 the middle of the write-back, when part of the array holds the complement, and the
 next power-up must still find the array discharged. Because the counter runs
-whatever the sequencer's state, every kind of power-down is covered: a normal end, a
+whatever the handshake's state, every kind of power-down is covered: a normal end, a
 falling-acknowledge timeout, a clear and a reset.
 
-In ``P_WAIT_LOW`` and ``P_OFF`` the timer counts only the cycles with the
+In ``H_WAIT_LOW`` and ``H_OFF`` the timer counts only the cycles with the
 acknowledge high, so a long off-time never times out. An acknowledge that stays high
-before a power-up fails the command after ``PWR_TIMEOUT`` cycles as before, and one
-that rises again in ``P_OFF`` without a request ends the readout with a power
-failure in the same way.
+before a power-up fails the command after ``PWR_TIMEOUT`` cycles, and one that rises
+again in ``H_OFF`` without a request ends the readout with a power failure in the
+same way.
 
 Clock request
 ~~~~~~~~~~~~~
 
 The off counter and the acknowledge synchronizer must keep running after the
 sequencer returns to idle, for example after a zeroize, a falling-acknowledge
-timeout or a reset. ``o_clk_req`` is high while the synchronized acknowledge is high
-or the off counter is below ``PWR_OFF``, and the top level adds it to the
-sequencer's wake terms. ``o_busy`` keeps its meaning, a readout in progress. Once the
-count is over the clock stops. The synchronizer can then hold a stale value, which
-is why the request waits for ``flush_r`` in ``P_WAIT_LOW``.
+timeout or a reset. Each handshake raises its clock request while its synchronized
+acknowledge is high or its off counter is below ``PWR_OFF``, and ``o_clk_req`` is
+the OR of the two, which the top level adds to the sequencer's wake terms.
+``o_busy`` keeps its meaning, a readout in progress. Once both counts are over the
+clock stops. A synchronizer can then hold a stale value, which is why the request
+waits for ``flush_r`` in ``H_WAIT_LOW``.
 
 Keccak unit
 -----------

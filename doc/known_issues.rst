@@ -13,9 +13,9 @@ Not built or not run yet
 * The kit's KLayout DRC deck has not been run in full on the merged layout (only its
   front-end tables, on an earlier layout), and its LVS not at all. DRC rests on the
   router's own check (``make pnr``).
-* Later work of the requirements that is not started: a ring-oscillator input, a
-  duplicated decoder, masking through the Keccak unit, generalized concatenated
-  codes and an attestation key pair. Anti-aging writes are built.
+* Later work of the requirements that is not started: a duplicated decoder,
+  masking through the Keccak unit, generalized concatenated codes and an
+  attestation key pair. Anti-aging writes and the ring-oscillator input are built.
 
 Limits of the design
 --------------------
@@ -46,8 +46,27 @@ Limits of the design
   that assumption. A macro that retains its contents longer needs software to raise
   ``PWR_OFF`` after every reset, and a readout that starts before that write is not
   covered.
-* ``ERR_FAULT`` sets no alert cause, so software sees a corrupted unit status only in
-  the result.
+* The RO front end holds the counts of a pair, their difference, the sums S, the
+  word being built and the finished word unmasked, beside the raw capture register.
+  Each is zero outside a readout, but its transitions expose the counts and the
+  response bits of an RO readout to a power or probing attacker. Only the class
+  bits are public.
+* An RO enroll holds r unmasked in the offset rows of the work RAM from its readout
+  until the majority pass, as the SRAM enroll holds its one-counts. A failed or
+  aborted RO enroll relies on the full work RAM wipe after its result or the
+  zeroize.
+* The RO class thresholds and the count window rest on the specification's
+  assumption about the array: frequencies in MHz against the 80 MHz clock, a mean
+  near 200 MHz and the noise and process variation of Section 3.2 of "Channel
+  Coding for Hardware-Intrinsic Security". An array that departs from it needs new
+  register values, and nothing in the block measures the array to check them.
+* A reconstruct uses the enrolled classes only, and not the soft value of its own
+  measurement (the count difference), because the AWGN sketch that would use it is
+  not in the part of the reference document that the design follows.
+* The class thresholds are derived from the noise alone and ignore the counters'
+  quantization. At the shortest gate the model's mean bit error at lambda = 0.0378
+  is 0.021, against 0.012 from the formula (``make py-reliability``). The
+  reliability target is still met with a wide margin.
 * The unit status codes are not spaced apart, so the fail-closed maps only catch a
   code outside a unit's set. One flipped bit turns ``UNIT_HEADER`` (4) or
   ``UNIT_POWER`` (1) into ``UNIT_OK``. Synthesis also merges bits 1 and 0 of the
