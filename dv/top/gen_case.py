@@ -15,6 +15,10 @@ from igp_model.health import health  # noqa: E402
 
 import gen_age  # noqa: E402
 import gen_age_abort  # noqa: E402
+import gen_ro  # noqa: E402
+import gen_ro_cover  # noqa: E402
+import gen_ro_top  # noqa: E402
+import gen_status_fault  # noqa: E402
 
 MASK64 = (1 << 64) - 1
 RECONSTRUCT_WORDS = 10
@@ -345,6 +349,7 @@ def case_window(case, args):
     case.set("win2.device", 0)
     case.set("win3.device", 1)
     case.set("win4.device", 0)
+    gen_ro_top.window_ro(case)
 
 
 # Zeroize points of the step sweeps: where the testbench writes ZEROIZE
@@ -474,6 +479,7 @@ def case_wipe(case, args):
     case.reconstruct("fail")
     case.flip(3, 11, name="fail.restore")
     case.reconstruct("after")
+    gen_ro_top.wipe_ro(case)
 
 
 def case_reset(case, args):
@@ -689,6 +695,11 @@ CASES = {
 }
 CASES.update(gen_age.CASES)
 CASES.update(gen_age_abort.CASES)
+CASES.update(gen_ro.CASES)
+CASES.update(gen_status_fault.CASES)
+CASES.update(gen_ro_top.CASES)
+CASES.update(gen_ro_cover.CASES)
+ENTROPY_WORDS.update(gen_ro_top.ENTROPY_WORDS)
 
 
 def main():

@@ -4,6 +4,7 @@ class igp_env;
   virtual igp_ctl_if ctl;
   igp_apb_driver apb;
   igp_puf_model puf;
+  igp_ro_model ro;
   igp_nvm_model nvm;
   igp_entropy_source ent;
   igp_engine engine[NUM_PORTS];
@@ -16,6 +17,12 @@ class igp_env;
   virtual igp_sl_if sl;
   int unsigned command_limit = 200000;
   localparam logic [11:0] AGE_CTRL_ADDR = 12'h050;
+  localparam logic [31:0] RO_CTRL_RESET = {3'h0, RO_CLASS0_MAX_RESET, 4'h0, RO_GATE_RESET, 7'h0,
+                                           RO_SOURCE_RESET};
+  localparam logic [31:0] RO_CTRL_FIELDS = 32'h1fff_0f01;
+
+  // RO_CTRL as the test last wrote it
+  logic [31:0] ro_ctrl = RO_CTRL_RESET;
 
   // Sideload arbitration reference: requests outstanding, the edge that first
   // sampled each, and the acknowledges to other ports during its wait
@@ -31,11 +38,13 @@ class igp_env;
   int unsigned sl_longest_wait = 0;
 
   function new(virtual igp_ctl_if ctl, virtual igp_apb_if apb_vif, virtual igp_ahb_if ahb_vif,
-               virtual igp_puf_if puf_vif, virtual igp_ent_if ent_vif, virtual igp_sl_if sl_vif);
+               virtual igp_puf_if puf_vif, virtual igp_ro_if ro_vif, virtual igp_ent_if ent_vif,
+               virtual igp_sl_if sl_vif);
     this.ctl = ctl;
     this.sl = sl_vif;
     apb = new(apb_vif, ctl);
     puf = new(puf_vif, ctl);
+    ro = new(ro_vif, ctl);
     nvm = new(ahb_vif, ctl, 64'h0bad_5eed_1234_5678);
     ent = new(ent_vif, ctl, 64'h0e47_0b1e_5eed_0001);
     foreach (engine[p]) engine[p] = new(sl_vif, ctl, p);
@@ -50,6 +59,7 @@ class igp_env;
     apb.idle();
     foreach (engine[p]) engine[p].idle();
     puf.run();
+    ro.run();
     fork
       ent.run();
       nvm.run();
@@ -66,6 +76,7 @@ class igp_env;
     end
     forever begin
       @(posedge ctl.clk);
+      if (ctl.rst_n !== 1'b1) ro_ctrl = RO_CTRL_RESET;
       if (ctl.irq === 1'b1 && irq_before !== 1'b1) irq_rise_cycle = ctl.cycle;
       irq_before = ctl.irq;
       check_sideload();
@@ -188,6 +199,8 @@ class igp_env;
     apb.write(REG_INTR_ENABLE, 32'h1 << INTR_RESULT);
     puf.settle = settle;
     puf.off = off;
+    ro.settle = settle;
+    ro.off = off;
   endtask
 
   // Write AGE_CTRL, returning PSLVERR. The SRAM model follows only an accepted write.
@@ -203,6 +216,30 @@ class igp_env;
       if (strobes[3]) kept[15:8] = value[31:24];
       puf.age_dwell = kept;
     end
+  endtask
+
+  // Write an RO register, returning PSLVERR. The RO model follows only an accepted
+  // RO_CTRL write, with the byte strobes applied.
+  task automatic write_ro(input logic [11:0] addr, input logic [31:0] value, output logic slverr,
+                          input logic [3:0] strobes = 4'hf);
+    logic [31:0] unused;
+    apb.access(1'b1, addr, value, strobes, 3'b001, unused, slverr);
+    if (slverr === 1'b0 && addr == REG_RO_CTRL) begin
+      for (int unsigned b = 0; b < 4; b++) if (strobes[b]) ro_ctrl[8*b+:8] = value[8*b+:8];
+      ro_ctrl &= RO_CTRL_FIELDS;
+      ro.gate = int'(ro_ctrl[11:8]);
+    end
+  endtask
+
+  // Select the response source and the gate exponent, class0_max unchanged
+  task automatic select_source(input bit ro_source, input int unsigned gate = RO_GATE_MIN);
+    logic slverr;
+    logic [31:0] value = ro_ctrl;
+    value[0] = ro_source;
+    value[11:8] = 4'(gate);
+    wait_idle();
+    write_ro(REG_RO_CTRL, value, slverr);
+    igp_check::equal($sformatf("PSLVERR of RO_CTRL %08h", value), slverr, 1'b0);
   endtask
 
   // Stage a label, eight words
@@ -290,6 +327,7 @@ class igp_env;
   // Select a device and place the PRNG and entropy stream for the next command
   task use_readout(string name);
     puf.seed(exp.get({name, ".seed"}));
+    ro.seed(exp.get({name, ".seed"}));
     ent.seek(exp.get_int({name, ".entropy_at"}));
   endtask
 

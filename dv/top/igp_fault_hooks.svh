@@ -86,6 +86,10 @@
   always @(negedge clk) begin
     fault.secret_set = secret_groups_set();
     fault.kdf_last_lane = kdf_last_lane_taken();
+    fault.keccak_mode = u_dut.u_keccak.mode_r;
+    fault.keccak_lane = (u_dut.u_keccak.i_lane_valid === 1'b1) &&
+        (u_dut.u_keccak.o_lane_ready === 1'b1);
+    fault.raw_word = u_dut.u_puf_seq.raw_r;
     if (fault.secret_watch === 1'b1) fault.secret_rows_set = secret_rows_set();
   end
 

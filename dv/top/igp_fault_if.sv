@@ -25,6 +25,13 @@ interface igp_fault_if (
   logic        secret_watch;
   int unsigned secret_rows_set;
 
+  // Keccak unit mode, and a lane taken at the next edge, to time the status forces
+  logic [1:0]  keccak_mode;
+  logic        keccak_lane;
+
+  // PUF raw capture register, which holds each readout word for one cycle
+  logic [31:0] raw_word;
+
   // Set while the fatal alert is expected
   logic        fatal_allowed;
 
@@ -41,6 +48,9 @@ interface igp_fault_if (
     kdf_last_lane = 1'b0;
     secret_watch = 1'b0;
     secret_rows_set = 0;
+    keccak_mode = '0;
+    keccak_lane = 1'b0;
+    raw_word = '0;
     fatal_allowed = 1'b0;
   end
 endinterface

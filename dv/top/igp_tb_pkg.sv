@@ -17,6 +17,7 @@ package igp_tb_pkg;
   `include "igp_tb_util.svh"
   `include "igp_apb_driver.svh"
   `include "igp_puf_model.svh"
+  `include "igp_ro_model.svh"
   `include "igp_nvm_model.svh"
   `include "igp_entropy_source.svh"
   `include "igp_engine.svh"

@@ -74,6 +74,11 @@ class igp_top_test;
       "age": test_age();
       "age_abort": test_age_abort();
       "status_fault": test_status_fault();
+      "ro_agree": test_ro_agree();
+      "ro": test_ro();
+      "ro_health": test_ro_health();
+      "ro_abort": test_ro_abort();
+      "ro_cover": test_ro_cover();
       default: $fatal(1, "unknown test %s", name);
     endcase
     $display("sideload: %0d acknowledges checked, %0d of them lone, longest wait %0d others",
@@ -471,8 +476,42 @@ class igp_top_test;
       lengths.push_back(length);
       if (exp.has({name, ".flip.word"})) run_step_flip({name, ".flip"});
     end
+    window_ro_runs(lengths);
     apb.write(REG_ALERT_CLEAR, 32'hf);
     check_windows("window", lengths);
+  endtask
+
+  // RO reconstructs against an RO record have the window of the SRAM ones: two
+  // that pass, one with a flipped offset bit and one of another device
+  task automatic window_ro_runs(ref int unsigned lengths[$]);
+    int unsigned runs = exp.get_int("ro_runs");
+    int unsigned device = 0;
+    env.command_limit = RO_COMMAND_LIMIT;
+    fork
+      watch_ro();
+    join_none
+    use_ro_device(device);
+    load_record("ronvm");
+    env.select_source(1'b1, exp.get_int("rwin0.gate"));
+    for (int unsigned i = 0; i < runs; i++) begin
+      string name = $sformatf("rwin%0d", i);
+      int unsigned first = env.nvm.log.size();
+      int unsigned length;
+      if (exp.get_int({name, ".device"}) != device) begin
+        device = exp.get_int({name, ".device"});
+        use_ro_device(device);
+      end
+      if (exp.has({name, ".flip.word"})) run_step_flip({name, ".flip"});
+      ro_command(name, OP_RECONSTRUCT);
+      length = window_length(name, first);
+      env.nvm.check_record_bursts(name, env.nvm_base, 1'b0, first, 0);
+      igp_check::require({name, ": no entropy word inside the window"},
+                         env.ent.last_cycle < env.nvm.last_read_cycle);
+      $display("[%0d] %s: RO device %0d, status %02h, window %0d cycles", ctl.cycle, name, device,
+               exp.get({name, ".status"}), length);
+      lengths.push_back(length);
+      if (exp.has({name, ".flip.word"})) run_step_flip({name, ".flip"});
+    end
   endtask
 
   // Cycles from the edge at which an APB read starts to the cycle whose register
@@ -924,8 +963,10 @@ class igp_top_test;
   int wipe_first_write;
   logic [7:0] wipe_regs_seen;
   logic wipe_rdata_at_bound;
+  int unsigned wipe_ro_active;
 
-  // Enroll, reconstruct with a pass, then with a wrong tag, each wiped in time
+  // Enroll, reconstruct with a pass, then with a wrong tag, and an RO enroll and
+  // reconstruct, each wiped in time
   task test_wipe();
     start_device(0);
     wipe_command("enroll", OP_ENROLL);
@@ -934,10 +975,20 @@ class igp_top_test;
     wipe_command("fail", OP_RECONSTRUCT);
     run_step_flip("fail.restore");
     do_reconstruct("after");
+
+    // The same for an RO enroll and an RO reconstruct
+    env.command_limit = RO_COMMAND_LIMIT;
+    fork
+      watch_ro();
+    join_none
+    use_ro_device(0);
+    env.select_source(1'b1, exp.get_int("roenroll.gate"));
+    wipe_command("roenroll", OP_ENROLL, 1'b1);
+    wipe_command("rorecon", OP_RECONSTRUCT, 1'b1);
   endtask
 
   // Run one command while every cycle of its response wipe is recorded, then check it
-  task automatic wipe_command(string name, logic [3:0] opcode);
+  task automatic wipe_command(string name, logic [3:0] opcode, bit ro_source = 1'b0);
     bit enroll = opcode == OP_ENROLL;
     int unsigned regs_bound = enroll ? WIPE_REGS_ENROLL : WIPE_REGS_RECONSTRUCT;
     int unsigned rows_bound = enroll ? WIPE_ROWS_ENROLL : WIPE_ROWS_RECONSTRUCT;
@@ -946,7 +997,8 @@ class igp_top_test;
     fork
       watch_response_wipe(rdata_bound);
       begin
-        if (enroll) do_enroll(name);
+        if (ro_source) ro_command(name, opcode);
+        else if (enroll) do_enroll(name);
         else do_reconstruct(name);
         watch_on = 1'b0;
       end
@@ -963,6 +1015,8 @@ class igp_top_test;
                                  name, wipe_rows_last), wipe_rows_last < int'(rows_bound));
     igp_check::equal($sformatf("%s: read data register %0d cycles after the last lane", name,
                                rdata_bound), wipe_rdata_at_bound, 1'b0);
+    igp_check::equal({name, ": cycles with an RO port output set after the last lane"},
+                     wipe_ro_active, 0);
     if (enroll) begin
       $display("[%0d] %s: first NVM write %0d cycles after the last response lane", ctl.cycle,
                name, wipe_first_write);
@@ -982,6 +1036,7 @@ class igp_top_test;
     wipe_first_write = -1;
     wipe_regs_seen = '0;
     wipe_rdata_at_bound = 1'bx;
+    wipe_ro_active = 0;
     while (watch_on) begin
       @(posedge ctl.clk);
       if (wipe_lanes > 0) begin
@@ -994,6 +1049,9 @@ class igp_top_test;
         end
         if (offset > 0 && fault.secret_rows_set != 0) wipe_rows_last = offset;
         if (offset == int'(rdata_bound)) wipe_rdata_at_bound = fault.secret_set[SECRET_RDATA_BIT];
+        if (env.ro.vif.pwr_req !== 1'b0 || env.ro.vif.run !== 1'b0 || env.ro.vif.cs !== 1'b0 ||
+            env.ro.vif.group !== '0 || env.ro.vif.pair !== '0)
+          wipe_ro_active++;
         if (wipe_first_write < 0 && env.nvm.vif.htrans === HTRANS_NONSEQ &&
             env.nvm.vif.hwrite === 1'b1)
           wipe_first_write = offset;
@@ -1668,4 +1726,16 @@ class igp_top_test;
   // Anti-aging tests
   `include "igp_age_test.svh"
   `include "igp_age_abort_test.svh"
+
+  // Ring-oscillator tests
+  `include "igp_ro_test.svh"
+
+  // Unit status faults
+  `include "igp_status_fault_test.svh"
+
+  // RO agreement with the model
+  `include "igp_ro_agree_test.svh"
+
+  // RO abort points and readout failures
+  `include "igp_ro_cover_test.svh"
 endclass

@@ -2,6 +2,7 @@
 dv/top/igp_apb_if.sv
 dv/top/igp_ahb_if.sv
 dv/top/igp_puf_if.sv
+dv/top/igp_ro_if.sv
 dv/top/igp_ent_if.sv
 dv/top/igp_sl_if.sv
 dv/top/igp_ctl_if.sv

@@ -16,6 +16,7 @@ module tb_igp_top;
   igp_apb_if apb (.clk(clk));
   igp_ahb_if ahb (.clk(clk));
   igp_puf_if puf (.clk(clk));
+  igp_ro_if ro (.clk(clk));
   igp_ent_if ent (.clk(clk));
   igp_sl_if sl (.clk(clk));
 
@@ -66,6 +67,13 @@ module tb_igp_top;
       .i_puf_rdata  (puf.rdata),
       .o_puf_pwr_req(puf.pwr_req),
       .i_puf_pwr_ack(puf.pwr_ack),
+      .o_ro_pwr_req (ro.pwr_req),
+      .i_ro_pwr_ack (ro.pwr_ack),
+      .o_ro_group   (ro.group),
+      .o_ro_run     (ro.run),
+      .o_ro_cs      (ro.cs),
+      .o_ro_pair    (ro.pair),
+      .i_ro_rdata   (ro.rdata),
       .o_ent_req    (ent.req),
       .i_ent_ack    (ent.ack),
       .i_ent_data   (ent.data),
@@ -88,7 +96,7 @@ module tb_igp_top;
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test=NAME given");
-    env = new(ctl, apb, ahb, puf, ent, sl);
+    env = new(ctl, apb, ahb, puf, ro, ent, sl);
     test = new(env);
     test.fault = fault;
     env.start();
@@ -186,6 +194,27 @@ module tb_igp_top;
   assert property (@(posedge clk) disable iff (!started) $rose(puf.pwr_req) |-> !puf.pwr_ack);
   a_puf_ack_with_request :
   assert property (@(posedge clk) disable iff (!started) $rose(puf.pwr_ack) |-> puf.pwr_req);
+
+  // Ring-oscillator array and power switch
+  a_ro_reset :
+  assert property (@(posedge clk) disable iff (!started)
+    $past(!ctl.rst_n) |-> !ro.pwr_req && !ro.run && !ro.cs && ro.group == '0 && ro.pair == '0);
+  a_ro_run_cs :
+  assert property (@(posedge clk) disable iff (!started) !(ro.run && ro.cs));
+  a_ro_cs_powered :
+  assert property (@(posedge clk) disable iff (!started) ro.cs |-> ro.pwr_req && ro.pwr_ack);
+  a_ro_run_powered :
+  assert property (@(posedge clk) disable iff (!started) ro.run |-> ro.pwr_req && ro.pwr_ack);
+  a_ro_group_range :
+  assert property (@(posedge clk) disable iff (!started) ro.group < 8'(RO_GROUPS));
+  a_ro_idle_zero :
+  assert property (@(posedge clk) disable iff (!started) !ro.pwr_req |-> !ro.run && !ro.cs);
+  a_ro_request_after_off :
+  assert property (@(posedge clk) disable iff (!started) $rose(ro.pwr_req) |-> !ro.pwr_ack);
+  a_ro_ack_with_request :
+  assert property (@(posedge clk) disable iff (!started) $rose(ro.pwr_ack) |-> ro.pwr_req);
+  a_ro_one_domain :
+  assert property (@(posedge clk) disable iff (!started) !(ro.pwr_req && puf.pwr_req));
 
   // Entropy
   a_ent_reset :

@@ -24,12 +24,12 @@ $(eval $(call top_test,flip,200000))
 $(eval $(call top_test,health,300000))
 $(eval $(call top_test,power,200000))
 $(eval $(call top_test,bus,200000))
-$(eval $(call top_test,window,200000))
+$(eval $(call top_test,window,1200000))
 $(eval $(call top_test,zeroize,400000))
 # Anti-aging holds each readout's request for 2H + dwell cycles and the off-time
 # is back at 256 cycles, so the zeroize sweep runs for about 1,020,000 cycles
 $(eval $(call top_test,zeroize_steps,1200000))
-$(eval $(call top_test,wipe,200000))
+$(eval $(call top_test,wipe,5000000))
 $(eval $(call top_test,reset,300000))
 $(eval $(call top_test,policy,200000))
 $(eval $(call top_test,agree,12000000,--count 500 --drift 250,+count=750))
@@ -37,7 +37,33 @@ $(eval $(call top_test,backtoback,200000))
 $(eval $(call top_test,fault,400000))
 $(eval $(call top_test,age,900000))
 $(eval $(call top_test,age_abort,900000))
-$(eval $(call top_test,status_fault,300000))
+$(eval $(call top_test,status_fault,400000))
+# An RO enroll at gate exponent 10 measures 2,816 gates of 1,024 cycles, about
+# 3,000,000 cycles. top_ro runs one with ten reconstructs (two of them at gates 11
+# and 12) in 5,274,000 cycles, top_ro_health four failing enrolls in about 12,000,000 and
+# top_ro_abort six reconstructs and five aborts in 1,672,000.
+$(eval $(call top_test,ro,7000000))
+$(eval $(call top_test,ro_health,15000000))
+$(eval $(call top_test,ro_abort,2500000))
+# top_ro_cover aborts three reconstructs and two enrolls in the stop wait, the count
+# reads and the gap between measurements, and runs three failing reconstructs, each
+# followed by one that passes, in about 2,300,000 cycles
+$(eval $(call top_test,ro_cover,3500000))
 
-.PHONY: agree
+# RO agreement: one device at each noise level in CI, the other 28 with make ro-agree
+$(eval $(call top_test,ro_agree,15000000))
+top_ro_agree_rest_TOP    := tb_igp_top
+top_ro_agree_rest_FLIST  := $(TOP_FLIST)
+top_ro_agree_rest_GEN    := $(PYTHON) dv/top/gen_case.py --test ro_agree_rest --seed 1 --out $(BUILD)/top_ro_agree_rest
+top_ro_agree_rest_ARGS   := +test=ro_agree $(TOP_FILES) +watchdog=300000000
+top_ro_agree_rest_SEED   := 1
+top_ro_agree_rest_VSHARE := top
+
+.PHONY: agree ro-agree
 agree: run-top_agree
+
+# The rest of the RO agreement run, in Verilator only
+ro-agree:
+	@$(MAKE) --no-print-directory gen-top_ro_agree_rest
+	@$(MAKE) --no-print-directory vshare-top
+	@$(MAKE) --no-print-directory vlt-top_ro_agree_rest

@@ -1,0 +1,130 @@
+// RO agreement test
+
+  // Model outcomes of a response: first passing trial 0 to 3, a wrong decode that
+  // fails its tag, and a failed health test
+  localparam int unsigned AGREE_FAILED = GMD_TRIALS;
+  localparam int unsigned AGREE_HEALTH = GMD_TRIALS + 1;
+  localparam int unsigned AGREE_OUTCOMES = GMD_TRIALS + 2;
+  localparam int unsigned AGREE_SHOWN = 8;
+
+  // Words of the raw capture register, collected while raw_collect is set
+  bit raw_collect = 1'b0;
+  logic [31:0] raw_words[$];
+
+  task automatic collect_raw_words();
+    forever begin
+      @(posedge ctl.clk);
+      if (raw_collect && fault.raw_word !== '0) raw_words.push_back(fault.raw_word);
+    end
+  endtask
+
+  // Write the five RO registers of a device and read them back
+  task automatic write_ro_registers(string name);
+    logic slverr;
+    env.wait_idle();
+    for (int unsigned r = 0; r < 5; r++) begin
+      env.write_ro(RO_ADDR[r], exp.get({name, ".", RO_REG_NAME[r]}), slverr);
+      igp_check::equal($sformatf("%s: PSLVERR of RO register %s", name, RO_REG_NAME[r]), slverr,
+                       1'b0);
+    end
+    check_ro_registers(name, name);
+  endtask
+
+  // Compare the words the readout passed through the raw capture register with the
+  // model's compare words. A zero word never shows in the register, so it is left
+  // out of both lists.
+  task automatic check_raw_words(string name, ref logic [31:0] expected_words[$],
+                                 input int unsigned first, output int unsigned wrong);
+    logic [31:0] expected[$];
+    wrong = 0;
+    for (int unsigned g = 0; g < RO_GROUPS; g++)
+      if (expected_words[first+g] != '0) expected.push_back(expected_words[first+g]);
+    igp_check::equal({name, ": words in the raw capture register"}, raw_words.size(),
+                     expected.size());
+    foreach (expected[i]) begin
+      if (i >= raw_words.size() || raw_words[i] !== expected[i]) begin
+        if (wrong < AGREE_SHOWN)
+          $display("%s: word %0d expected %08h seen %08h", name, i, expected[i],
+                   i < raw_words.size() ? raw_words[i] : 32'hx);
+        wrong++;
+      end
+    end
+    igp_check::equal({name, ": reconstruct words differing from the model"}, wrong, 0);
+  endtask
+
+  // Enroll every device once, reconstruct it many times, and compare each result
+  // with the model: status, record, words, vault and keys
+
+  task test_ro_agree();
+    int unsigned devices = exp.get_int("devices");
+    int unsigned responses = exp.get_int("responses");
+    logic [31:0] expected_words[$];
+    int unsigned lengths[$];
+    int unsigned outcomes[2][AGREE_OUTCOMES];
+    int unsigned counted[2];
+    int unsigned words_checked = 0;
+    int unsigned words_wrong = 0;
+    int unsigned start_cycle;
+    env.command_limit = RO_COMMAND_LIMIT;
+    igp_read_words("rowords.hex", expected_words);
+    igp_check::equal("ro_agree: model words", expected_words.size(), responses * RO_GROUPS);
+    fork
+      watch_ro();
+      collect_raw_words();
+    join_none
+    env.wait_wipe();
+    ro_timing(PWR_OFF_RESET);
+    set_base(RO_BASE);
+    foreach (counted[s]) begin
+      counted[s] = 0;
+      foreach (outcomes[s][o]) outcomes[s][o] = 0;
+    end
+
+    for (int unsigned d = 0; d < devices; d++) begin
+      string name = $sformatf("d%0d", d);
+      int unsigned stressed = exp.get_int({name, ".stressed"});
+      start_cycle = ctl.cycle;
+      use_ro_device(d);
+      write_ro_registers(name);
+      ro_command({name, ".enroll"}, OP_ENROLL);
+
+      for (int unsigned r = 0; r < exp.get_int({name, ".responses"}); r++) begin
+        string run = $sformatf("%s.r%0d", name, r);
+        logic [7:0] status = exp.get({run, ".status"});
+        int unsigned first = env.nvm.log.size();
+        int unsigned wrong;
+        int unsigned outcome;
+        raw_words.delete();
+        raw_collect = 1'b1;
+        ro_command(run, OP_RECONSTRUCT);
+        raw_collect = 1'b0;
+        check_raw_words(run, expected_words, exp.get_int({run, ".words_at"}), wrong);
+        words_checked += RO_GROUPS;
+        words_wrong += wrong;
+        if (exp.has({run, ".trial"})) lengths.push_back(window_length(run, first));
+        do_derive({run, ".derive"});
+        do_sideload({run, ".sideload"});
+
+        // Tally the model's outcome, which the status check holds the RTL to
+        if (status == ST_OK) outcome = exp.get_int({run, ".trial"});
+        else if (status == ST_ERR_HEALTH) outcome = AGREE_HEALTH;
+        else outcome = AGREE_FAILED;
+        outcomes[stressed][outcome]++;
+        counted[stressed]++;
+      end
+      $display("[%0d] ro_agree: device %0d of %0d (%s) done in %0d cycles, %0d windows so far",
+               ctl.cycle, d + 1, devices, stressed ? "stressed" : "nominal",
+               ctl.cycle - start_cycle, lengths.size());
+    end
+
+    // Counts of the run
+    $display("ro_agree: %0d devices enrolled, %0d responses, %0d words compared, %0d differ",
+             devices, counted[0] + counted[1], words_checked, words_wrong);
+    igp_check::equal("ro_agree: responses run", counted[0] + counted[1], responses);
+    for (int unsigned s = 0; s < 2; s++)
+      $display("ro_agree: %s: %0d responses, passed at trial 0 to 3: %0d %0d %0d %0d, tag failed: %0d, health failed: %0d",
+               s ? "lambda 0.8273" : "lambda 0.0378", counted[s], outcomes[s][0], outcomes[s][1],
+               outcomes[s][2], outcomes[s][3], outcomes[s][AGREE_FAILED],
+               outcomes[s][AGREE_HEALTH]);
+    check_windows("ro_agree", lengths);
+  endtask
