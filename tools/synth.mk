@@ -50,7 +50,7 @@ endef
 # Full design with the work RAM macro and the library clock gates. Reset alone may reach
 # an output port, and only the APB ready and error.
 synth:
-	$(call SYN_FLOW,synth,igp_top,rtl/igp_sg13g2.f,syn/igp_top.sdc,u_rm_dec.u_top_two,,\
+	$(call SYN_FLOW,synth,igp_top,rtl/igp_sg13g2.f,syn/igp_top.sdc,u_rm_dec.u_top_two u_puf_seq.u_ro,,\
 	  --clock-gates $(SYN_NUM_CG) --port-path i_rst_n:o_pready --port-path i_rst_n:o_pslverr)
 
 # RM decoder alone, for the top-two tracker
