@@ -557,8 +557,8 @@ The readout runs to its end whatever the data, so a failing readout takes as lon
 as a passing one and an enroll draws all its tie words. A failure then ends the
 command with ``ERR_HEALTH`` and the recoverable cause ``health``, and the readout is
 wiped. An array whose oscillators all run at one frequency gives words of noise
-that pass the bias test, but most bits are class 0 (about 60% at e = 12), so the class 0 limit
-fails its enroll.
+that pass the bias test, but most bits are class 0 (about 60% at e = 12), so the
+class 0 limit fails its enroll.
 
 The counts, their differences, the sums S and the compare results are held
 unmasked inside the front end, beside the raw capture register, as the known issues
