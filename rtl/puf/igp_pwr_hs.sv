@@ -266,12 +266,12 @@ module igp_pwr_hs #(
     end
   end
 
-  // A clear drops the request at once, and so does reset
+  // A clear drops the request at once and leaves no failure behind, and so does reset
   a_clear_drops :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |=> !o_pwr_req);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |=> !o_pwr_req && !o_fail);
 
   a_reset_drops :
-  assert property (@(posedge i_clk) !i_rst_n |=> !o_pwr_req);
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_pwr_req && !o_fail);
 
   // The request rises only after the acknowledge was low, and the powered phase
   // starts only after the acknowledge rose
