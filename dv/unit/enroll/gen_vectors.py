@@ -7,7 +7,7 @@ import sys
 
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "..", "model"))
 
-from igp_model import block, record, rm, rs, sram  # noqa: E402
+from igp_model import block, record, rm, ro, rs, sram  # noqa: E402
 from igp_model.health import health  # noqa: E402
 
 READOUTS = 16
@@ -19,6 +19,9 @@ MSG_WORDS = 8
 SEED_WORDS = 2
 RAM_ROWS = 512
 LANE_BITS = 64
+RO_GATE = 10
+RO_DEAD_GROUP = 97
+RO_DEAD_PAIR = 13
 
 
 def bits_to_int(bits):
@@ -74,7 +77,33 @@ def sram_vectors(args):
     write_hex(os.path.join(args.out, "record.hex"), rows[RECORD_FIRST_ROW:], 16)
     write_hex(os.path.join(args.out, "lanes.hex"), lanes, 16)
     write_hex(os.path.join(args.out, "status.hex"), verdicts, 2)
+    seq_ro_vectors(args)
     print(f"gen: wrote vectors to {args.out}")
+
+
+def seq_ro_vectors(args):
+    """RO reconstruct readouts through the sequencer: a sound array and one dead oscillator."""
+    device = ro.make_device(args.seed)
+    dead = ro.with_dead(device, [ro.oscillator(RO_DEAD_GROUP, RO_DEAD_PAIR, 0)])
+    config = dict(ro.DEFAULTS, gate=RO_GATE)
+    state = (args.seed << 32) | 0x5EED
+    counts, words, verdicts = [], [], []
+    for name, array in (("sound", device), ("dead", dead)):
+        readout, state = ro.reconstruct_counts(array, ro.sigma_fixed(), state, gate=RO_GATE)
+        outcome = ro.reconstruct_front_end(readout, config)
+        print(f"gen: RO {name} readout: window {outcome['window']}, ones {outcome['ones']}, "
+              f"stuck {outcome['stuck']}, passed {outcome['passed']}")
+        a, b = ro.pairs(readout)
+        counts.extend(int(b[g][p]) << 16 | int(a[g][p])
+                      for g in range(ro.GROUPS) for p in range(ro.PAIRS))
+        words.extend(outcome["words"])
+        verdicts.append(0 if outcome["passed"] else 2)
+    if verdicts != [0, 2]:
+        sys.exit(f"gen: RO readout verdicts {verdicts}, expected one pass and one fail")
+
+    write_hex(os.path.join(args.out, "seq_ro_counts.hex"), counts, 8)
+    write_hex(os.path.join(args.out, "seq_ro_words.hex"), words, 8)
+    write_hex(os.path.join(args.out, "seq_ro_status.hex"), verdicts, 2)
 
 
 def symbol_rows(words):

@@ -3,7 +3,7 @@
 module tb_igp_enroll;
   import igp_pkg::*;
 
-  localparam int unsigned WATCHDOG_CYCLES = 400000;
+  localparam int unsigned WATCHDOG_CYCLES = 1000000;
   localparam int unsigned EXTRA_READOUTS = 3;
   localparam int unsigned ALL_READOUTS = READOUTS + EXTRA_READOUTS;
   localparam int unsigned ENT_WORDS = SEED_WORDS + PUF_WORDS;
@@ -16,6 +16,9 @@ module tb_igp_enroll;
   localparam int unsigned RESET_CYCLES = 3;
   localparam int unsigned OFF_CYCLES = 16;
   localparam int unsigned LONG_OFF_CYCLES = 1200;
+  localparam int unsigned RO_READOUTS = 2;
+  localparam int unsigned RO_READS = RO_GROUPS * RO_PAIRS;
+  localparam logic [RO_GATE_W-1:0] RO_GATE = RO_GATE_W'(RO_GATE_MIN);
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -50,6 +53,15 @@ module tb_igp_enroll;
   logic recov_power;
   logic recov_health;
   logic puf_fsm_err;
+
+  // RO array port
+  logic ro_pwr_req;
+  logic ro_pwr_ack = 1'b0;
+  logic [RO_GROUP_W-1:0] ro_group;
+  logic ro_run;
+  logic ro_cs;
+  logic [RO_PAIR_W-1:0] ro_pair;
+  logic [RO_DATA_W-1:0] ro_rdata = '0;
 
   // Entropy port
   logic ent_req;
@@ -100,6 +112,9 @@ module tb_igp_enroll;
   logic [WRAM_DATA_W-1:0] record_mem[RECORD_SYM_ROWS];
   logic [LANE_W-1:0] lane_mem[LANES];
   logic [7:0] status_mem[EXTRA_READOUTS];
+  logic [RO_DATA_W-1:0] ro_count_mem[RO_READOUTS*RO_READS];
+  logic [PUF_WORD_W-1:0] ro_word_mem[RO_READOUTS*PUF_WORDS];
+  logic [7:0] ro_status_mem[RO_READOUTS];
 
   int unsigned cycle = 0;
   int unsigned checks = 0;
@@ -117,6 +132,10 @@ module tb_igp_enroll;
   logic switch_stuck = 1'b0;
   logic switch_bounce = 1'b0;
   int unsigned req_rises = 0;
+  bit ro_on = 1'b0;
+  int unsigned ro_sel = 0;
+  int unsigned ro_reads = 0;
+  int unsigned ro_timer = 0;
 
   // Anti-aging options, and what the SRAM stub saw since the last power-up
   bit age_on = 1'b1;
@@ -185,13 +204,13 @@ module tb_igp_enroll;
       .i_puf_rdata   (puf_rdata),
       .o_puf_pwr_req (pwr_req),
       .i_puf_pwr_ack (pwr_ack),
-      .o_ro_pwr_req  (),
-      .i_ro_pwr_ack  (1'b0),
-      .o_ro_group    (),
-      .o_ro_run      (),
-      .o_ro_cs       (),
-      .o_ro_pair     (),
-      .i_ro_rdata    ('0),
+      .o_ro_pwr_req  (ro_pwr_req),
+      .i_ro_pwr_ack  (ro_pwr_ack),
+      .o_ro_group    (ro_group),
+      .o_ro_run      (ro_run),
+      .o_ro_cs       (ro_cs),
+      .o_ro_pair     (ro_pair),
+      .i_ro_rdata    (ro_rdata),
       .o_recov_power (recov_power),
       .o_recov_health(recov_health),
       .o_fsm_err     (puf_fsm_err)
@@ -290,6 +309,14 @@ module tb_igp_enroll;
     cfg.health_stuck = HEALTH_STUCK_RESET;
     cfg.age_enable = age_on;
     cfg.age_dwell = 16'(dwell);
+    cfg.ro_source = ro_on;
+    cfg.ro_gate = RO_GATE;
+    cfg.ro_class0_max = RO_CLASS0_MAX_RESET;
+    cfg.ro_t1 = RO_T1_RESET;
+    cfg.ro_t2 = RO_T2_RESET;
+    cfg.ro_t3 = RO_T3_RESET;
+    cfg.ro_window_min = RO_WINDOW_MIN_RESET;
+    cfg.ro_window_max = RO_WINDOW_MAX_RESET;
   end
 
   // Watchdog
@@ -389,6 +416,39 @@ module tb_igp_enroll;
     if (rst_n && !(puf_cs && puf_we) && (puf_we || (puf_wdata !== '0))) begin
       $error("write enable %b or data %h without a write", puf_we, puf_wdata);
       monitor_errors <= monitor_errors + 1;
+    end
+  end
+
+  // Return the counts of the pair read in the cycle after the read, from the model's
+  // readout of the selected case. A read without power is an error.
+  always @(posedge clk) begin
+    ro_rdata <= {~cycle[15:0], cycle[15:0]};
+    if (rst_n && ro_cs) begin
+      if (!ro_pwr_req || !ro_pwr_ack || (ro_group >= RO_GROUPS)) begin
+        $error("RO read of group %0d pair %0d without power or beyond the array", ro_group,
+               ro_pair);
+        monitor_errors <= monitor_errors + 1;
+      end else begin
+        ro_rdata <= ro_count_mem[ro_sel*RO_READS+ro_group*RO_PAIRS+ro_pair];
+      end
+      ro_reads <= ro_reads + 1;
+    end
+  end
+
+  // Follow the RO request with the acknowledge after a few cycles
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ro_pwr_ack <= 1'b0;
+      ro_timer   <= 0;
+    end else if (ro_pwr_req != ro_pwr_ack) begin
+      if (ro_timer >= ack_delay) begin
+        ro_pwr_ack <= ro_pwr_req;
+        ro_timer   <= 0;
+      end else begin
+        ro_timer <= ro_timer + 1;
+      end
+    end else begin
+      ro_timer <= 0;
     end
   end
 
@@ -595,6 +655,9 @@ module tb_igp_enroll;
     $readmemh("record.hex", record_mem);
     $readmemh("lanes.hex", lane_mem);
     $readmemh("status.hex", status_mem);
+    $readmemh("seq_ro_counts.hex", ro_count_mem);
+    $readmemh("seq_ro_words.hex", ro_word_mem);
+    $readmemh("seq_ro_status.hex", ro_status_mem);
 
     repeat (4) @(posedge clk);
     @(negedge clk);
@@ -812,6 +875,50 @@ module tb_igp_enroll;
     check(masked_words > PUF_WORDS - 4, $sformatf("zero seed: only %0d words masked",
                                                   masked_words));
     $display("zero seed: %0d words masked", masked_words);
+
+    // Run two RO reconstructs. The shares of a sound array recombine to the model's
+    // compare words, and a dead oscillator fails the count window.
+    for (int unsigned c = 0; c < RO_READOUTS; c++) begin
+      int unsigned health_before;
+      int unsigned reads_before;
+      health_before = recov_health_count;
+      reads_before = ro_reads;
+      rises_before = req_rises;
+      ro_sel = c;
+      ro_on = 1'b1;
+      readout(STORE_CASE, 1'b1, 1'b0, 1'b0, status);
+      @(negedge clk);
+      ro_on = 1'b0;
+      check(status == unit_status_e'(ro_status_mem[c]), $sformatf(
+            "RO case %0d: status %0d, expected %0d", c, status, ro_status_mem[c]));
+      check(recov_health_count ==
+                health_before + ((ro_status_mem[c] == 8'(UNIT_HEALTH)) ? 1 : 0),
+            $sformatf("RO case %0d: health alert count", c));
+      check(ro_reads - reads_before == RO_READS, $sformatf(
+            "RO case %0d: %0d reads", c, ro_reads - reads_before));
+      check(req_rises == rises_before, $sformatf("RO case %0d: SRAM request raised", c));
+      check(!ro_pwr_req, $sformatf("RO case %0d: RO request held after done", c));
+      if (ro_status_mem[c] == 8'(UNIT_OK)) begin
+        masked_words = 0;
+        for (int unsigned w = 0; w < PUF_WORDS; w++) begin
+          read_row(SHARE_A_ROW0 + w / 2, row_a);
+          read_row(SHARE_B_ROW0 + w / 2, row);
+          share_a = row_a[PUF_WORD_W*(w%2)+:PUF_WORD_W];
+          share_b = row[PUF_WORD_W*(w%2)+:PUF_WORD_W];
+          raw = ro_word_mem[c*PUF_WORDS+w];
+          check((share_a ^ share_b) === raw, $sformatf(
+                "RO case %0d, word %0d: shares %h %h, compare word %h", c, w, share_a, share_b,
+                raw));
+          if (share_a != raw) begin
+            masked_words++;
+          end
+        end
+        check(masked_words > PUF_WORDS - 4, $sformatf("RO case %0d: only %0d words masked", c,
+                                                      masked_words));
+      end
+      $display("RO case %0d: status %0d, %0d reads, cycle %0d", c, status,
+               ro_reads - reads_before, cycle);
+    end
 
     // Reset in the middle of the readout stops every access from the first reset cycle.
     // The first request after reset waits for an off-time longer than the wipe.
