@@ -110,7 +110,7 @@ clean:
 # Deliberate test bugs: each enabled row of dv/mutants/table.csv must be caught by its test
 .PHONY: mutants mutants-all
 mutants:
-	@$(PYTHON) dv/mutants/run.py --python $(PYTHON)
+	@$(PYTHON) dv/mutants/run.py --python $(PYTHON) --build $(BUILD)/mutants
 
 mutants-all:
-	@$(PYTHON) dv/mutants/run.py --python $(PYTHON) --all
+	@$(PYTHON) dv/mutants/run.py --python $(PYTHON) --build $(BUILD)/mutants --all
