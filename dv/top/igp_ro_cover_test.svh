@@ -52,14 +52,16 @@
     ro_command("stuck", OP_RECONSTRUCT);
     check_alert_irq("stuck", RECOV_HEALTH);
 
+    // An acknowledge that stays high, with an off-time longer than the wipe after the result
     use_ro_device(0);
+    ro_timing(RO_LONG_OFF);
     ro_ack_hold("hold");
   endtask
 
   // Check at the port that the abort came at its point: after a full gate and before
   // any read of it, one pair after the sampled read, or after the read of pair 31
   // with no later gate
-  task automatic check_abort_point(string run, int unsigned gate, int pair, cover_point_e point);
+  task automatic cover_abort_point(string run, int unsigned gate, int pair, cover_point_e point);
     int unsigned full_gate = 1 << RO_GATE_MIN;
     $display("[%0d] %s: aborted at gate %0d after %0d gate cycles, last pair read %0d", ctl.cycle,
              run, ro_gates, ro_gate_cycles, ro_last_pair);
@@ -99,7 +101,7 @@
     igp_check::require({run, ": ready cycle of the ZEROIZE write seen"}, ro_zeroize_seen);
     igp_check::equal($sformatf("%s: cycles with the RO port active from cycle %0d of the zeroize",
                                run, ZEROIZE_STOP_CYCLE), ro_zeroize_active, 0);
-    check_abort_point(run, gate, pair, point);
+    cover_abort_point(run, gate, pair, point);
     igp_check::equal({run, ": PUF SRAM power-ups"}, env.puf.powerups, cmd_puf_powerups);
     ro_after_abort({prefix, ".after"}, ro_ack_fall_cycle, RO_LONG_OFF);
   endtask
@@ -120,7 +122,7 @@
                                  ro_fall_cycle, ro_reset_start_cycle),
                        ro_fall_cycle > ro_reset_start_cycle &&
                        ro_fall_cycle <= ro_reset_start_cycle + 1);
-    check_abort_point(run, gate, pair, point);
+    cover_abort_point(run, gate, pair, point);
 
     // Reset values, then the reconstruct with the long off-time written again
     env.wait_wipe();

@@ -96,6 +96,7 @@ class igp_ro_model;
   bit reset_before = 1'b1;
   int unsigned quiet = QUIET_NEVER;
   int unsigned run_length = 0;
+  int unsigned run_gate = RO_GATE_RESET;
   bit measuring = 1'b0;
   bit gate_done = 1'b0;
   int unsigned next_pair = 0;
@@ -373,16 +374,19 @@ class igp_ro_model;
     gate_done = 1'b0;
     next_pair = 0;
     run_length = 0;
+    run_gate = gate;
     last_pair_seen = 1'b0;
   endtask
 
-  // The gate length as measured sets the counts
+  // The gate length as measured sets the counts. It is checked against the gate in
+  // force at the rise, because a reset in the first cycle after a full gate restores
+  // RO_CTRL before this edge sees the fall.
   task run_fall(int unsigned cycle);
     measures[$].run_fall = cycle;
     measures[$].gate = run_length;
-    if (run_length != (1 << gate))
+    if (run_length != (1 << run_gate))
       violation($sformatf("gate of group %0d high for %0d cycles, RO_CTRL.gate is %0d",
-                          measures[$].group, run_length, gate));
+                          measures[$].group, run_length, run_gate));
     gate_end(measures[$].group, run_length);
     gate_done = 1'b1;
   endtask

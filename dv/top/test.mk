@@ -47,7 +47,7 @@ $(eval $(call top_test,ro_health,15000000))
 $(eval $(call top_test,ro_abort,2500000))
 # top_ro_cover aborts three reconstructs and two enrolls in the stop wait, the count
 # reads and the gap between measurements, and runs three failing reconstructs, each
-# followed by one that passes, in about 2,300,000 cycles
+# followed by one that passes, in about 2,076,000 cycles
 $(eval $(call top_test,ro_cover,3500000))
 
 # RO agreement: one device at each noise level in CI, the other 28 with make ro-agree
