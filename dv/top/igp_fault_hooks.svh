@@ -2,9 +2,9 @@
 
   // This block holds every hierarchical name into the design that the testbench
   // uses: the vault and dispatcher state flops, the unit status nets, the wipe flag,
-  // the work RAM array, the registers that hold the response and the Keccak lane
-  // handshake. The fault tests force or peek through it, and the response wipe peeks
-  // are published for every test.
+  // the work RAM array, the registers that hold the response and the Keccak unit's
+  // mode and lane handshake. The fault tests force or peek through it, and the
+  // response wipe peeks are published for every test.
   igp_fault_if fault (.clk(clk));
 
   localparam int unsigned DISPATCH_CHECK_HOLD = 8;
@@ -37,7 +37,11 @@
     logic rm_values;
     set = '0;
     set[SECRET_PUF] = (u_dut.u_puf_seq.raw_r !== '0) || (u_dut.u_puf_seq.wdata_r !== '0) ||
-        (u_dut.u_puf_seq.slot_a_r !== '0) || (u_dut.u_puf_seq.slot_b_r !== '0);
+        (u_dut.u_puf_seq.slot_a_r !== '0) || (u_dut.u_puf_seq.slot_b_r !== '0) ||
+        (u_dut.u_puf_seq.u_ro.count_r !== '0) || (u_dut.u_puf_seq.u_ro.diff_r !== '0) ||
+        (u_dut.u_puf_seq.u_ro.total_r !== '0) || (u_dut.u_puf_seq.u_ro.sum_r !== '0) ||
+        (u_dut.u_puf_seq.u_ro.bits_r !== '0) || (u_dut.u_puf_seq.u_ro.ties_r !== '0) ||
+        (u_dut.u_puf_seq.u_ro.out_word_r !== '0);
     set[SECRET_ENROLL] = (u_dut.u_enroll.stage_a_r !== '0) || (u_dut.u_enroll.stage_b_r !== '0) ||
         (u_dut.u_enroll.carry_r !== '0) || (u_dut.u_enroll.buffer_r !== '0) ||
         (u_dut.u_enroll.response_r !== '0) || (u_dut.u_enroll.tie_r !== '0);
