@@ -5,56 +5,82 @@ read_slang -DSYNTHESIS -f rtl/igp.f --top igp_top
 proc
 
 # Registers that hold keys, response bits, shares, codewords, decoder values,
-# entropy or the Keccak state. Each must exist, so a renamed register fails.
-select -assert-count 1 w:u_vault.root_key_r
-select -assert-count 1 w:u_vault.slot_key_r
-select -assert-count 1 w:u_keccak.state_r
-select -assert-count 1 w:u_keccak.key_r
-select -assert-count 1 w:u_keccak.message_r
-select -assert-count 1 w:u_keccak.tag_r
-select -assert-count 1 w:u_encoder.u_rs_enc.codeword_r
-select -assert-count 1 w:u_encoder.lane_mem_r
-select -assert-count 1 w:u_encoder.y_r
-select -assert-count 1 w:u_encoder.cls_r
-select -assert-count 1 w:u_encoder.cand_r
-select -assert-count 1 w:u_rm_dec.feed_y_r
-select -assert-count 1 w:u_rm_dec.feed_cls_r
-select -assert-count 1 w:u_rm_dec.ping_r
-select -assert-count 1 w:u_rm_dec.pong_r
-select -assert-count 1 w:u_rm_dec.u_top_two.low_r
-select -assert-count 1 w:u_rm_dec.u_top_two.high_r
-select -assert-count 1 w:u_rm_dec.u_top_two.sym_r
-select -assert-count 1 w:u_rm_dec.u_top_two.margin_r
-select -assert-count 1 w:u_gmd.rx_r
-select -assert-count 1 w:u_gmd.cand_r
-select -assert-count 1 w:u_gmd.chosen_r
-select -assert-count 1 w:u_gmd.u_rank.margin_r
-select -assert-count 1 w:u_gmd.u_dec.lambda_r
-select -assert-count 1 w:u_gmd.u_dec.omega_r
-select -assert-count 1 w:u_gmd.u_dec.queue_r
-select -assert-count 1 w:u_puf_seq.raw_r
-select -assert-count 1 w:u_puf_seq.slot_a_r
-select -assert-count 1 w:u_puf_seq.slot_b_r
-select -assert-count 1 w:u_puf_seq.ones_r
-select -assert-count 1 w:u_enroll.buffer_r
-select -assert-count 1 w:u_enroll.response_r
-select -assert-count 1 w:u_enroll.offset_r
-select -assert-count 1 w:u_enroll.class_r
-select -assert-count 1 w:u_enroll.carry_r
-select -assert-count 1 w:u_enroll.tie_r
-select -assert-count 1 w:u_entropy.hold_data_r
-select -assert-count 1 w:u_entropy.u_mask_gen.s0_r
-select -assert-count 1 w:u_entropy.u_mask_gen.s1_r
-select -assert-count 1 w:u_entropy.u_mask_gen.mask_r
-select -assert-count 1 w:u_wram.u_ram.rdata_r
-select -set secret w:u_vault.root_key_r w:u_vault.slot_key_r w:u_keccak.state_r w:u_keccak.key_r w:u_keccak.message_r w:u_keccak.tag_r w:u_encoder.u_rs_enc.codeword_r w:u_encoder.lane_mem_r w:u_encoder.y_r w:u_encoder.cls_r w:u_encoder.cand_r w:u_rm_dec.feed_y_r w:u_rm_dec.feed_cls_r w:u_rm_dec.ping_r w:u_rm_dec.pong_r w:u_rm_dec.u_top_two.low_r w:u_rm_dec.u_top_two.high_r w:u_rm_dec.u_top_two.sym_r w:u_rm_dec.u_top_two.margin_r w:u_gmd.rx_r w:u_gmd.cand_r w:u_gmd.chosen_r w:u_gmd.u_rank.margin_r w:u_gmd.u_dec.lambda_r w:u_gmd.u_dec.omega_r w:u_gmd.u_dec.queue_r w:u_puf_seq.raw_r w:u_puf_seq.slot_a_r w:u_puf_seq.slot_b_r w:u_puf_seq.ones_r w:u_enroll.buffer_r w:u_enroll.response_r w:u_enroll.offset_r w:u_enroll.class_r w:u_enroll.carry_r w:u_enroll.tie_r w:u_entropy.hold_data_r w:u_entropy.u_mask_gen.s0_r w:u_entropy.u_mask_gen.s1_r w:u_entropy.u_mask_gen.mask_r w:u_wram.u_ram.rdata_r
+# entropy or the Keccak state. Each name must be the output of its flip-flops, so a
+# renamed register fails, and so does a name left only as a copy of another net,
+# which the cone search would pass over.
+select -assert-min 1 w:u_vault.root_key_r %ci1 t:$dff %i
+select -assert-min 1 w:u_vault.slot_key_r %ci1 t:$dff %i
+select -assert-min 1 w:u_keccak.state_r %ci1 t:$dff %i
+select -assert-min 1 w:u_keccak.key_r %ci1 t:$dff %i
+select -assert-min 1 w:u_keccak.message_r %ci1 t:$dff %i
+select -assert-min 1 w:u_keccak.tag_r %ci1 t:$dff %i
+select -assert-min 1 w:u_encoder.u_rs_enc.codeword_r %ci1 t:$dff %i
+select -assert-min 1 w:u_encoder.lane_mem_r %ci1 t:$dff %i
+select -assert-min 1 w:u_encoder.y_r %ci1 t:$dff %i
+select -assert-min 1 w:u_encoder.cls_r %ci1 t:$dff %i
+select -assert-min 1 w:u_encoder.cand_r %ci1 t:$dff %i
+select -assert-min 1 w:u_rm_dec.feed_y_r %ci1 t:$dff %i
+select -assert-min 1 w:u_rm_dec.feed_cls_r %ci1 t:$dff %i
+select -assert-min 1 w:u_rm_dec.ping_r %ci1 t:$dff %i
+select -assert-min 1 w:u_rm_dec.pong_r %ci1 t:$dff %i
+select -assert-min 1 w:u_rm_dec.u_top_two.low_r %ci1 t:$dff %i
+select -assert-min 1 w:u_rm_dec.u_top_two.high_r %ci1 t:$dff %i
+select -assert-min 1 w:u_rm_dec.u_top_two.sym_r %ci1 t:$dff %i
+select -assert-min 1 w:u_rm_dec.u_top_two.margin_r %ci1 t:$dff %i
+select -assert-min 1 w:u_gmd.rx_r %ci1 t:$dff %i
+select -assert-min 1 w:u_gmd.cand_r %ci1 t:$dff %i
+select -assert-min 1 w:u_gmd.chosen_r %ci1 t:$dff %i
+select -assert-min 1 w:u_gmd.u_rank.margin_r %ci1 t:$dff %i
+select -assert-min 1 w:u_gmd.u_dec.lambda_r %ci1 t:$dff %i
+select -assert-min 1 w:u_gmd.u_dec.omega_r %ci1 t:$dff %i
+select -assert-min 1 w:u_gmd.u_dec.queue_r %ci1 t:$dff %i
+select -assert-min 1 w:u_puf_seq.raw_r %ci1 t:$dff %i
+select -assert-min 1 w:u_puf_seq.slot_a_r %ci1 t:$dff %i
+select -assert-min 1 w:u_puf_seq.slot_b_r %ci1 t:$dff %i
+select -assert-min 1 w:u_puf_seq.ones_r %ci1 t:$dff %i
+select -assert-min 1 w:u_enroll.buffer_r %ci1 t:$dff %i
+select -assert-min 1 w:u_enroll.response_r %ci1 t:$dff %i
+select -assert-min 1 w:u_enroll.offset_r %ci1 t:$dff %i
+select -assert-min 1 w:u_enroll.class_r %ci1 t:$dff %i
+select -assert-min 1 w:u_enroll.carry_r %ci1 t:$dff %i
+select -assert-min 1 w:u_enroll.tie_r %ci1 t:$dff %i
+select -assert-min 1 w:u_entropy.hold_data_r %ci1 t:$dff %i
+select -assert-min 1 w:u_entropy.u_mask_gen.s0_r %ci1 t:$dff %i
+select -assert-min 1 w:u_entropy.u_mask_gen.s1_r %ci1 t:$dff %i
+select -assert-min 1 w:u_entropy.u_mask_gen.mask_r %ci1 t:$dff %i
+select -assert-min 1 w:u_wram.u_ram.rdata_r %ci1 t:$dff %i
+
+# The RO read data and the RO front end's counts, differences, sums, compare
+# results, tie flags and finished word and classes, with the class registers of
+# the sequencer
+select -assert-count 1 w:i_ro_rdata
+select -assert-min 1 w:u_puf_seq.u_ro.count_r %ci1 t:$dff %i
+select -assert-min 1 w:u_puf_seq.u_ro.diff_r %ci1 t:$dff %i
+select -assert-min 1 w:u_puf_seq.u_ro.total_r %ci1 t:$dff %i
+select -assert-min 1 w:u_puf_seq.u_ro.sum_r %ci1 t:$dff %i
+select -assert-min 1 w:u_puf_seq.u_ro.bits_r %ci1 t:$dff %i
+select -assert-min 1 w:u_puf_seq.u_ro.ties_r %ci1 t:$dff %i
+select -assert-min 1 w:u_puf_seq.u_ro.cls_r %ci1 t:$dff %i
+select -assert-min 1 w:u_puf_seq.u_ro.out_word_r %ci1 t:$dff %i
+select -assert-min 1 w:u_puf_seq.u_ro.out_cls_r %ci1 t:$dff %i
+select -assert-min 1 w:u_puf_seq.raw_cls_r %ci1 t:$dff %i
+select -assert-min 1 w:u_puf_seq.slot_cls_r %ci1 t:$dff %i
+select -set ro_secret w:i_ro_rdata w:u_puf_seq.u_ro.count_r w:u_puf_seq.u_ro.diff_r w:u_puf_seq.u_ro.total_r w:u_puf_seq.u_ro.sum_r w:u_puf_seq.u_ro.bits_r w:u_puf_seq.u_ro.ties_r w:u_puf_seq.u_ro.cls_r w:u_puf_seq.u_ro.out_word_r w:u_puf_seq.u_ro.out_cls_r w:u_puf_seq.raw_cls_r w:u_puf_seq.slot_cls_r
+select -set secret w:u_vault.root_key_r w:u_vault.slot_key_r w:u_keccak.state_r w:u_keccak.key_r w:u_keccak.message_r w:u_keccak.tag_r w:u_encoder.u_rs_enc.codeword_r w:u_encoder.lane_mem_r w:u_encoder.y_r w:u_encoder.cls_r w:u_encoder.cand_r w:u_rm_dec.feed_y_r w:u_rm_dec.feed_cls_r w:u_rm_dec.ping_r w:u_rm_dec.pong_r w:u_rm_dec.u_top_two.low_r w:u_rm_dec.u_top_two.high_r w:u_rm_dec.u_top_two.sym_r w:u_rm_dec.u_top_two.margin_r w:u_gmd.rx_r w:u_gmd.cand_r w:u_gmd.chosen_r w:u_gmd.u_rank.margin_r w:u_gmd.u_dec.lambda_r w:u_gmd.u_dec.omega_r w:u_gmd.u_dec.queue_r w:u_puf_seq.raw_r w:u_puf_seq.slot_a_r w:u_puf_seq.slot_b_r w:u_puf_seq.ones_r w:u_enroll.buffer_r w:u_enroll.response_r w:u_enroll.offset_r w:u_enroll.class_r w:u_enroll.carry_r w:u_enroll.tie_r w:u_entropy.hold_data_r w:u_entropy.u_mask_gen.s0_r w:u_entropy.u_mask_gen.s1_r w:u_entropy.u_mask_gen.mask_r w:u_wram.u_ram.rdata_r @ro_secret
 
 # Cut the command outcomes that the specification makes readable: tag match,
-# GMD failure, PUF status and the health alert
+# GMD failure, PUF status and the health alert. The RO window and class 0 flags
+# are readable only as ERR_HEALTH, so the cut of the status and the health alert
+# covers them, as it covers the SRAM health tests. They are not cut in the front
+# end, which keeps every other path from them in the check.
 select -assert-count 1 w:u_helper.o_tag_match
 select -assert-count 1 w:u_gmd.o_fail
 select -assert-count 1 w:u_puf_seq.o_status
 select -assert-count 1 w:u_puf_seq.o_recov_health
+select -assert-min 1 w:u_puf_seq.u_ro.window_fail_r %ci1 t:$dff %i
+select -assert-min 1 w:u_puf_seq.u_ro.class0_r %ci1 t:$dff %i
+select -assert-min 1 w:u_puf_seq.u_ro.class0_fail_r %ci1 t:$dff %i
+select -set ro_health w:u_puf_seq.u_ro.window_fail_r w:u_puf_seq.u_ro.class0_r w:u_puf_seq.u_ro.class0_fail_r
 connect -unset u_helper.o_tag_match
 connect -unset u_gmd.o_fail
 connect -unset u_puf_seq.o_status
@@ -67,6 +93,10 @@ select -count @apb_cone
 select -assert-none @apb_cone @secret %i
 log cone check: APB outputs clear of every listed register
 
+# The RO health flags reach software through the cut status alone
+select -assert-none @apb_cone @ro_health %i
+log cone check: APB outputs clear of the RO window and class 0 flags
+
 # Keys stay off the PUF SRAM write data. The complement of each readout word is
 # written back by design, so only the key registers and the key bus are listed.
 select -assert-count 1 w:u_keccak.o_key
@@ -76,6 +106,12 @@ select -set puf_cone w:o_puf_wdata %ci*
 select -count @puf_cone
 select -assert-none @puf_cone @keys %i
 log cone check: PUF SRAM write data clear of every key register and the key bus
+
+# RO counts stay off the PUF SRAM write data, in the front end and in the
+# sequencer's word, share and class registers that carry RO words too
+select -set ro_words @ro_secret w:u_puf_seq.raw_r w:u_puf_seq.slot_a_r w:u_puf_seq.slot_b_r w:u_puf_seq.ones_r
+select -assert-none @puf_cone @ro_words %i
+log cone check: PUF SRAM write data clear of the RO read data and every RO register
 
 # Cut the helper's read-ahead buffer of record rows. The helper proof shows that it
 # takes only record rows, and the tag reaches the bus only through those rows.

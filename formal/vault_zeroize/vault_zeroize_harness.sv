@@ -12,6 +12,7 @@ module vault_zeroize_harness
     input logic      [    NUM_RECOV-1:0]           i_recov_clear,
     input logic      [  NUM_FSM_SRC-1:0]           i_fsm_err,
     input logic      [      NUM_DUP-1:0]           i_fsm_mismatch,
+    input logic                                    i_fault_posted,
     input logic                                    i_zeroize_req,
     input logic                                    i_wipe_busy,
     input logic                                    i_dispatch_idle,
@@ -49,6 +50,7 @@ module vault_zeroize_harness
       .i_recov_clear   (i_recov_clear),
       .i_fsm_err       (i_fsm_err),
       .i_fsm_mismatch  (i_fsm_mismatch),
+      .i_fault_posted  (i_fault_posted),
       .i_zeroize_req   (i_zeroize_req),
       .i_wipe_busy     (i_wipe_busy),
       .i_dispatch_idle (i_dispatch_idle),
@@ -161,6 +163,10 @@ module vault_zeroize_harness
           (i_key_dest == KD_ROOT));
       c_sideload_in_flag : cover (zeroize_active && (sl_ack != '0));
       c_flag_long : cover (flag_cycles_r == 7'd8);
+
+      // A zeroize raised by a posted fault alone
+      c_fault_flag : cover (zeroize_start && u_alert_pwr.fatal_zeroized_r &&
+          (u_alert_pwr.fatal_cause_r == (NUM_FATAL'(1) << FATAL_FAULT)));
     end
   end
 
