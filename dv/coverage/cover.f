@@ -3,6 +3,10 @@ dv/coverage/igp_cover_regs.sv
 dv/coverage/igp_cover_dispatch.sv
 dv/coverage/igp_cover_alert.sv
 dv/coverage/igp_cover_puf.sv
+dv/coverage/igp_cover_ro.sv
+dv/coverage/igp_cover_ro_seq.sv
+dv/coverage/igp_cover_ro_abort.sv
+dv/coverage/igp_cover_source.sv
 dv/coverage/igp_cover_ahb.sv
 dv/coverage/igp_cover_sideload.sv
 dv/coverage/igp_cover_gmd.sv

@@ -5,7 +5,9 @@ module igp_cover_alert (
     input logic       i_rst_n,
     input logic [3:0] i_recov_event,
     input logic       i_fsm_err,
-    input logic       i_fsm_mismatch
+    input logic       i_fsm_mismatch,
+    input logic       i_fault_posted,
+    input logic       i_fault_cause
 );
 
   c_recov_power :
@@ -25,5 +27,25 @@ module igp_cover_alert (
 
   c_fatal_mismatch :
   cover property (@(posedge i_clk) i_rst_n && i_fsm_mismatch);
+
+  // A posted ERR_FAULT sets the fault cause at the next edge. Flops of its own read
+  // the bound signals before the edge updates them, and count nothing at the first
+  // edge. It is a covergroup, because the tests that post the fault switch assertions
+  // off with $assertoff, which in Verilator 5.052 stops every cover property.
+  logic armed_r = 1'b0;
+  logic fault_new_r;
+  logic fault_set_r;
+
+  always_ff @(posedge i_clk) begin
+    armed_r <= 1'b1;
+    fault_new_r <= i_rst_n && i_fault_posted && !i_fault_cause;
+    fault_set_r <= i_rst_n && fault_new_r && i_fault_cause;
+  end
+
+  covergroup fault_cg @(posedge i_clk);
+    cause: coverpoint fault_set_r iff (armed_r) {bins set = {1'b1};}
+  endgroup
+
+  fault_cg fault_points = new();
 
 endmodule

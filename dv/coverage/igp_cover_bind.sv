@@ -40,7 +40,9 @@ bind igp_dispatch igp_cover_dispatch u_cover_dispatch (
     }),
     .i_gmd_busy(i_gmd_busy),
     .i_cmd_active(cmd_active_r),
-    .i_opcode(cmd_r.opcode)
+    .i_opcode(cmd_r.opcode),
+    .i_ro_enroll_read_end(u_seq.state_r[S_E_READ] && u_seq.state_nxt[S_E_KDF] && i_ro_source &&
+                          (u_seq.readout_r == '0))
 );
 
 bind igp_alert_pwr igp_cover_alert u_cover_alert (
@@ -48,7 +50,9 @@ bind igp_alert_pwr igp_cover_alert u_cover_alert (
     .i_rst_n       (i_rst_n),
     .i_recov_event (i_recov_event),
     .i_fsm_err     (|i_fsm_err),
-    .i_fsm_mismatch(|i_fsm_mismatch)
+    .i_fsm_mismatch(|i_fsm_mismatch),
+    .i_fault_posted(i_fault_posted),
+    .i_fault_cause (fatal_cause_r[FATAL_FAULT])
 );
 
 bind igp_puf_seq igp_cover_puf u_cover_puf (
@@ -71,6 +75,58 @@ bind igp_puf_seq igp_cover_puf u_cover_puf (
     .i_off_start  (u_sram_hs.off_step && (u_sram_hs.off_r == '0)),
     .i_rise_held  (u_sram_hs.fsm_r[u_sram_hs.H_WAIT_LOW] && !u_sram_hs.ack_sync && u_sram_hs.flushed &&
                    !u_sram_hs.off_done)
+);
+
+bind igp_puf_seq igp_cover_ro_seq u_cover_ro_seq (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_ro         (ro_r),
+    .i_done       (fsm_r[C_DONE]),
+    .i_power_fail (power_fail),
+    .i_window_fail(ro_window_fail),
+    .i_class0_fail(ro_class0_fail),
+    .i_bias_fail  ((ones_r < i_cfg.health_hw_min) || (ones_r > i_cfg.health_hw_max)),
+    .i_stuck_fail (stuck_r > i_cfg.health_stuck),
+    .i_wait_rise  (u_ro_hs.fsm_r[u_ro_hs.H_WAIT_ACK]),
+    .i_wait_fall  (u_ro_hs.fsm_r[u_ro_hs.H_WAIT_FALL]),
+    .i_timed_out  (u_ro_hs.timed_out),
+    .i_ack        (u_ro_hs.ack_sync)
+);
+
+bind igp_puf_ro igp_cover_ro u_cover_ro (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_class_write(class_write),
+    .i_class      (bit_class),
+    .i_tie_take   (ent_take),
+    .i_ties       (ties_r),
+    .i_tie_word   (i_ent_data),
+    .i_count_valid(count_valid_r),
+    .i_count      (count_r),
+    .i_shift      (shift_r),
+    .i_window_min (i_cfg.ro_window_min),
+    .i_window_max (i_cfg.ro_window_max)
+);
+
+// The sequencer is also cleared after every result, so the zeroize flag is required too
+bind igp_top igp_cover_ro_abort u_cover_ro_abort (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_zeroize_clear(datapath_clear && zeroize_active),
+    .i_gate         (u_puf_seq.u_ro.fsm_r[u_puf_seq.u_ro.R_RUN]),
+    .i_stop         (u_puf_seq.u_ro.fsm_r[u_puf_seq.u_ro.R_STOP]),
+    .i_reads        (u_puf_seq.u_ro.fsm_r[u_puf_seq.u_ro.R_READ] || u_puf_seq.u_ro.cs_r),
+    .i_gap          (u_puf_seq.u_ro.fsm_r[u_puf_seq.u_ro.R_GAP] && !u_puf_seq.u_ro.cs_r),
+    .i_enroll       (u_puf_seq.u_ro.enroll_r)
+);
+
+bind igp_helper igp_cover_source u_cover_source (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_header_check(fsm_r[H_FLUSH] && !wreq_r && (op_r == HLP_FETCH) && (status_r == UNIT_OK)),
+    .i_ro_selected (i_cfg.ro_source),
+    .i_sram_header (header_r == REC_HEADER),
+    .i_ro_header   (header_r == REC_HEADER_RO)
 );
 
 bind igp_ahb_mgr igp_cover_ahb u_cover_ahb (

@@ -9,7 +9,8 @@ module igp_cover_dispatch
     input logic    [19:0] i_step,
     input logic           i_gmd_busy,
     input logic           i_cmd_active,
-    input opcode_e        i_opcode
+    input opcode_e        i_opcode,
+    input logic           i_ro_enroll_read_end
 );
 
   // Step flags in port order: idle, enroll draw, seed, read, KDF, header, digest,
@@ -56,6 +57,19 @@ module igp_cover_dispatch
   // Zeroize while the GMD trials run
   c_zeroize_mid_decode :
   cover property (@(posedge i_clk) i_rst_n && i_zeroize_start && i_step[14] && i_gmd_busy);
+
+  // An RO enroll goes to the majority pass after its one readout. Flops of its own read
+  // the bound signals before the edge updates them, and count nothing at the first edge.
+  logic ro_armed_r = 1'b0;
+  logic ro_enroll_read_end_r;
+
+  always_ff @(posedge i_clk) begin
+    ro_armed_r <= 1'b1;
+    ro_enroll_read_end_r <= i_rst_n && i_ro_enroll_read_end;
+  end
+
+  c_ro_enroll_dispatch :
+  cover property (@(posedge i_clk) ro_armed_r && ro_enroll_read_end_r);
 
   // A reset that ends each command before its result
   c_reset_in_enroll :
