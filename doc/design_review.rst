@@ -7,7 +7,8 @@ table keeps the failing case, its severity, the fix and the test or run in this
 repository that covers it. Rows DR-8 to DR-12 come from the second review, and
 rows from DR-13 on from a review of the landed RTL. Rows AA-1 to AA-4 come from the
 review of the anti-aging plan before its design work, and R-5 from a review of the
-landed dispatcher. A
+landed dispatcher. Rows RO-1 to RO-4 and R-6 come from the review of the
+ring-oscillator plan before its design work. A
 covering run marked *planned* does not exist yet, and the known-issues list carries
 it.
 
@@ -242,3 +243,60 @@ it.
        must post ``ERR_FAULT`` with no root key and no key on any port. On the RTL
        before the fix every forced code posted ``OK``. ``regs`` returns every unused
        code from its unit models.
+   * - RO-1
+     - Every oscillator runs at one frequency. With the measurement noise each bit is
+       a coin flip, so the majority weight passes the bias test, no word is stuck
+       and every count is in its window. The enroll would post ``OK`` with a record
+       of noise, and every later reconstruct would fail. Running the word tests on
+       each measurement instead would fail every healthy enroll, because the
+       measurements of one group are alike.
+     - medium
+     - An RO enroll fails when more than ``RO_CTRL.class0_max`` bits (563 at reset)
+       have class 0. The bias and stuck-word tests run once, on the 176 majority
+       words.
+     - ``top_ro_health`` enrolls an all-equal array with the noise on and expects
+       ``ERR_HEALTH``, and a healthy device with the limit lowered to one below its
+       class 0 count, whose ties alone stay within the limit. ``puf_ro_small``
+       checks the limit over and at its value.
+   * - RO-2
+     - At e = 9 the class 0 to 1 boundary is under one count, so class 0 means
+       S = 0, and with ties going to 0 the public record reveals those response
+       bits. At e = 8 about 660 single-measurement ties per reconstruct go to 0 and
+       most healthy reconstructs fail the lower limit of the bias test.
+     - medium
+     - An enroll tie takes a fresh entropy bit and class 0, from one tie word per
+       group drawn whatever the data, in the entropy order. ``RO_CTRL.gate`` is
+       bounded to 10 to 12 and a write outside is refused.
+     - ``top_ro`` enrolls at e = 10 with ties and checks the record, and so the tie
+       bits, against the model's entropy order, and the entropy words against
+       their order. ``regs``, ``top_ro`` and the ``apb_prdata`` proof check the
+       gate refusal.
+   * - RO-3
+     - Thresholds as integers scaled by 2^e cannot express boundaries near 0.002 to
+       0.01 counts per gate cycle, and a count window in absolute counts would fail
+       every RO command after a change of the gate alone.
+     - medium
+     - Thresholds and window are unsigned fixed point per gate cycle with 16
+       fraction bits, compared exactly as |S| x 2^16 >= T x 2^e.
+     - ``top_ro`` reconstructs at e = 11 and 12 from a record enrolled at e = 10.
+       ``puf_ro_small`` checks counts and sums on the exact boundaries. The model
+       test recomputes the reset thresholds from lambda = 0.0378.
+   * - RO-4
+     - Making ``ERR_FAULT`` fatal changes the SRAM path: the released specification
+       set no alert cause for it, no fatal cause bit was named for it, and
+       ``DISCARDED`` was undefined for a command that posted ``ERR_FAULT`` and is
+       still in its wipe.
+     - low
+     - R-6 is its own change. ``ALERT_CAUSE`` gains the fatal cause ``fault``, the
+       specification rewrites the ``ERR_FAULT`` row and the timed-window paragraph,
+       and ``DISCARDED`` counts only commands that have not posted their result.
+     - ``regs`` checks the fault cause, the fatal alert within four cycles of the
+       result, the zeroize, ``DISCARDED`` without the posting command and the
+       refused pushes. ``top_status_fault`` does the same at the ports.
+   * - R-6
+     - A unit status outside its set posted ``ERR_FAULT`` and the next command ran,
+       so a fault that corrupts a status left the block usable and silent.
+     - medium
+     - A posted ``ERR_FAULT`` sets the fatal cause ``fault``, which zeroizes the
+       vault and refuses commands until reset.
+     - Same as RO-4.

@@ -137,6 +137,23 @@ Limits of the tests
   for signals wider than 64 bits (``dv/idle/toggle_fix.h``), which uses internal
   names of that version. A probe signal in the idle testbench fails the test if the
   correction stops applying.
+* No response of the RO agreement run fails. At the stressed noise its enrolls use
+  thresholds recomputed for that noise and a class 0 limit of 1,126, because at the
+  reset limit every stressed enroll fails the class 0 test, and with those classes
+  every reconstruct decodes at GMD trial 0. The run therefore checks status, keys,
+  records and compare words, but not which responses fail, and it reaches no GMD
+  trial after the first.
+* The upper arm of the gate clamp in the RO front end is never reached, because the
+  register file refuses a gate above 12. It is counted as a missed branch.
+* The RO front end decides a read from the powered level of the cycle before it, so
+  a read can go out in the cycle in which that level falls. The common part lowers
+  it only after the last read or with a clear, so no test meets the case, and the
+  RO measurement proof assumes the same.
+* The RO array model of the top-level testbench approximates the Gaussian noise by
+  the sum of twelve uniform draws, which has the right variance but no tails beyond
+  six standard deviations. The reliability figure uses exact Gaussians.
+* The RO unit tests compute their expected values in the testbench with a simpler
+  count model than the shared array model, which only the top-level tests use.
 * The SRAM model reads the two parameters of the dissertation's Section 3.1 as an
   unbiased array (mean zero) with a spread set by the target error rate. Biased
   arrays are not modelled.

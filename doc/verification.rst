@@ -233,8 +233,8 @@ Features
        ``a_range_in_time``, ``a_store_after_wipe``, ``a_secret_clear_in_kdf``,
        ``a_range_wipe_with_clear``, ``a_clear_zeroes``
      -
-   * - No key or response bit on ``o_prdata`` or ``o_hwdata``, and no key on
-       ``o_puf_wdata``
+   * - No key, response bit or RO count on ``o_prdata`` or ``o_hwdata``, and no
+       key or RO count on ``o_puf_wdata``
      - ``helper`` checks every store beat against the model's record, and zero
        write data after a clear. ``enroll`` and ``top_age`` check every PUF write
        against the complement of the word read. No simulation test looks for key
@@ -258,11 +258,17 @@ Features
        and vault checks outside the vault's set are returned as well. Each posts
        ``ERR_FAULT``. A reconstruct clears the root, an enroll stops, a fault in the
        window keeps the window's length, and a derive starts neither the Keccak unit
-       nor the vault. ``top_status_fault``: the PUF status forced to 5, 6 and 7 in
-       reconstructs and to 6 in an enroll readout, and the helper status forced to 5,
-       6 and 7 in a record fetch, each give ``ERR_FAULT`` with no root key, no NVM
-       write, no fatal alert and an error acknowledge for every slot, and the next
-       reconstruct passes
+       nor the vault. Each ``ERR_FAULT`` then sets the fatal cause ``fault`` within
+       four cycles of the result, zeroizes, keeps the result, leaves the posting
+       command out of ``DISCARDED`` and refuses later pushes. ``top_status_fault``:
+       the PUF status forced to 5, 6 and 7 in reconstructs and to 6 in an enroll
+       readout, and the helper status forced to 5, 6 and 7 in a record fetch and in
+       the enroll header, digest and tag steps and to 6 in a reconstruct's digest,
+       with 0 to 3 derives queued behind. Each gives ``ERR_FAULT`` with no root key
+       and no NVM write, ``o_alert_fatal`` within four cycles of ``RESULT`` showing
+       it, ``ALERT_CAUSE`` bit 18, an empty vault, ``DISCARDED`` equal to the queued
+       derives, every kind of push refused and an error acknowledge for every slot.
+       After a reset the next reconstruct passes
      - ``a_puf_fault_posted``, ``a_helper_fault_posted``, ``a_read_fail_clears``,
        ``a_window_fault_no_promote``, ``a_derive_fault_no_start``,
        ``a_result_defined``, ``a_puf_status_known`` and ``a_hlp_status_known``
@@ -278,6 +284,44 @@ Features
        ``a_window_check``, ``a_window_post``, ``a_window_stage_order``, and the
        ``a_*_schedule`` assertions of the RM decoder, RS decoder and GMD sequencer
      - ``ct_rmdec``, ``ct_rsdec``, ``ct_gmd``
+   * - RO measurements
+     - ``puf_ro`` and ``puf_ro_small`` run the RO front end alone against an array
+       stub and a protocol checker in the testbench, with expected words, classes,
+       tie use and health flags computed in the testbench: spread, close, equal,
+       dead and saturated counts at e = 10, 11 and 12, the class 0 limit over and
+       at its value, counts on the window edges, unordered and zero thresholds,
+       long word and tie-word stalls, a power dip and 13 clears. ``top_ro_abort``:
+       the RO port quiet from cycle 3 of a ZEROIZE write and from the first reset
+       cycle, the RO off-time before the next power-up. ``top_ro_cover``: the same
+       for a zeroize in the stop wait and in the gap between two enroll
+       measurements, and a reset in the stop wait, the count reads and that gap,
+       each abort point checked at the port. The RO array model of the
+       top-level testbench flags a read before the stop time or while unpowered,
+       run and read together, a group select that moves, a pair read twice or out
+       of order and a measurement not read in full
+     - ``a_run_length``, ``a_read_measured``, ``a_read_powered``,
+       ``a_read_order``, ``a_reads_complete``, ``a_group_stable``, ``a_idle_zero``
+       and the other assertions of ``igp_puf_ro``
+     - ``ro_meas``
+   * - RO enroll and reconstruct
+     - ``top_ro``: an enroll at e = 10 whose record, with its tie bits in entropy
+       order, equals the model's, reconstructs at e = 10, 11 and 12 from that record,
+       SRAM and RO commands alternating with every key checked, a record of either
+       source reconstructed with the other selected (``ERR_HEADER`` before the
+       window), RO register writes during a command and out-of-range gate writes
+       refused, an RO acknowledge that never comes. ``top_ro_health``: a dead
+       oscillator, a saturated counter, an all-equal array with noise on and a
+       healthy device with the class 0 limit lowered below its class 0 count each
+       end the enroll with ``ERR_HEALTH``. ``top_ro_cover``: RO reconstructs that
+       fail the bias test alone and the stuck-word test alone, and an RO
+       acknowledge that stays high after the request falls (``ERR_POWER``).
+       ``enroll_ro``: the RO accumulate and
+       majority passes of the enrollment engine against the model's record rows
+       and lanes. ``regs``: the RO registers and the RO enroll sequence.
+       ``helper``: the header written and checked per source
+     - ``a_ro_one_readout``, ``a_gate_range``, ``a_source_stable`` and the RO
+       assertions of ``igp_enroll``
+     - ``apb_prdata`` (gate refusal)
    * - Work RAM and clock gates
      - ``wram_macro``: every client, wipe requests in traffic and read data kept
        through a wipe, on a model of the SRAM macro's pins. ``idle``: fewer than 5%
@@ -449,6 +493,55 @@ property is never hit over the merged runs.
    * - ``c_four_requests``
      - ``igp_vault_sideload``
      - All four engines request in the same cycle
+   * - ``fault_cg``
+     - ``igp_alert_pwr``
+     - A posted ``ERR_FAULT`` sets ``ALERT_CAUSE.fault`` at the next edge (one bin)
+   * - ``class_cg``
+     - ``igp_puf_ro``
+     - A finished sum gets class 0, 1, 2 or 3 (one bin each). Only an enroll forms
+       sums
+   * - ``c_ro_tie_one``, ``c_ro_tie_zero``
+     - ``igp_puf_ro``
+     - A tied bit (S = 0) takes 1 from its group's tie word, and one takes 0
+   * - ``c_ro_count_below``, ``c_ro_count_above``, ``c_ro_count_saturated``
+     - ``igp_puf_ro``
+     - A count lies below the window, above it without saturating, and at 65,535
+   * - ``c_ro_health_window``, ``c_ro_health_class0``, ``c_ro_health_bias``,
+       ``c_ro_health_stuck``
+     - ``igp_puf_seq``
+     - An RO readout ends without a power failure and fails the count window, the
+       class 0 limit, the bias test and the stuck-word test
+   * - ``c_ro_ack_never_rises``, ``c_ro_ack_never_falls``
+     - ``igp_puf_seq``
+     - The RO power acknowledge times out while the sequencer waits for it to rise,
+       and while it waits for it to fall
+   * - ``c_ro_zeroize_in_gate``, ``c_ro_zeroize_in_stop``,
+       ``c_ro_zeroize_in_reads``, ``c_ro_zeroize_in_enroll_gap``
+     - ``igp_top``
+     - The clear of a zeroize finds the RO front end in a gate, in the stop wait,
+       in the count reads (reading, or with a read on the port) and, in an enroll,
+       between the read of pair 31 and the next gate
+   * - ``c_ro_reset_in_gate``, ``c_ro_reset_in_stop``, ``c_ro_reset_in_reads``,
+       ``c_ro_reset_in_enroll_gap``
+     - ``igp_top``
+     - The first reset edge finds the RO front end in each of the same four phases
+   * - ``c_header_sram_on_ro``, ``c_header_ro_on_sram``
+     - ``igp_helper``
+     - A fetched record with the SRAM header is checked with the RO source selected,
+       and one with the RO header with the SRAM source selected
+   * - ``c_ro_enroll_dispatch``
+     - ``igp_dispatch``
+     - An RO enroll leaves its one readout for the majority pass and the KDF
+
+The RO points and ``fault_cg`` take their signals into flops of the cover module
+and cover those flops. Verilator 5.052 samples some signals of a ``cover property``
+after the clock edge has updated them and some before, and on a small model a plain
+``cover property`` of a combinational signal and a flop counted a cycle that never
+occurred. The flops hold no defined value before the first edge, so these points
+count nothing at that edge. ``fault_cg`` is a covergroup because ``regs`` and
+``top_status_fault`` post ``ERR_FAULT`` while ``$assertoff`` holds off two
+assertions, and Verilator 5.052 applies ``$assertoff`` to every assertion and
+``cover property`` of the model, whatever scope it names.
 
 Coverage
 --------
@@ -457,7 +550,7 @@ Coverage
 ``rtl/igp.f``) in Verilator, together with the cover points above. You run it
 with::
 
-    make coverage JOBS=8
+    make coverage JOBS=6
 
 It builds each distinct testbench once with ``--coverage-line`` and
 ``--coverage-user`` under ``$(BUILD)/cov``, one shared build for every top-level
@@ -485,8 +578,8 @@ Every exclusion is a line of ``dv/coverage/exclusions.txt`` with its reason. A l
 names the file, the source text of the excluded statement (after an optional anchor
 line, written ``anchor >> text``) and the kind of point, so the exclusion follows
 the statement when lines move. Only code that the design cannot reach, and
-simulation-only code, is excluded. The file holds 13 exclusions, and none was
-added for the anti-aging logic or the status maps. The dispatcher's ``ERR_DECODE``
+simulation-only code, is excluded. The file holds 10 exclusions, and none was
+added for the anti-aging logic, the status maps or the RO source. The dispatcher's ``ERR_DECODE``
 arm needs no exclusion. The four-trial block never takes it, but ``regs`` reaches
 it through a behavioural GMD unit that reports a failed decode.
 
@@ -504,8 +597,6 @@ it through a behavioural GMD unit that reports a failed decode.
        ``encoder_op_e`` and ``helper_op_e``
    * - ``default`` arm of the Keccak client mux in ``igp_top``
      - The four ``keccak_client_e`` values fill its two bits
-   * - Helper errors in the enroll header, digest and tag steps of the dispatcher
-     - The helper reports an error only from a bus operation (fetch or store)
    * - Every ```ifndef SYNTHESIS`` block
      - Assertions and their support logic, which synthesis never reads
 
@@ -526,7 +617,7 @@ instances and tests that reach them.
      - Points never reached
    * - ``alert``
      - 4 of 4
-     - 10 of 10
+     - 12 of 12
      -
    * - ``common``
      - 34 of 34
@@ -537,8 +628,8 @@ instances and tests that reach them.
      - 60 of 60
      -
    * - ``enroll``
-     - 36 of 36
-     - 70 of 70
+     - 50 of 50
+     - 116 of 116
      -
    * - ``gmd``
      - 18 of 18
@@ -546,19 +637,19 @@ instances and tests that reach them.
      -
    * - ``helper``
      - 32 of 32
-     - 90 of 90
+     - 92 of 92
      -
    * - ``keccak``
      - 41 of 41
      - 54 of 54
      -
    * - ``puf``
-     - 34 of 34
-     - 88 of 88
-     -
+     - 76 of 76
+     - 197 of 198
+     - The upper clamp of the gate exponent in ``igp_puf_ro`` (see below)
    * - ``regs``
-     - 83 of 94
-     - 136 of 136
+     - 91 of 102
+     - 148 of 148
      - The ten arms of ``puf_result``, ``helper_result`` and ``derive_result`` in
        ``igp_dispatch_seq`` (see below) and the ``default`` arm of the dispatcher
        state decoder, which only a corrupted state reaches
@@ -579,30 +670,37 @@ instances and tests that reach them.
      - 40 of 40
      -
    * - Whole block
-     - 439 of 450 (97.6%)
-     - 780 of 780 (100%)
+     - 503 of 514 (97.9%)
+     - 951 of 952 (99.9%)
      -
 
 Verilator 5.052 never counts a ``case`` arm that ends in ``return``. The status
 maps ``puf_result``, ``helper_result`` and ``derive_result`` are built of such
 arms, and their ten arms stay at zero although every status they return is posted
-(``status_cg`` shows each of them, ``ERR_FAULT`` included). A small model with the same construct gives the same result. They
-are counted as misses, not excluded.
+(``status_cg`` shows each of them, ``ERR_FAULT`` included). A small model with the
+same construct gives the same result. They are counted as misses, not excluded.
 
-Every one of the 117 bins and cover properties is hit in the same run. The
+``igp_puf_ro`` clamps ``RO_CTRL.gate`` to 10 to 12 before it uses it. The register
+refuses every other value (``apb_prdata`` proves ``a_gate_range``), so neither arm
+of the clamp acts in the block once it is reset. The lower arm is reached before the
+first reset edge, while the register holds a random value, and by the RO front end's
+unit tests, whose configuration is zero before the first readout. No test drives a
+gate above 12. The upper arm is counted as a miss, not excluded, because a unit test
+can reach it by driving a gate of 13 to 15 into the front end.
+
+Every one of the 144 bins and cover properties is hit in the same run. The
 zeroize bins of the enroll, reconstruct and derive steps are hit by ``regs``, and
 those of the enroll read and store, the reconstruct fetch and decode and the derive
-run by the top-level tests too.
+run by the top-level tests too. ``top_ro_cover`` alone hits the RO zeroize points in
+the stop wait and the enroll gap, the RO reset points in the stop wait, the count
+reads and the enroll gap, the RO bias and stuck-word failures and the falling
+RO acknowledge timeout. ``top_ro_abort`` hits the zeroize points in a gate and in
+the count reads and the reset point in a gate. Its reset after the read of pair 31
+finds the front end between two groups of a reconstruct, which no point names.
 
-The run time of ``make coverage`` was last measured before the anti-aging tests
-were added. It then took 9 min 45 s with ``JOBS=3`` on the 8-core build machine
-while other jobs shared it, and used 22 min 45 s of processor time, most of it in the
-Verilator builds of the unit testbenches and in ``top_agree``. The top-level build
-and ``top_agree``, which runs after it on one processor, took about 5 min together
-in an earlier run under the same load, and this pair bounds the run from below at
-any ``JOBS``. The anti-aging tests and the longer ``top_zeroize_steps`` add to
-that time by an amount that was not measured, and neither was a run with ``JOBS=8``
-on an idle machine.
+One ``make coverage JOBS=6`` of the 40 tests took 12 min 0 s on the 8-core build
+machine while other jobs loaded it, and used 39 min of processor time. A run with
+``JOBS=8`` on an idle machine was not measured.
 
 Formal proofs
 -------------
@@ -630,11 +728,11 @@ A ``prove`` task with ``abc pdr`` is unbounded. A ``prove`` task with ``smtbmc``
 is a k-induction, and the depth given is k, so it is unbounded as well once it
 passes. A ``cover`` task is a bounded search and states its depth. Every harness
 resets the design in its first cycle and leaves reset free afterwards unless the
-table says otherwise. One ``make formal`` with ``JOBS=4`` ran all 26 proof tasks in
-56 s, and the run times of the off-time proof come from that run. The run times of
-the information flow, zeroize and ordering proofs come from an earlier run of the
-24 tasks then in place, which took 127 s with ``JOBS=4`` on the 8-core build
-machine. The key cone check had no PUF write data check yet in that run.
+table says otherwise. One ``make formal`` with ``JOBS=4`` ran all 29 proof tasks in
+110 s while other jobs loaded the 8-core build machine, and the run times of the key
+cone check, the zeroize proof and the off-time proof come from that run. The run
+times of the other information flow and ordering proofs come from an earlier run of
+the 24 tasks then in place, which took 127 s with ``JOBS=4`` on the same machine.
 
 Constant time
 ~~~~~~~~~~~~~
@@ -740,9 +838,10 @@ read data holds a value only in the ready cycle of an accepted read. The registe
 front end has no input that carries a key, so a two-copy proof of it would have
 nothing to vary, and the cone check takes its place.
 
-The claim for ``o_puf_wdata`` is narrower. The complement of each readout word is
-written back by design, so the response may reach the port, and the cone check
-shows only that no key does.
+The claim for ``o_puf_wdata`` is narrower. The complement of each SRAM readout word
+is written back by design, so the SRAM response may reach the port, and the cone
+check shows only that no key does, and that no RO count and no register that holds
+an RO count, sum, word or class does.
 
 Key and response cone (``key_cone``)
 
@@ -755,31 +854,55 @@ Key and response cone (``key_cone``)
      - Full size
    * - Property
      - With the tag match, the GMD failure, the PUF status and the health alert cut
-       where their units drive them, none of 41 listed registers is in the input
-       cone of ``o_prdata``, ``o_pready``, ``o_pslverr`` or ``o_irq``: root and slot
-       keys, Keccak state, key, message and tag registers, the codeword, the encoder
-       lanes and feed, the RM decoder feed and FHT buffers, the GMD and RS decoder
-       values, the PUF readout and shares with their ones count, the enrollment
-       counts and response, the entropy word, the mask generator and the work RAM
-       read register. With the helper's read-ahead buffer cut as well, none is in
-       the cone of ``o_hwdata``. None of the root and slot keys, the Keccak key and
-       state registers, the Keccak key output and the key bus is in the cone of
-       ``o_puf_wdata``. Each listed register and each cut point must exist, so a
-       renamed register fails the check. On copies of the RTL that drove
-       ``o_puf_wdata`` from the key bus or from a sideload key, the check failed.
+       where their units drive them, neither the RO read data input ``i_ro_rdata``
+       nor any of 52 listed registers is in the input cone of ``o_prdata``,
+       ``o_pready``, ``o_pslverr`` or ``o_irq``: root and slot keys, Keccak state,
+       key, message and tag registers, the codeword, the encoder lanes and feed, the
+       RM decoder feed and FHT buffers, the GMD and RS decoder values, the PUF
+       readout and shares with their ones count and classes, the enrollment counts
+       and response, the entropy word, the mask generator, the work RAM read
+       register, and the RO front end's counts, differences, sums, compare results,
+       tie flags and finished word and classes. The RO window and class 0 flags and
+       the class 0 count are not cut, and none of them is in that cone either, so
+       they reach software only as ``ERR_HEALTH`` and the health alert. With the
+       helper's read-ahead buffer cut as well, neither the RO read data nor any
+       listed register is in the cone of ``o_hwdata``. None of the root and slot
+       keys, the Keccak key and state registers, the Keccak key output and the key
+       bus is in the cone of ``o_puf_wdata``, and neither are the RO read data, the
+       RO registers above and the sequencer's raw word, share and ones registers,
+       which carry RO words as well. Each listed register must be the output of its
+       own flip-flops and each cut point must exist, so a renamed register, or a
+       name left only as a copy of another net (which the cone search passes over),
+       fails the check.
    * - Engine
      - Yosys ``select`` on the flattened design
    * - Mode and bound
      - Structural, unbounded
    * - Run time
-     - 40 s, without the PUF write data check
+     - 45 s
    * - Leaves out
      - What the four cut outcomes carry (each is a result code or alert cause of
        the specification), timing that reaches the outputs through control registers
        (the cone holds the control registers of every unit, and the constant-time
        proofs cover the decoders), the sideload key ports, which carry keys by
-       design, and the response on ``o_puf_wdata``, which the write-back carries by
-       design.
+       design, and the SRAM response on ``o_puf_wdata``, which the write-back carries
+       by design. The cut of the PUF status hides any path from a listed register
+       into that status, and a copy of the RTL that set the health status from a
+       class bit passed the check. An RO enroll writes its raw word into the offset
+       rows of the work RAM before the majority pass adds the codeword in place, and
+       the check cannot tell such a row from an offset row, because the helper takes
+       record rows by design (``top_ro`` compares the stored record with the
+       model's).
+
+The check was run on copies of the RTL with one leak planted in each, and failed on
+every leak but the one into the PUF status: ``o_prdata`` ORed with an
+``i_ro_rdata`` bit, ``o_hwdata`` XORed with an ``i_ro_rdata`` bit and with the
+class bits of the sequencer's output, a sum bit, a count bit and an output class
+bit each fed into the RO front end's busy or state-check output, the RO window flag
+fed into the power alert (also with the register check removed, so that the flag
+check failed alone), and ``o_puf_wdata`` driven from ``i_ro_rdata``, from the raw
+word and from the RO front end's output word. Earlier, copies that drove
+``o_puf_wdata`` from the key bus or from a sideload key failed it too.
 
 APB read data (``apb_prdata``)
 
@@ -850,15 +973,18 @@ Zeroize (``vault_zeroize``)
        all zero, under any other inputs. This meets the 64-cycle bound with 63 cycles
        to spare. While the flag is set, no sideload port carries a non-zero key, every
        sideload acknowledge is an error acknowledge and every clock enable is high.
-       The start pulse marks the first flag cycle.
+       The start pulse marks the first flag cycle. The zeroize request, the state
+       check inputs and the posted ``ERR_FAULT`` input of ``igp_alert_pwr`` are all
+       free, so the flag may rise from any of them.
    * - Engine
      - ``abc pdr``, and smtbmc with Yices for the cover task
    * - Mode and bound
      - Prove, unbounded. Cover, depth 24, reaches a derive whose key arrives in the
        first flag cycle with a valid root and slot, a root key on the key bus and a
-       sideload acknowledge during the flag, and a flag of 8 cycles.
+       sideload acknowledge during the flag, a flag of 8 cycles, and a flag raised
+       by a posted ``ERR_FAULT`` with no other fatal cause.
    * - Run time
-     - 32 s and 4 s
+     - 16 s and 2 s
    * - Leaves out
      - The clock gate (the vault runs on the ungated clock here, and the zeroize
        wiring check covers its enable), a fault that flips vault flops directly,
@@ -1009,57 +1135,66 @@ PUF off-time (``puf_off_time``)
    :widths: 22 78
 
    * - Unit
-     - ``igp_puf_seq``
+     - ``igp_pwr_hs``, the power handshake of one domain. The PUF sequencer holds one
+       instance for the PUF SRAM and one for the RO array, with the same
+       configuration fields, so the proof holds for ``o_puf_pwr_req`` and
+       ``o_ro_pwr_req``.
    * - Size
      - Full size
    * - Property
-     - After reset and after every fall of ``o_puf_pwr_req``, whatever its cause,
-       the request rises only once the synchronized acknowledge and the request have
+     - After reset and after every fall of the request, whatever its cause, the
+       request rises only once the synchronized acknowledge and the request have
        been low for ``PWR_OFF`` cycles in a row (``a_off_time``). ``PWR_OFF`` is the
        value in the cycle before the rise. The harness counts these cycles behind a
-       two-flop synchronizer of its own, and leaves ``i_clear``, ``i_start``,
-       ``i_puf_pwr_ack``, the configuration and reset free after the first cycle.
+       two-flop synchronizer of its own, and leaves ``i_start``, ``i_release``,
+       ``i_clear``, the acknowledge, the configuration and reset free after the first
+       cycle, so a readout may end, time out or be cleared in any cycle.
    * - Engine
      - smtbmc with Yices
    * - Mode and bound
-     - Prove, k-induction, k = 20. Cover, depth 30, reaches a rise after a drop by
-       a clear, one after a drop by reset, and one at the exact limit.
+     - Prove, k-induction, k = 20. Cover, depth 30, reaches a second rise, a rise
+       after a drop by a clear, one after a drop by reset, and one at the exact
+       limit.
    * - Run time
      - 1 s and 1 s
    * - Leaves out
-     - The clock gate. The proof counts cycles of the sequencer's own clock, which
-       ``o_clk_req`` keeps running until the off-time is over.
+     - The sequencer around the handshake and the clock gate. The proof counts cycles
+       of the sequencer's own clock, which ``o_clk_req`` keeps running until the
+       off-time is over.
 
 Three lemmas close the induction. The state is one-hot (``a_state_onehot``), both
-synchronizers agree (``a_sync_match``), and the sequencer's off count never exceeds
-the harness count (``a_count_ahead``). ``abc pdr`` did not finish in 850 s, so the
-prove task uses k-induction. A fall after the normal end of a readout or after a
-falling-acknowledge timeout needs a full readout, which is deeper than the cover
-bound. The cover task therefore does not reach these rises, but the unbounded proof
-holds for them as for every other fall.
+synchronizers agree (``a_sync_match``), and the handshake's off count never exceeds
+the harness count (``a_count_ahead``). ``abc pdr`` did not finish in 850 s on the
+earlier sequencer-level harness, so the prove task uses k-induction. The cover task
+does not single out a rise after a release or after a falling-acknowledge timeout,
+and the unbounded proof holds for them as for every other fall.
 
-On copies of the sequencer in which the off-time check was always true, the
+On copies of ``igp_pwr_hs`` in which the off-time check was always true, the
 acknowledge did not restart the count, the limit was two cycles short, or reset set
-the count to its maximum, the proof failed.
+the count to its maximum, the proof failed, the last two on ``a_count_ahead``.
 
 Mutants
 -------
 
-The mutant table ``dv/mutants/table.csv`` holds 38 deliberate test bugs. Each is a
+The mutant table ``dv/mutants/table.csv`` holds 50 deliberate test bugs. Each is a
 one-line fault that ``make mutants`` plants in a copy of the committed tree, never in
 the product, and each row names the test that must catch it. ``draw.py`` drew the
 lines once with ``shuf`` and a fixed random source, half from control logic
 (decisions, state, counters and handshakes) and half from the rest, and took each
 fault from a fixed operator list. Later draws only add rows, and a row leaves the
 table only when its line is gone or it does not build. A draw can be limited to the
-lines changed since a revision in chosen files, and rows M33 to M40 were drawn that
-way over the anti-aging logic with::
+lines changed since a revision in chosen files. Rows M33 to M40 were drawn that way
+over the anti-aging logic, and rows M41 to M52 over the RO logic of this release
+with::
 
-    python3 dv/mutants/draw.py --since 7f2eb3a --files rtl/puf rtl/regs/igp_apb_regs.sv \
-        --count 8 --control 4
+    python3 dv/mutants/draw.py --since 7d8bfda --files rtl/puf rtl/enroll rtl/regs \
+        rtl/helper/igp_helper.sv rtl/alert/igp_alert_pwr.sv --count 12 --control 6
 
 ``dv/mutants/README.rst`` keeps the history of every row that left, moved or
-survived.
+survived, and the draw commands of the earlier rows. You run the enabled rows with
+``make mutants`` (every row with ``make mutants-all``), which works in
+``$(BUILD)/mutants`` and writes ``results.csv`` there. ``dv/mutants/run.py --check
+--all`` only finds the line of every row, and you should run it after any RTL change.
 
 A row counts as caught only when its test builds and then fails on a check, an
 assertion or the testbench's cycle watchdog. A build error or a wall-clock time-out
@@ -1085,21 +1220,21 @@ catches nothing. At most two rows may be waived, each with its reason in the tab
      - 2
      - ``encoder``
    * - ``enroll``
-     - 3
-     - 6
-     - ``enroll``
+     - 5
+     - 7
+     - ``enroll``, ``enroll_ro``
    * - ``helper``
      - 0
-     - 1
+     - 2
      - ``helper``
    * - ``keccak``
      - 2
      - 0
      - ``keccak``
    * - ``puf``
-     - 4
-     - 4
-     - ``enroll``
+     - 8
+     - 8
+     - ``enroll``, ``puf_ro_small``
    * - ``regs``
      - 6
      - 0
@@ -1117,11 +1252,11 @@ catches nothing. At most two rows may be waived, each with its reason in the tab
      - 1
      - ``top_policy``
 
-The pool of that draw held 32 control and 12 data lines. Only one of them, the
-``AGE_CTRL`` write decode, was in the register file, and it was not drawn, so all
-eight rows come from the PUF sequencer. They run against the enroll unit test,
-which drives the sequencer with anti-aging on, and the first run of each through
-``dv/mutants/run.py`` caught it.
+The pool of the anti-aging draw held 32 control and 12 data lines. Only one of
+them, the ``AGE_CTRL`` write decode, was in the register file, and it was not
+drawn, so all eight rows come from the PUF sequencer. They run against the enroll
+unit test, which drives the sequencer with anti-aging on, and the first run of each
+through ``dv/mutants/run.py`` caught it.
 
 .. list-table:: Anti-aging mutants
    :header-rows: 1
@@ -1155,13 +1290,91 @@ which drives the sequencer with anti-aging on, and the first run of each through
      - data
      - The RTL assertion ``a_no_overflow``
 
-One ``make mutants`` on the RTL and tests of this release ran all 38 rows: 36 are
-caught by their tests and 2 are waived, and no row survives unwaived. M14 and
-M15 moved with the status maps of the dispatcher and M31 with ``AGE_CTRL``, and
-each row names its new line. M15 and M22 survive and are waived as equivalent. M15
-leaves two done bits of the dispatcher set for one more cycle, into the posting
-state, which reads neither of them. M22 changes a flag of the alert controller
-that never decides the end of a zeroize, because the work RAM raises its wipe flag
-in the cycle after the zeroize starts. Neither was proved equivalent by a tool. An
-equivalence run on M15 with the dispatcher alone left its state free and did not
-finish the proof.
+The split of the PUF sequencer moved 16 rows into ``igp_puf_sram``,
+``igp_pwr_hs``, ``igp_enroll_majority`` or to other lines of their files, and each
+names its new line. The rows of M23, M34, M36, M37 and M40 carry the new text of the
+same logic. The RO draw's pool held 225 control and 83 data lines, because the files
+of the split sequencer are new in full, and no row came from the register file or
+the alert controller.
+
+.. list-table:: RO mutants
+   :header-rows: 1
+   :widths: 10 12 16 62
+
+   * - Row
+     - Kind
+     - Test
+     - Caught by
+   * - M41
+     - control
+     - ``enroll_ro``
+     - The testbench's lane check
+   * - M42
+     - control
+     - ``puf_ro_small``
+     - The testbench's one-hot check
+   * - M43
+     - control
+     - ``puf_ro_small``
+     - The RTL assertion ``a_slot_zero``
+   * - M44
+     - control
+     - ``puf_ro_small``
+     - The testbench's word check (equal counts)
+   * - M45
+     - control
+     - ``enroll_ro``
+     - The testbench's cycle watchdog
+   * - M46
+     - control
+     - ``enroll``
+     - The testbench's one-hot check
+   * - M47
+     - data
+     - ``enroll_ro``
+     - The testbench's cycle watchdog
+   * - M48
+     - data
+     - ``enroll``
+     - The testbench's cycle watchdog
+   * - M49
+     - data
+     - ``enroll``
+     - ``a_clear_drops`` of ``igp_pwr_hs``
+   * - M50
+     - data
+     - ``helper``
+     - The testbench's RO header row check
+   * - M51
+     - data
+     - ``enroll``
+     - The status check of the RO reconstruct on a sound array
+   * - M52
+     - data
+     - ``enroll``
+     - ``a_reset_drops`` of ``igp_pwr_hs``
+
+M51 survived its first run, because the enroll test drove the sequencer with the
+SRAM source only. The test now runs two RO reconstructs through the sequencer: a
+sound array, whose shares must recombine to the model's compare words with status
+``OK``, and an array with one dead oscillator, which must end with the model's
+health failure. The mutant fails the sound array's status check.
+
+``make mutants`` in ``.ci/run`` on a clean clone of this release ran all 50 rows:
+48 were caught, and M15 and M22 survived as waived. An earlier run had left M05,
+M17 and M24 unbuilt on a top-level testbench that did not build at its revision,
+and M49, M51 and M52 uncaught before the checks described here were added.
+
+M15 and M22 are waived as equivalent. M15 leaves two done bits of the dispatcher
+set for one more cycle, into the posting state, which reads neither of them. M22
+changes a flag of the alert controller that never decides the end of a zeroize,
+because the work RAM raises its wipe flag in the cycle after the zeroize starts.
+Neither was proved equivalent by a tool. An equivalence run on M15 with the
+dispatcher alone left its state free and did not finish the proof.
+
+M49 and M52 set the failure flag of a power handshake where the design clears it,
+M49 on a clear and M52 at reset. The block reads the flag only with the
+sequencer's done, after a start that clears it again, so neither changes a result.
+The handshake's assertions ``a_clear_drops`` and ``a_reset_drops`` now also require
+the flag to be low after a clear or a reset, and both rows fail them in the enroll
+test.

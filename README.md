@@ -1,10 +1,11 @@
 # Igil-PUF
 
-Release 1.1, with anti-aging writes to the PUF SRAM.
+Release 1.2, with anti-aging writes to the PUF SRAM and a ring-oscillator PUF input.
 
 Igil-PUF is an SRAM-PUF root-key generator and key vault for a 130 nm secure
 element, written in SystemVerilog. It turns the power-up state of a 5,632-bit PUF
-SRAM into a 256-bit root key with a code-offset fuzzy extractor, decodes in a fixed
+SRAM, or the frequency comparisons of a ring-oscillator array, into a 256-bit root
+key with a code-offset fuzzy extractor, decodes in a fixed
 number of cycles, checks the helper record's HMAC tag before any key is released,
 and derives eight purpose-bound keys that leave the block only on sideload ports.
 
@@ -21,11 +22,12 @@ and derives eight purpose-bound keys that leave the block only on sideload ports
   alerts   |  | igp_puf_seq  |-->| igp_enroll  |-->|   igp_wram   |  512 x 64
            |  | power, read, |   | counts,     |   | macro, mux,  |  single port
            |  | write-back,  |   | majority,   |   | wipe         |
-           |  | health       |   | classes     |   +------+-------+
-           |  +-----^--------+   +------^------+          |
-           |        |                   |                 v
-           |   PUF SRAM port      igp_encoder <---- RS(44,32) + RM(1,7), masked feed
-           |   power req/ack            |  \
+           |  | RO counts,   |   | classes     |   +------+-------+
+           |  | health       |   |             |          |
+           |  +--^-------^---+   +------^------+          |
+           |     |       |              |                 v
+           |  PUF SRAM  RO array  igp_encoder <---- RS(44,32) + RM(1,7), masked feed
+           |  (each with power req/ack) |  \
            |                            v   \-----> igp_keccak (SHA3-256, SHAKE256,
   +--------v------+           igp_rm_dec (FHT)       HMAC-SHA3-256)
   | igp_alert_pwr |                     |                  |
@@ -56,6 +58,17 @@ and derives eight purpose-bound keys that leave the block only on sideload ports
   least as long as its power-up value, plus a programmable dwell (`AGE_CTRL`). The
   off-time before the next power-up is kept after every power-down, whatever ended
   it, so a power-up never sees the written complement.
+- Ring-oscillator input, selected per command (`RO_CTRL`): 176 groups of 32
+  oscillator pairs with their own power switch. A reconstruct compares the two
+  counts of each pair once. An enroll sums 16 count differences per pair and takes
+  the class from the sum against three thresholds in counts per gate cycle, derived
+  from the soft-decision channel model of the reference document (Section 3.2 of
+  "Channel Coding for Hardware-Intrinsic Security"), so RO and SRAM classes share
+  one weight table. Ties take a fresh entropy bit. Counts are checked against a
+  window, and an enroll with too many class 0 bits fails. The record header names
+  its source.
+- A unit status outside its defined set posts `ERR_FAULT` and raises the fatal
+  alert, which zeroizes the vault and refuses commands until reset.
 - Power handshake with a synchronizer and timeouts, health tests on every readout,
   AHB burst retry on ERROR, sticky alerts, one-hot FSM checks with duplicated
   dispatcher and vault state.
@@ -85,6 +98,7 @@ make synth      # synthesis and timing at the slow and fast corners (not in CI)
 make pnr        # synthesis and layout of the whole block (not in CI)
 make equiv      # synthesized and routed netlists against the RTL (not in CI)
 make gate       # gate-level simulation of the synthesized netlist (not in CI)
+make ro-agree   # the RO agreement responses that CI leaves out, about an hour in Verilator (not in CI)
 ```
 
 `.ci/run` installs the Python packages into `build/venv` and runs lint, elab, test,
@@ -103,22 +117,25 @@ clock gate for synthesis and layout.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Reconstruction failure probability at mean p_b 0.15 | at most 1e-9 | 6.5e-20 (no RM symbol error in 20,000 symbols, 95% bound 3/20,000) | `make py-reliability` |
+| RO reconstruction failure probability at lambda 0.0378, 16-measurement enroll | at most 1e-9 | 6.5e-20 at e = 12 and at e = 10 (no RM symbol error in 20,000 model symbols, 95% bound); at the stressed lambda 0.8273 (mean bit error 0.228), 2 symbol errors and 1.2e-17, a figure and not a target | `make py-reliability` |
 | Timed window, last record beat to posted result | at most 6,000 cycles, constant | 3,292 cycles for every response, record and outcome tried | `make run-top_window` |
 | Window of every agreement reconstruct | one length, at most 6,000 cycles | 3,292 cycles in all 750 | `make run-top_agree` |
+| Window of RO reconstructs | the SRAM window, one length | 3,292 cycles for the five SRAM and four RO reconstructs of `top_window` (two pass, two end `ERR_TAG`) and for all 600 RO agreement reconstructs | `make run-top_window`, `make ro-agree` |
+| RO agreement of RTL and model | 500 responses at mean bit error 0.22, 100 at lambda 0.0378, gate e = 10 | all 600 agree on status, key, vault and the 176 compare words of each reconstruct, and the 32 enrolled records agree on every bit and class. 20 of them run in CI, the other 580 outside it. No response fails: at the stressed noise the enrolls use thresholds recomputed for that noise and a class 0 limit of 1,126, and every decode passes at GMD trial 0 | `make run-top_ro_agree` (CI), `make ro-agree` |
 | RTL and model agreement | 500 responses at p_b 0.22 | 500 at 0.22 and 250 drifted to mean p_b 0.36, every status and key equal. First pass at GMD trial 0 to 3 in 552, 28, 12 and 6 responses, 152 decodes wrong and ended `ERR_TAG`, as the model says | `make run-top_agree` |
 | Anti-aging stress balance | every cell at its complement at least as long as at its power-up value | 0 of 5,632 cells unbalanced in every readout of an enroll (16 readouts) and of the reconstructs; request high exactly 2H + dwell in every readout (H 551 cycles in a reconstruct, at most 880 in an enroll) | `make run-top_age` |
 | Off-time after every power-down | next power-up only after `PWR_OFF` cycles with the acknowledge low | kept after a normal end, a falling-acknowledge timeout, a zeroize in the writes and in the dwell, and resets in the writes; every following reconstruct loads the model's root with the SRAM's retention below `PWR_OFF` | `make run-top_age_abort` |
-| Idle flop toggles over 10,000 cycles | under 5% | 0 of 15,945 flop bits | `make py-idle_power` |
+| Idle flop toggles over 10,000 cycles | under 5% | 0 of 17,444 flop bits, the RO front end included | `make py-idle_power` |
 | Response wipe after the last response lane of the KDF | registers and rows zero within the bounds of the specification | reconstruct: registers zero from cycle 3, rows from cycle 179; enroll: 6 and 250, and the first NVM write at cycle 1,070 | `make run-top_wipe` |
 | RM decoder throughput | 56 cycles per symbol | 56 cycles, back to back | `make run-rmdec` |
 | GMD sequencer, last symbol to done | constant, inside the window | 361 cycles, constant | `make run-gmd` |
-| Line and branch coverage of the RTL | at least 90% each | lines 439 of 450 (97.6%), branches 780 of 780 (100%), 117 of 117 cover points hit | `make coverage` |
-| Formal proofs | every proof passes | 26 proof tasks in 13 proofs pass: constant time of the RM decoder, RS decoder and GMD sequencer (induction, small and full size), vault zeroize, sideload arbiter, queues, work RAM mux, AHB manager, APB read data, helper write data, the PUF off-time (induction), and the key cone (APB, AHB and PUF write data) and zeroize wiring checks | `make formal` |
-| Mutants | 30 rows, caught or waived (at most two); later draws only add rows | 38 rows (8 added over the anti-aging lines, 19 in control logic): 36 caught by their tests, M15 and M22 waived as equivalent with their reasons | `make mutants` |
-| Synthesis, slow corner, before layout | setup not negative | 94,256 cells, setup slack 0.08 ns (layout estimate), 11 clock gates, no latch | `make synth` |
-| Layout of the whole block, slow and fast corners | all nets routed, no DRC violation, no negative slack | 122,092 nets routed, 0 DRC and 0 antenna violations; setup 1.012 and 1.970 ns, hold 0.621 and 0.123 ns | `make pnr` |
+| Line and branch coverage of the RTL | at least 90% each | lines 503 of 514 (97.9%), branches 951 of 952 (99.9%), 144 of 144 cover points hit, the RO classes, ties, health failures, abort points and source mismatch included | `make coverage` |
+| Formal proofs | every proof passes | 29 proof tasks in 14 proofs pass: constant time of the RM decoder, RS decoder and GMD sequencer (induction, small and full size), vault zeroize, sideload arbiter, queues, work RAM mux, AHB manager, APB read data with the RO gate bound, helper write data, the power handshake's off-time (induction), the RO measurement rule at two groups of two and four pairs (induction), and the key cone (APB, AHB and PUF write data, with the RO read data and RO registers as sources) and zeroize wiring checks | `make formal` |
+| Mutants | 30 rows, caught or waived (at most two); later draws only add rows | 50 rows (12 added over the RO and fatal fault lines, 6 of them in control logic; 25 control rows in all): 48 caught by their tests, M15 and M22 waived as equivalent with their reasons | `make mutants` |
+| Synthesis, slow corner, before layout | setup not negative | 102,038 cells, setup slack 0.04 ns (layout estimate), 0.358 ns by ideal clock in the RO pair sums, 11 clock gates, no latch | `make synth` |
+| Layout of the whole block, slow and fast corners | all nets routed, no DRC violation, no negative slack | 133,002 nets routed, 0 DRC and 0 antenna violations; setup 0.257 and 1.424 ns, hold 0.599 and 0.124 ns; minimum and maximum delays on all 1,412 port bits, the RO ports included | `make pnr` |
 | Equivalence of netlists and RTL | proved | synthesized and routed netlists equivalent | `make equiv` |
-| Gate-level simulation | one top-level test, known control outputs from X | `top_reconstruct` passes; every control output known after reset, `o_puf_we` and `o_puf_wdata` included | `make gate` |
+| Gate-level simulation | one top-level test, known control outputs from X | `top_reconstruct` passes on the synthesized and the routed netlist; every control output known after reset, the RO outputs included | `make gate`, `make gate-routed` |
 
 The block was laid out whole, not at reduced size or unit by unit. `make synth`,
 `make pnr`, `make equiv` and `make gate` are not part of CI.
@@ -127,7 +144,9 @@ The block was laid out whole, not at reduced size or unit by unit. `make synth`,
 
 The full list, with reasons, is in [doc/known_issues.rst](doc/known_issues.rst). In
 short: `ERR_DECODE` cannot occur with the four GMD trials, the PUF write data expose
-each word's Hamming weight as the health test's count already does, the kit's own DRC and LVS
+each word's Hamming weight as the health test's count already does, the RO front
+end holds counts and sums unmasked, the RO thresholds rest on a stated frequency
+scale, no RO agreement response fails, the kit's own DRC and LVS
 decks are not run on the layout, gate-level simulation runs without timing
 annotation, the share mask generator is not a cryptographic generator, and some
 proofs run at small sizes only or leave parts out, as the verification guide says.
