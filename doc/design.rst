@@ -41,6 +41,10 @@ Units
    * - GMD sequencer
      - ``igp_gmd``
      - Margin ranking, syndromes, four trials through ``igp_rs_dec``, selection
+   * - Decoder pair
+     - ``igp_dec_pair``
+     - Two copies of the RM decoder and of the GMD sequencer in delayed
+       lockstep, the feed index checks, the comparator and the lockstep flag
    * - Keccak unit
      - ``igp_keccak``
      - Keccak-f[1600] at one round per cycle, SHA3-256, SHAKE256,
@@ -98,6 +102,18 @@ with ``o_lane_valid`` and ``i_lane_ready`` both high, and ``o_lane_last`` marks 
 last lane of a message. The dispatcher selects the client (``o_kc_client``) and the
 mode before it starts the Keccak unit. The absorbed lane is the XOR of lane A and
 lane B. Only the encoder drives lane B.
+
+RM feed
+~~~~~~~
+
+The encoder hands one symbol at a time to the decoder pair: the 128 masked bits
+``o_feed_y``, their 256 class bits ``o_feed_cls`` and the symbol index
+``o_feed_index`` (0 to 43), held with ``o_feed_valid`` until ``i_feed_ready``. A
+symbol moves in a cycle in which both are high. The index is the encoder's own
+symbol counter, so it names the symbol whose rows the feed registers hold. Each copy
+of the decoder counts the transfers it accepts after a clear and flags any transfer
+whose index is not its count. In the rebuild the encoder raises ``o_cand_read`` in
+each cycle in which it takes ``i_cand_symbol`` for a lane.
 
 Entropy
 ~~~~~~~
@@ -207,6 +223,44 @@ Reconstruct:
 Every stage takes a fixed number of cycles whatever the data, so the window is
 constant.
 
+Window check
+~~~~~~~~~~~~
+
+The dispatcher counts the cycles of the window in ``igp_window_check``, from the
+cycle in which it leaves ``S_R_FETCH`` for ``S_R_DECODE``. Each of the four stages
+has its scheduled end count, the count at which a working block leaves that stage,
+and stage 4 posts at the last of them, which puts the result on ``RESULT`` at the
+window length of the specification. The counter closes the window by itself.
+
+* A stage that ends at a count other than its own sets the schedule code
+  ``schedule_r`` to ``CODE_BAD``.
+* When the count reaches the end count, the dispatcher posts from whatever window
+  state it is in. If that is not stage 4 at its count, the schedule code is bad.
+* A stage that ends early moves the next stages forward, and stage 4 then waits
+  for the end count before it posts.
+
+The result posted at the end count is ``OK`` only when the tag match code from the
+helper manager, the window fault code ``window_fault_r``, the schedule code and the
+pair's lockstep flag all hold ``CODE_GOOD`` and no GMD failure was recorded. Any
+code that holds a value other than ``CODE_GOOD`` or ``CODE_BAD``, a bad window fault
+or schedule code, or a lockstep error posts ``ERR_FAULT`` and clears the root.
+Otherwise a GMD failure posts ``ERR_DECODE`` and a bad tag match ``ERR_TAG``. A
+forced post also returns the key destination to none. The clean step that follows
+clears every unit and wipes the work RAM as after any reconstruct, so a unit whose
+done never came is returned to idle there.
+
+Each code is two complementary bits in an ``igp_flop``, so synthesis keeps both bits.
+``CODE_GOOD`` is ``2'b01`` and ``CODE_BAD`` is ``2'b10``. The window fault and
+schedule codes are set good when the window opens. The helper manager forms the tag
+match from two compares of the 224 tag bits, one that sets a bit when every bit is
+equal and one that sets the other bit when any bit differs, each kept apart from the
+other so that synthesis does not share them.
+
+While a reconstruct is between the opening of its window and its posted result,
+the dispatcher raises ``o_lockstep_defer``. The alert controller sets the fatal cause
+``lockstep`` from the pair's flag only while the deferral is low, so inside the
+window the error waits for the post and follows it like any ``ERR_FAULT``.
+
 Derive: the dispatcher checks the request against the vault (``o_derive_check``),
 then starts Keccak ``KM_DERIVE`` with the vault as client and key destination slot,
 and starts the vault, which streams the parent key, the label and the policy lane.
@@ -237,6 +291,28 @@ fault, so it posts ``ERR_FAULT`` and never counts as success.
    * - Vault derive check
      - ``OK``, ``ERR_SLOT_LOCKED``, ``ERR_PARENT``, ``ERR_NO_ROOT`` unchanged
      - ``ERR_FAULT``
+
+The unit status codes are four bits wide. Any two of them differ in at least two
+bits and ``UNIT_OK`` is neither all zeros nor all ones, so one upset of a status
+register always gives a code outside the unit's set. The status registers of the
+PUF sequencer and the helper manager are ``igp_flop`` instances, so synthesis keeps
+and never merges their bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Value
+   * - ``UNIT_OK``
+     - ``4'b0101``
+   * - ``UNIT_POWER``
+     - ``4'b0011``
+   * - ``UNIT_HEALTH``
+     - ``4'b0110``
+   * - ``UNIT_BUS``
+     - ``4'b1001``
+   * - ``UNIT_HEADER``
+     - ``4'b1010``
 
 A posted ``ERR_FAULT`` also pulses ``o_fault_posted`` of the register front end in
 the posting cycle. The alert controller sets the fatal cause ``fault`` from it, so
@@ -318,19 +394,27 @@ is listed here, with its name below ``igp_top``.
      - ``u_encoder.y_r``, ``u_encoder.cand_r``, ``u_encoder.lane_mem_r``
      - Masked word r' XOR h XOR RM(c_m) of a symbol, decoded symbol, lane A
        values RM(decoded) XOR h
-   * - RM decoder
-     - ``u_rm_dec.feed_y_r``, ``u_rm_dec.ping_r``, ``u_rm_dec.pong_r``,
-       ``u_rm_dec.u_top_two.low_r``, ``u_rm_dec.u_top_two.high_r``,
-       ``u_rm_dec.u_top_two.sym_r``
+   * - RM decoder, copy A and copy B
+     - ``u_pair.u_rm_a.feed_y_r``, ``u_pair.u_rm_a.ping_r``,
+       ``u_pair.u_rm_a.pong_r``, ``u_pair.u_rm_a.u_top_two.low_r``,
+       ``u_pair.u_rm_a.u_top_two.high_r``, ``u_pair.u_rm_a.u_top_two.sym_r``, and
+       the same registers of ``u_pair.u_rm_b``
      - Masked word of a symbol, transform values, decided symbol
-   * - GMD sequencer
-     - ``u_gmd.rx_r``, ``u_gmd.cand_r``, ``u_gmd.chosen_r``
+   * - GMD sequencer, copy A and copy B
+     - ``u_pair.u_gmd_a.rx_r``, ``u_pair.u_gmd_a.cand_r``,
+       ``u_pair.u_gmd_a.chosen_r``, and the same registers of ``u_pair.u_gmd_b``
      - Received word, trial candidate, decoded word
-   * - RS decoder
-     - ``u_gmd.u_syndrome.syndrome_r``, ``u_gmd.u_dec.queue_r``,
-       ``u_gmd.u_dec.window_r``, ``u_gmd.u_dec.lambda_r``, ``u_gmd.u_dec.b_r``,
-       ``u_gmd.u_dec.omega_r``, ``u_gmd.u_dec.delta_r``
+   * - RS decoder, copy A and copy B
+     - ``u_pair.u_gmd_a.u_syndrome.syndrome_r``, ``u_pair.u_gmd_a.u_dec.queue_r``,
+       ``u_pair.u_gmd_a.u_dec.window_r``, ``u_pair.u_gmd_a.u_dec.lambda_r``,
+       ``u_pair.u_gmd_a.u_dec.b_r``, ``u_pair.u_gmd_a.u_dec.omega_r``,
+       ``u_pair.u_gmd_a.u_dec.delta_r``, and the same registers of
+       ``u_pair.u_gmd_b``
      - Syndromes and key equation terms, which carry the error pattern
+   * - Decoder pair
+     - ``u_pair.feed_y_d_r``, ``u_pair.rm_out_d_r``, ``u_pair.gmd_out_d_r``
+     - Masked words on their way to copy B, and the symbols, margins and decoded
+       symbols of copy A on their way to the comparator
    * - Work RAM
      - ``u_wram.u_ram.rdata_r``
      - Read data register, the last row read
@@ -527,6 +611,105 @@ the OR of the two, which the top level adds to the sequencer's wake terms.
 ``o_busy`` keeps its meaning, a readout in progress. Once both counts are over the
 clock stops. A synchronizer can then hold a stale value, which is why the request
 waits for ``flush_r`` in ``H_WAIT_LOW``.
+
+Decoder pair
+------------
+
+``igp_dec_pair`` holds copy A (``u_rm_a`` and ``u_gmd_a``) and copy B (``u_rm_b`` and
+``u_gmd_b``) of the RM decoder and the GMD sequencer, unchanged modules with their
+own RS decoders. Copy A takes the pair's inputs directly and drives every output
+that the block uses. Copy B takes every input through ``PAIR_DELAY`` (2) stages of
+delay registers and runs the same work two cycles later. Its outputs go only to
+the comparator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 66
+
+   * - Port
+     - Dir
+     - Function
+   * - ``i_rm_clk``, ``i_gmd_clk``
+     - in
+     - Gated clocks of the RM side and the GMD side of both copies
+   * - ``i_flag_clk``
+     - in
+     - Ungated clock of the lockstep flag
+   * - ``i_rst_n``, ``i_clear``
+     - in
+     - Reset and clear of both copies and every delay and compare register
+   * - ``i_feed_valid``, ``i_feed_y``, ``i_feed_cls``, ``i_feed_index``,
+       ``o_feed_ready``
+     - in, out
+     - RM feed with its symbol index
+   * - ``i_gmd_start``
+     - in
+     - Start of a received word
+   * - ``i_cand_index``, ``o_cand_symbol``
+     - in, out
+     - Read port of copy A's decoded word
+   * - ``i_cand_read``
+     - in
+     - The encoder takes ``o_cand_symbol`` in this cycle
+   * - ``o_rm_busy``, ``o_gmd_busy``, ``o_gmd_done``, ``o_gmd_fail``,
+       ``o_trial_pass``
+     - out
+     - Copy A's busy flags, done, failure and trial pass flags
+   * - ``o_rm_clk_req``, ``o_gmd_clk_req``
+     - out
+     - Keep the RM or GMD clock running
+   * - ``o_lockstep_err``
+     - out
+     - The lockstep flag holds any value other than ``CODE_GOOD``
+   * - ``o_rm_fsm_err``, ``o_gmd_fsm_err``
+     - out
+     - One-hot check of either copy
+
+.. list-table:: Registers outside the copies
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Register
+     - Content
+   * - ``feed_valid_d_r``, ``feed_y_d_r``, ``feed_cls_d_r``, ``feed_index_d_r``
+     - Delayed feed of copy B, RM clock
+   * - ``start_d_r``, ``cand_index_d_r``
+     - Delayed GMD start and candidate index of copy B, GMD clock
+   * - ``cand_read_d_r``
+     - Candidate reads of the last two cycles, which hold the GMD clock on
+   * - ``rm_out_d_r``
+     - Copy A's feed ready, RM busy, symbol valid, symbol and margin, delayed
+       two cycles on the RM clock
+   * - ``gmd_out_d_r``
+     - Copy A's GMD busy, done, failure, trial pass flags and candidate symbol,
+       delayed two cycles on the GMD clock
+   * - ``u_check_a.count_r``, ``u_check_a.error_r`` (and ``u_check_b``)
+     - Feed transfers accepted since the clear, and an index that differed
+   * - ``u_flag.state_r``
+     - Lockstep flag, two complementary bits on the ungated clock
+
+The comparator compares ``rm_out_d_r`` and ``gmd_out_d_r`` with the same outputs of
+copy B. Both sides are registers, so the compare is static while the gated clocks
+are stopped, and it needs no clock of its own. The flag takes ``CODE_BAD`` in the
+cycle after any difference, after a feed index error of either copy, or whenever
+it holds any value other than ``CODE_GOOD``, and only reset returns it to
+``CODE_GOOD``. ``o_lockstep_err`` is therefore high from the cycle after the first
+cycle with a difference.
+
+Clear and reset reach both copies, every delay register and every compare
+register in the same cycle. The compare registers take the outputs of a cleared
+copy, so the compare holds across a clear in any state, and a zeroize in
+mid-decode or in the two cycles after copy A finishes raises no error. Copy B
+then repeats no more of the abandoned work.
+
+The clock requests keep each side's gate open while either copy is busy, while a
+delay register still carries a feed transfer or a start, and for two cycles after
+every candidate read, so copy B always repeats the work and every read is
+compared. The top level adds the feed, the start, the symbol valid of both copies,
+the candidate read and the clear as wake terms. A concurrent assertion in
+``igp_top`` checks that both decoder clocks run in every cycle in which a copy A
+output is used (a feed transfer, a done, a candidate read) and in the two cycles
+after.
 
 Keccak unit
 -----------

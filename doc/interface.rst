@@ -703,8 +703,8 @@ Every register is 32 bits wide. Unlisted bits read as zero. The C header
      - ``ALERT_CAUSE``
      - RO
      - 0
-     - [3:0] recov: power, health, bus, sideload; [18:16] fatal: fsm, mismatch,
-       fault
+     - [3:0] recov: power, health, bus, sideload; [19:16] fatal: fsm, mismatch,
+       fault, lockstep
    * - 0x044
      - ``ALERT_CLEAR``
      - WO
@@ -856,9 +856,11 @@ The ``policy`` field holds [1:0] consumer port, [2] exportable and [3] lock.
      - Command refused after LOCK
    * - 0x0B
      - ``ERR_FAULT``
-     - A unit reported a status outside its defined set, which only a hardware
-       fault gives. The result is posted and the fatal cause ``fault`` is set,
-       so the block zeroizes and refuses commands until reset
+     - A hardware fault was detected: a unit reported a status outside its
+       defined set, or, inside the timed window, a stage ended off its count, a
+       decision code held neither of its values or the decoder copies differed
+       (see Timed window). The result is posted and the fatal cause ``fault`` is
+       set, so the block zeroizes and refuses commands until reset
 
 A command refused with ``ERR_LOCKED`` changes nothing. A reconstruct that runs
 first clears the root key. It ends with ``OK`` and a valid root key,
@@ -901,8 +903,9 @@ no further write. ``o_ro_pwr_req``, ``o_ro_run`` and ``o_ro_cs`` are low and
 ``o_ro_group`` and ``o_ro_pair`` are zero from the same cycle. The off-time of each
 domain then applies as after any other fall of its request.
 
-A result of ``ERR_FAULT`` is a fatal event. ``ALERT_CAUSE.fault`` and
-``o_alert_fatal`` are set at the latest in the fourth cycle after the cycle in which
+A result of ``ERR_FAULT`` is a fatal event. ``ALERT_CAUSE.fault`` (with
+``ALERT_CAUSE.lockstep`` when the decoder copies differed) and ``o_alert_fatal``
+are set at the latest in the fourth cycle after the cycle in which
 ``RESULT`` first shows the result, and a zeroize starts as for any fatal alert. The
 result stays in the result queue, and the command that posted it is not counted in
 ``DISCARDED``.
@@ -913,15 +916,74 @@ Timed window
 A reconstruct reads the SRAM, fetches the record and checks the header before its
 timed window opens. The window opens with the last data beat of the record on the
 AHB port (the cycle in which ``i_hready`` completes it) and closes with the cycle in
-which ``RESULT`` first shows the result and ``INTR_STATE.result`` is set. Its length
-is a constant that depends on no response bit, record bit, error pattern or
-outcome, and is at most 6,000 cycles. ``OK``, ``ERR_DECODE``, ``ERR_TAG`` and
-``ERR_FAULT`` close the window at the same cycle. Sideload requests and APB accesses
-do not change it. A unit status outside its defined set inside the window does not
-end it early. The window runs to its end, clears the root key and posts
-``ERR_FAULT``, which takes precedence over ``ERR_DECODE`` and ``ERR_TAG``. The fatal
-alert and its zeroize follow the posted result (see Zeroize), so they never change
-the window's length. An RO reconstruct has the same window as an SRAM one.
+which ``RESULT`` first shows the result and ``INTR_STATE.result`` is set. The closing
+cycle is always 3,292 cycles after the opening cycle, and this length depends on no response bit, record bit, error pattern, outcome or
+fault. ``OK``, ``ERR_DECODE``, ``ERR_TAG`` and ``ERR_FAULT`` close the window at the
+same cycle. Sideload requests and APB accesses do not change it. An RO reconstruct
+has the same window as an SRAM one.
+
+The block counts the cycles of the window from its opening and closes it by that
+count. Inside the window the decode and digest, the KDF, the HMAC and the tag check
+each end at a fixed count. The outcome of the tag check stands only when every one
+of them ended at its own count. If one ends early, late or not at all, the window
+still closes at its fixed length, the root key and the datapath are cleared and the
+result is ``ERR_FAULT``. A fault inside the window therefore never changes its
+length and never leaves the block waiting.
+
+The result is ``ERR_FAULT`` also when a unit status outside its defined set was seen
+inside the window, when one of the window's decision codes (see Decoder pair) holds
+a value other than its two defined ones, or when the two copies of the decoder
+differed. ``ERR_FAULT`` takes precedence over ``ERR_DECODE`` and ``ERR_TAG``, and the
+root key is loaded only when every check holds its good value. The fatal alert and
+its zeroize follow the posted result (see Zeroize), so they never change the
+window's length.
+
+Decoder pair
+~~~~~~~~~~~~
+
+The RM decoder and the GMD sequencer with its RS decoder are built twice. Copy A
+does the work that the rest of the block sees. Copy B repeats every step of it
+exactly two cycles later, on its own delayed copy of every input, and a comparator
+checks every output of copy B against the same output of copy A two cycles
+earlier. Each copy also checks the symbol index that travels with every RM feed
+transfer against its own count of transfers, so a transfer that is dropped or
+repeated before it reaches both copies is caught as well. Any difference sets the
+lockstep error, which only reset clears.
+
+A lockstep error is a fatal event with the cause ``ALERT_CAUSE.lockstep``. Where it
+is seen decides when the alert rises:
+
+* Outside a timed window (the decoder idle, or a command before its window),
+  ``ALERT_CAUSE.lockstep`` and ``o_alert_fatal`` are set at the latest in the third
+  cycle after the first cycle in which the copies differ, and a zeroize starts as
+  for any fatal alert. A command that is running then ends without a result.
+* Inside a timed window the error is held back until the window's end. The window
+  runs to its fixed length, clears the root key and posts ``ERR_FAULT``.
+  ``ALERT_CAUSE.lockstep`` and ``ALERT_CAUSE.fault`` and ``o_alert_fatal`` are then
+  set at the latest in the fourth cycle after the cycle in which ``RESULT`` first
+  shows the result, as for any ``ERR_FAULT``.
+
+Either way no key is loaded from the decode, the vault is emptied by the zeroize
+and commands are refused until reset. The cycle at which the copies first differ
+depends only on what the decoder sees, the response masked by a fresh random
+codeword, so it reveals nothing of the response or the key beyond the fact that a
+fault was detected.
+
+While the decoder is idle its clock is stopped and both copies hold their last
+state. A fault that changes a register on the compared side (an output register of
+copy B or a delay register of the comparator) is seen at once, with the timing of
+the first case above. A fault in any other register of a copy changes no compared
+value while the clock is stopped. The next reconstruct either overwrites the
+register before it is used, or uses it and sets the lockstep error in its window.
+The clear at the end of every command also overwrites it. The decoder never keeps
+such a register's value into a command without comparing it.
+
+The decision codes of the timed window are held as two complementary bits each:
+the tag match (formed by two separate comparisons of the 224 tag bits), the record
+of a unit status fault inside the window, and the schedule check of the window's
+stages. Each has one good and one bad value, which differ in both bits, so one
+upset of either gives a value that is neither and the window ends with
+``ERR_FAULT``. The lockstep error is held the same way.
 
 Response wipe
 ~~~~~~~~~~~~~

@@ -48,6 +48,12 @@ package igp_pkg;
   localparam int unsigned MARGIN_W = 10;
   localparam int unsigned RM_CYCLES = 56;
 
+  // Decoder pair: copy B runs this many cycles behind copy A
+  localparam int unsigned PAIR_DELAY = 2;
+
+  // Timed window, last record beat to posted result
+  localparam int unsigned WINDOW_CYCLES = 3292;
+
   // Class weights, index = class
   localparam logic [3:0] CLASS_WEIGHT[4] = '{4'd0, 4'd1, 4'd3, 4'd7};
 
@@ -217,7 +223,8 @@ package igp_pkg;
   localparam int unsigned FATAL_FSM = 0;
   localparam int unsigned FATAL_MISMATCH = 1;
   localparam int unsigned FATAL_FAULT = 2;
-  localparam int unsigned NUM_FATAL = 3;
+  localparam int unsigned FATAL_LOCKSTEP = 3;
+  localparam int unsigned NUM_FATAL = 4;
 
   // Configuration registers as seen by the units
   typedef struct packed {
@@ -241,14 +248,22 @@ package igp_pkg;
     logic [RO_WINDOW_W-1:0]  ro_window_max;
   } config_t;
 
-  // Unit status returned with done
-  typedef enum logic [2:0] {
-    UNIT_OK     = 3'd0,
-    UNIT_POWER  = 3'd1,
-    UNIT_HEALTH = 3'd2,
-    UNIT_BUS    = 3'd3,
-    UNIT_HEADER = 3'd4
+  // Unit status returned with done. Any two codes differ in at least two bits and OK
+  // is neither all zeros nor all ones, so one upset never turns a code into another.
+  typedef enum logic [3:0] {
+    UNIT_OK     = 4'b0101,
+    UNIT_POWER  = 4'b0011,
+    UNIT_HEALTH = 4'b0110,
+    UNIT_BUS    = 4'b1001,
+    UNIT_HEADER = 4'b1010
   } unit_status_e;
+
+  // Decision codes of the timed window and the lockstep flag, two complementary bits.
+  // One upset of either value gives 2'b00 or 2'b11, which is neither.
+  typedef enum logic [1:0] {
+    CODE_GOOD = 2'b01,
+    CODE_BAD  = 2'b10
+  } code_e;
 
   // Clock-gated units
   typedef enum int unsigned {
