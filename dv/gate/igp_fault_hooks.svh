@@ -12,6 +12,16 @@
     fault.keccak_mode = 'x;
     fault.keccak_lane = 1'bx;
     fault.raw_word = 'x;
+    fault.enc_done = 1'bx;
+    fault.gmd_done = 1'bx;
+    fault.hlp_done = 1'bx;
+    fault.kc_done = 1'bx;
+    fault.puf_done = 1'bx;
+    fault.feed_transfer = 1'bx;
+    fault.gmd_start = 1'bx;
+    fault.cand_read = 1'bx;
+    fault.datapath_clear = 1'bx;
+    fault.flag_state = 'x;
     if (fault.served != fault.requests) $fatal(1, "fault requests need the RTL, not a netlist");
     if (fault.secret_watch === 1'b1) $fatal(1, "response peeks need the RTL, not a netlist");
   end

@@ -15,6 +15,7 @@ from igp_model.health import health  # noqa: E402
 
 import gen_age  # noqa: E402
 import gen_age_abort  # noqa: E402
+import gen_pair  # noqa: E402
 import gen_ro  # noqa: E402
 import gen_ro_cover  # noqa: E402
 import gen_ro_top  # noqa: E402
@@ -697,6 +698,7 @@ CASES.update(gen_age.CASES)
 CASES.update(gen_age_abort.CASES)
 CASES.update(gen_ro.CASES)
 CASES.update(gen_status_fault.CASES)
+CASES.update(gen_pair.CASES)
 CASES.update(gen_ro_top.CASES)
 CASES.update(gen_ro_cover.CASES)
 ENTROPY_WORDS.update(gen_ro_top.ENTROPY_WORDS)

@@ -18,19 +18,20 @@ STEP_DIGEST = 4
 STEP_TAG = 5
 
 # Unit, forced code, command, step and the number of commands queued behind it.
-# Codes 5 to 7 are outside the unit status set
+# Every code lies outside the unit's set: all zeros, all ones, UNIT_OK with one bit
+# flipped, and a code that belongs to the other unit only
 STATUS_FAULTS = (
-    (UNIT_PUF, 6, "enroll", STEP_READOUT, 0),
-    (UNIT_PUF, 5, "reconstruct", STEP_READOUT, 1),
-    (UNIT_PUF, 6, "reconstruct", STEP_READOUT, 2),
-    (UNIT_PUF, 7, "reconstruct", STEP_READOUT, 3),
-    (UNIT_HELPER, 5, "reconstruct", STEP_FETCH, 0),
-    (UNIT_HELPER, 6, "reconstruct", STEP_FETCH, 1),
-    (UNIT_HELPER, 7, "reconstruct", STEP_FETCH, 2),
-    (UNIT_HELPER, 5, "enroll", STEP_HEADER, 3),
-    (UNIT_HELPER, 6, "enroll", STEP_DIGEST, 1),
-    (UNIT_HELPER, 7, "enroll", STEP_TAG, 2),
-    (UNIT_HELPER, 6, "reconstruct", STEP_DIGEST, 1),
+    (UNIT_PUF, 0b0000, "enroll", STEP_READOUT, 0),
+    (UNIT_PUF, 0b1111, "reconstruct", STEP_READOUT, 1),
+    (UNIT_PUF, 0b1001, "reconstruct", STEP_READOUT, 2),
+    (UNIT_PUF, 0b0100, "reconstruct", STEP_READOUT, 3),
+    (UNIT_HELPER, 0b0000, "reconstruct", STEP_FETCH, 0),
+    (UNIT_HELPER, 0b1111, "reconstruct", STEP_FETCH, 1),
+    (UNIT_HELPER, 0b0011, "reconstruct", STEP_FETCH, 2),
+    (UNIT_HELPER, 0b0111, "enroll", STEP_HEADER, 3),
+    (UNIT_HELPER, 0b0110, "enroll", STEP_DIGEST, 1),
+    (UNIT_HELPER, 0b1000, "enroll", STEP_TAG, 2),
+    (UNIT_HELPER, 0b1101, "reconstruct", STEP_DIGEST, 1),
 )
 
 # Pushes tried after the fault, each refused until reset

@@ -129,21 +129,23 @@
     endcase
   endtask
 
-  // Force a unit status net to a code outside the unit status set, or release both.
-  // The force holds until the release. The dispatcher asserts that every unit status
-  // is in its set, so its assertions are held off while a force holds.
+  // Force a unit status register to the code in status_code, or release both. The
+  // force holds until the release. The dispatcher asserts that every unit status is
+  // in its set, so its assertions are held off while a force holds.
+  logic [3:0] status_code;
+
   task automatic force_status(int unsigned action);
-    if (action != igp_top_test::FAULT_STATUS_RELEASE) $assertoff(0, u_dut.u_regs.u_dispatch);
     case (action)
-      igp_top_test::FAULT_PUF_STATUS + 5: force u_dut.puf_status = unit_status_e'(3'd5);
-      igp_top_test::FAULT_PUF_STATUS + 6: force u_dut.puf_status = unit_status_e'(3'd6);
-      igp_top_test::FAULT_PUF_STATUS + 7: force u_dut.puf_status = unit_status_e'(3'd7);
-      igp_top_test::FAULT_HELPER_STATUS + 5: force u_dut.hlp_status = unit_status_e'(3'd5);
-      igp_top_test::FAULT_HELPER_STATUS + 6: force u_dut.hlp_status = unit_status_e'(3'd6);
-      igp_top_test::FAULT_HELPER_STATUS + 7: force u_dut.hlp_status = unit_status_e'(3'd7);
+      igp_top_test::FAULT_STATUS_FORCE: begin
+        $assertoff(0, u_dut.u_regs.u_dispatch);
+        status_code = fault.status_code;
+        if (fault.status_unit == igp_top_test::UNIT_PUF)
+          force u_dut.u_puf_seq.u_status.state_r = status_code;
+        else force u_dut.u_helper.u_status.state_r = status_code;
+      end
       igp_top_test::FAULT_STATUS_RELEASE: begin
-        release u_dut.puf_status;
-        release u_dut.hlp_status;
+        release u_dut.u_puf_seq.u_status.state_r;
+        release u_dut.u_helper.u_status.state_r;
         $asserton(0, u_dut.u_regs.u_dispatch);
       end
       default: $fatal(1, "unknown unit status action %0d", action);
@@ -155,7 +157,8 @@
   always @(negedge clk) begin
     if (fault.served != fault.requests) begin
       if (fault.action == igp_top_test::FAULT_COUNT_ROWS) fault.rows_set = wram_rows_set();
-      else if (fault.action >= igp_top_test::FAULT_PUF_STATUS) force_status(fault.action);
+      else if (fault.action >= igp_top_test::FAULT_PAIR_FLIP) arm_fault(fault.action);
+      else if (fault.action >= igp_top_test::FAULT_STATUS_FORCE) force_status(fault.action);
       else force_state(fault.action);
       fault.served = fault.requests;
     end
@@ -170,4 +173,256 @@
       fault.wipes++;
     end
     wipe_before = fault.wipe_busy;
+  end
+
+  // Decoder pair, window and unit status faults
+
+  // Flip bits of one pair register. A flip of a chosen word hits symbol fault.symbol.
+  task automatic flip_pair(int unsigned target, logic [31:0] mask);
+    case (target)
+      igp_top_test::TARGET_CHOSEN_A:
+        u_dut.u_pair.u_gmd_a.chosen_r[fault.symbol] =
+            u_dut.u_pair.u_gmd_a.chosen_r[fault.symbol] ^ mask[7:0];
+      igp_top_test::TARGET_CHOSEN_B:
+        u_dut.u_pair.u_gmd_b.chosen_r[fault.symbol] =
+            u_dut.u_pair.u_gmd_b.chosen_r[fault.symbol] ^ mask[7:0];
+      igp_top_test::TARGET_PASS_B:
+        u_dut.u_pair.u_gmd_b.pass_r = u_dut.u_pair.u_gmd_b.pass_r ^ mask;
+      igp_top_test::TARGET_FAIL_B:
+        u_dut.u_pair.u_gmd_b.fail_r = u_dut.u_pair.u_gmd_b.fail_r ^ mask;
+      igp_top_test::TARGET_RX_B: u_dut.u_pair.u_gmd_b.rx_r = u_dut.u_pair.u_gmd_b.rx_r ^ mask;
+      igp_top_test::TARGET_COUNT_A:
+        u_dut.u_pair.u_check_a.count_r = u_dut.u_pair.u_check_a.count_r ^ mask;
+      igp_top_test::TARGET_COUNT_B:
+        u_dut.u_pair.u_check_b.count_r = u_dut.u_pair.u_check_b.count_r ^ mask;
+      igp_top_test::TARGET_GMD_OUT_LOW:
+        u_dut.u_pair.gmd_out_d_r = u_dut.u_pair.gmd_out_d_r ^ 1'b1;
+      igp_top_test::TARGET_GMD_OUT_HIGH:
+        u_dut.u_pair.gmd_out_d_r = u_dut.u_pair.gmd_out_d_r ^
+            {1'b1, {($bits(u_dut.u_pair.gmd_out_d_r) - 1){1'b0}}};
+      igp_top_test::TARGET_RM_OUT_LOW: u_dut.u_pair.rm_out_d_r = u_dut.u_pair.rm_out_d_r ^ 1'b1;
+      igp_top_test::TARGET_RM_OUT_HIGH:
+        u_dut.u_pair.rm_out_d_r = u_dut.u_pair.rm_out_d_r ^
+            {1'b1, {($bits(u_dut.u_pair.rm_out_d_r) - 1){1'b0}}};
+      igp_top_test::TARGET_FLAG:
+        u_dut.u_pair.u_flag.state_r = u_dut.u_pair.u_flag.state_r ^ mask[1:0];
+      default: $fatal(1, "unknown pair target %0d", target);
+    endcase
+    fault.fault_cycle = ctl.cycle;
+  endtask
+
+  // Force one done net of the window to a level, or release it
+  task automatic force_done(int unsigned net, logic level);
+    case (net)
+      igp_top_test::DONE_ENC: if (level) force u_dut.enc_done = 1'b1; else force u_dut.enc_done = 1'b0;
+      igp_top_test::DONE_GMD: if (level) force u_dut.gmd_done = 1'b1; else force u_dut.gmd_done = 1'b0;
+      igp_top_test::DONE_HLP: if (level) force u_dut.hlp_done = 1'b1; else force u_dut.hlp_done = 1'b0;
+      igp_top_test::DONE_KC: if (level) force u_dut.kc_done = 1'b1; else force u_dut.kc_done = 1'b0;
+      default: $fatal(1, "unknown done net %0d", net);
+    endcase
+  endtask
+
+  task automatic release_done();
+    release u_dut.enc_done;
+    release u_dut.gmd_done;
+    release u_dut.hlp_done;
+    release u_dut.kc_done;
+  endtask
+
+  function automatic logic done_level(int unsigned net);
+    case (net)
+      igp_top_test::DONE_ENC: return u_dut.enc_done === 1'b1;
+      igp_top_test::DONE_GMD: return u_dut.gmd_done === 1'b1;
+      igp_top_test::DONE_HLP: return u_dut.hlp_done === 1'b1;
+      igp_top_test::DONE_KC: return u_dut.kc_done === 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Force one decision code of the window to a value that is neither good nor bad
+  task automatic force_code(int unsigned code, logic [1:0] value);
+    if (value == 2'b00) begin
+      case (code)
+        igp_top_test::CODE_MATCH: force u_dut.u_helper.u_match.state_r = 2'b00;
+        igp_top_test::CODE_FAULT:
+          force u_dut.u_regs.u_dispatch.u_seq.u_window.u_fault_code.state_r = 2'b00;
+        igp_top_test::CODE_SCHEDULE:
+          force u_dut.u_regs.u_dispatch.u_seq.u_window.u_schedule_code.state_r = 2'b00;
+        default: $fatal(1, "unknown decision code %0d", code);
+      endcase
+    end else begin
+      case (code)
+        igp_top_test::CODE_MATCH: force u_dut.u_helper.u_match.state_r = 2'b11;
+        igp_top_test::CODE_FAULT:
+          force u_dut.u_regs.u_dispatch.u_seq.u_window.u_fault_code.state_r = 2'b11;
+        igp_top_test::CODE_SCHEDULE:
+          force u_dut.u_regs.u_dispatch.u_seq.u_window.u_schedule_code.state_r = 2'b11;
+        default: $fatal(1, "unknown decision code %0d", code);
+      endcase
+    end
+    fault.fault_cycle = ctl.cycle;
+  endtask
+
+  task automatic release_codes();
+    release u_dut.u_helper.u_match.state_r;
+    release u_dut.u_regs.u_dispatch.u_seq.u_window.u_fault_code.state_r;
+    release u_dut.u_regs.u_dispatch.u_seq.u_window.u_schedule_code.state_r;
+  endtask
+
+  // Flip bits of a unit status register
+  task automatic flip_status(int unsigned unit, logic [3:0] mask);
+    if (unit == igp_top_test::UNIT_PUF)
+      u_dut.u_puf_seq.u_status.state_r = u_dut.u_puf_seq.u_status.state_r ^ mask;
+    else u_dut.u_helper.u_status.state_r = u_dut.u_helper.u_status.state_r ^ mask;
+    fault.fault_cycle = ctl.cycle;
+  endtask
+
+  // State of the armed fault
+  int unsigned armed_action = 0;
+  int unsigned trigger_count = 0;
+  bit window_open = 1'b0;
+  logic [RS_N-1:0] symbols_read = '0;
+  bit symbol_pending = 1'b0;
+  bit done_forced = 1'b0;
+  int unsigned done_release = 0;
+  int unsigned done_late = 0;
+  bit codes_forced = 1'b0;
+  bit checks_held = 1'b0;
+
+  // Arm a fault, flip at once, or disarm and release every force
+  task automatic arm_fault(int unsigned action);
+    if (action == igp_top_test::FAULT_DISARM) begin
+      fault.armed = 1'b0;
+      symbol_pending = 1'b0;
+      done_late = 0;
+      if (done_forced) release_done();
+      done_forced = 1'b0;
+      if (codes_forced) release_codes();
+      codes_forced = 1'b0;
+      if (checks_held) $asserton(0, u_dut.u_regs.u_dispatch);
+      checks_held = 1'b0;
+      return;
+    end
+    armed_action = action;
+    trigger_count = 0;
+    window_open = 1'b0;
+    symbols_read = '0;
+    fault.fired = 1'b0;
+    if (action == igp_top_test::FAULT_PAIR_FLIP &&
+        fault.trigger == igp_top_test::TRIGGER_NOW) begin
+      flip_pair(fault.target, fault.mask);
+      fault.fired = 1'b1;
+    end else begin
+      fault.armed = 1'b1;
+    end
+  endtask
+
+  // Fire the armed fault when its trigger comes
+  task automatic serve_armed();
+    case (armed_action)
+      igp_top_test::FAULT_PAIR_FLIP: begin
+        if (u_dut.cand_read === 1'b1) symbols_read[u_dut.cand_index] = 1'b1;
+        if ((fault.trigger == igp_top_test::TRIGGER_FEED && u_dut.feed_valid === 1'b1 &&
+             u_dut.feed_ready === 1'b1) ||
+            (fault.trigger == igp_top_test::TRIGGER_READ && u_dut.cand_read === 1'b1))
+          trigger_count++;
+        if (trigger_count == fault.trigger_at) begin
+          fault.armed = 1'b0;
+          if (fault.target == igp_top_test::TARGET_SYMBOL) begin
+            symbol_pending = 1'b1;
+          end else begin
+            fault.symbol = RS_N - 1;
+            while (fault.symbol > 0 && symbols_read[fault.symbol]) fault.symbol--;
+            flip_pair(fault.target, fault.mask);
+            fault.fired = 1'b1;
+          end
+        end
+      end
+
+      // Done pulses count from the cycle after the GMD start
+      igp_top_test::FAULT_DONE_ARM: begin
+        if (!window_open) begin
+          window_open = u_dut.gmd_start === 1'b1;
+        end else if (done_level(fault.target)) begin
+          trigger_count++;
+          if (trigger_count == fault.trigger_at) begin
+            force_done(fault.target, 1'b0);
+            done_forced = 1'b1;
+            done_release = ctl.cycle + 1;
+            if (fault.mask != 0) done_late = ctl.cycle + fault.mask;
+            fault.fault_cycle = ctl.cycle;
+            fault.armed = 1'b0;
+            fault.fired = 1'b1;
+          end
+        end
+      end
+
+      // Codes are forced from the done that ends stage 2, the second Keccak done
+      igp_top_test::FAULT_CODE_ARM: begin
+        if (!window_open) begin
+          window_open = u_dut.gmd_start === 1'b1;
+        end else if (u_dut.kc_done === 1'b1) begin
+          trigger_count++;
+          if (trigger_count == 2) begin
+            $assertoff(0, u_dut.u_regs.u_dispatch);
+            checks_held = 1'b1;
+            force_code(fault.target, fault.mask[1:0]);
+            codes_forced = 1'b1;
+            fault.armed = 1'b0;
+            fault.fired = 1'b1;
+          end
+        end
+      end
+
+      // Status registers flip in the done cycle that hands them over
+      igp_top_test::FAULT_STATUS_FLIP: begin
+        if ((fault.status_unit == igp_top_test::UNIT_PUF && u_dut.u_puf_seq.o_done === 1'b1) ||
+            (fault.status_unit == igp_top_test::UNIT_HELPER && u_dut.hlp_done === 1'b1)) begin
+          trigger_count++;
+          if (trigger_count == fault.trigger_at) begin
+            $assertoff(0, u_dut.u_regs.u_dispatch);
+            checks_held = 1'b1;
+            flip_status(fault.status_unit, fault.mask[3:0]);
+            fault.armed = 1'b0;
+            fault.fired = 1'b1;
+          end
+        end
+      end
+      default: $fatal(1, "unknown armed fault %0d", armed_action);
+    endcase
+  endtask
+
+  // Serve the armed fault and its follow-ups, then publish what the design sees.
+  // A feed fault moves the encoder's symbol counter one cycle after the transfer,
+  // once the counter has moved on by itself.
+  always @(negedge clk) begin
+    if (symbol_pending) begin
+      fault.seen = u_dut.u_encoder.sym_r;
+      u_dut.u_encoder.sym_r = fault.trigger_at - 1 + fault.mask;
+      fault.fault_cycle = ctl.cycle;
+      symbol_pending = 1'b0;
+      fault.fired = 1'b1;
+    end
+    if (done_forced && ctl.cycle >= done_release) begin
+      release_done();
+      done_forced = 1'b0;
+    end
+    if (done_late != 0 && ctl.cycle == done_late) begin
+      force_done(fault.target, 1'b1);
+      done_forced = 1'b1;
+      done_release = ctl.cycle + 1;
+      done_late = 0;
+    end
+    if (fault.armed) serve_armed();
+
+    fault.enc_done = u_dut.enc_done;
+    fault.gmd_done = u_dut.gmd_done;
+    fault.hlp_done = u_dut.hlp_done;
+    fault.kc_done = u_dut.kc_done;
+    fault.puf_done = u_dut.u_puf_seq.o_done;
+    fault.feed_transfer = (u_dut.feed_valid === 1'b1) && (u_dut.feed_ready === 1'b1);
+    fault.gmd_start = u_dut.gmd_start;
+    fault.cand_read = u_dut.cand_read;
+    fault.datapath_clear = u_dut.datapath_clear;
+    fault.flag_state = u_dut.u_pair.u_flag.state_r;
   end

@@ -35,6 +35,33 @@ interface igp_fault_if (
   // Set while the fatal alert is expected
   logic        fatal_allowed;
 
+  // Decoder pair, done pulse, decision code and unit status faults. A request arms
+  // one of them, and the testbench fires it when its trigger comes. For a unit
+  // status force, status_code holds the forced code.
+  int unsigned target;
+  int unsigned trigger;
+  int unsigned trigger_at;
+  logic [31:0] mask;
+  int unsigned status_unit;
+  logic [3:0]  status_code;
+  bit          armed;
+  bit          fired;
+  int unsigned symbol;
+  int unsigned seen;
+
+  // Done pulses, feed transfers, candidate reads and the clear as the design sees
+  // them in this cycle, forces included, and the lockstep flag
+  logic        enc_done;
+  logic        gmd_done;
+  logic        hlp_done;
+  logic        kc_done;
+  logic        puf_done;
+  logic        feed_transfer;
+  logic        gmd_start;
+  logic        cand_read;
+  logic        datapath_clear;
+  logic [1:0]  flag_state;
+
   initial begin
     action = 0;
     requests = 0;
@@ -52,5 +79,25 @@ interface igp_fault_if (
     keccak_lane = 1'b0;
     raw_word = '0;
     fatal_allowed = 1'b0;
+    target = 0;
+    trigger = 0;
+    trigger_at = 0;
+    mask = '0;
+    status_unit = 0;
+    status_code = '0;
+    armed = 1'b0;
+    fired = 1'b0;
+    symbol = 0;
+    seen = 0;
+    enc_done = 1'b0;
+    gmd_done = 1'b0;
+    hlp_done = 1'b0;
+    kc_done = 1'b0;
+    puf_done = 1'b0;
+    feed_transfer = 1'b0;
+    gmd_start = 1'b0;
+    cand_read = 1'b0;
+    datapath_clear = 1'b0;
+    flag_state = '0;
   end
 endinterface

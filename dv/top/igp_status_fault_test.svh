@@ -1,9 +1,8 @@
 // Unit status fault test
 
-  // Unit status forces that the testbench serves, the code added to the unit's action
-  localparam int unsigned FAULT_PUF_STATUS = 16;
-  localparam int unsigned FAULT_HELPER_STATUS = 24;
-  localparam int unsigned FAULT_STATUS_RELEASE = 32;
+  // Unit status forces that the testbench serves
+  localparam int unsigned FAULT_STATUS_FORCE = 16;
+  localparam int unsigned FAULT_STATUS_RELEASE = 17;
   localparam int unsigned UNIT_PUF = 1;
   localparam int unsigned UNIT_HELPER = 2;
 
@@ -29,7 +28,7 @@
   // First rise of o_alert_fatal since the test last cleared it
   int unsigned fatal_rise_cycle = 0;
 
-  // Unit status codes outside the unit status set post ERR_FAULT, which is fatal
+  // Unit status codes outside the unit's own set post ERR_FAULT, which is fatal
 
   task test_status_fault();
     int unsigned faults = exp.get_int("faults");
@@ -46,7 +45,7 @@
       status_fault(name, lengths);
       fault_checked_root({name, ".after"}, lengths);
     end
-    check_windows("status_fault", lengths);
+    check_pair_windows("status_fault", lengths);
   endtask
 
   // Note the first cycle in which o_alert_fatal is high
@@ -123,7 +122,7 @@
   task automatic status_fault(string name, ref int unsigned lengths[$]);
     string run = {name, ".run"};
     int unsigned unit = exp.get_int({name, ".unit"});
-    int unsigned code = exp.get_int({name, ".code"});
+    logic [3:0] code = 4'(exp.get_int({name, ".code"}));
     int unsigned step = exp.get_int({name, ".step"});
     int unsigned queued = exp.get_int({name, ".queued"});
     int unsigned refused = exp.get_int({name, ".refused"});
@@ -151,8 +150,10 @@
 
     // Force the status once the step starts
     wait_fault_step(run, step, enroll, powerups, beats_before);
-    request(((unit == UNIT_PUF) ? FAULT_PUF_STATUS : FAULT_HELPER_STATUS) + code);
-    $display("[%0d] %s: %s status forced to %0d in step %0d", ctl.cycle, run, unit_name, code,
+    fault.status_unit = unit;
+    fault.status_code = code;
+    request(FAULT_STATUS_FORCE);
+    $display("[%0d] %s: %s status forced to %04b in step %0d", ctl.cycle, run, unit_name, code,
              step);
 
     // The result comes first and stays queued, the fault cause follows within four cycles

@@ -79,6 +79,11 @@ class igp_top_test;
       "ro_health": test_ro_health();
       "ro_abort": test_ro_abort();
       "ro_cover": test_ro_cover();
+      "pair_fault": test_pair_fault();
+      "pair_idle": test_pair_idle();
+      "window_code": test_window_code();
+      "window_done": test_window_done();
+      "status_flip": test_status_flip();
       default: $fatal(1, "unknown test %s", name);
     endcase
     $display("sideload: %0d acknowledges checked, %0d of them lone, longest wait %0d others",
@@ -1738,4 +1743,7 @@ class igp_top_test;
 
   // RO abort points and readout failures
   `include "igp_ro_cover_test.svh"
+
+  // Decoder pair, window check and unit status flips
+  `include "igp_pair_test.svh"
 endclass

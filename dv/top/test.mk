@@ -38,6 +38,14 @@ $(eval $(call top_test,fault,400000))
 $(eval $(call top_test,age,900000))
 $(eval $(call top_test,age_abort,900000))
 $(eval $(call top_test,status_fault,400000))
+
+# Decoder pair, window check and unit status flips. Each fault is followed by a
+# reset, and most by a reconstruct that loads the root
+$(eval $(call top_test,pair_fault,200000))
+$(eval $(call top_test,pair_idle,300000))
+$(eval $(call top_test,window_code,300000))
+$(eval $(call top_test,window_done,400000))
+$(eval $(call top_test,status_flip,800000))
 # An RO enroll at gate exponent 10 measures 2,816 gates of 1,024 cycles, about
 # 3,000,000 cycles. top_ro runs one with ten reconstructs (two of them at gates 11
 # and 12) in 5,274,000 cycles, top_ro_health four failing enrolls in about 12,000,000 and

@@ -1,0 +1,267 @@
+"""Cases of the decoder pair, window check and unit status flip tests."""
+
+from igp_model import vault
+
+ROOT = vault.PARENT_ROOT
+EXPORTABLE = vault.POLICY_EXPORTABLE
+
+# Registers of the pair that the testbench flips, numbered as in igp_pair_test.svh
+TARGET_CHOSEN_A = 1
+TARGET_CHOSEN_B = 2
+TARGET_PASS_B = 3
+TARGET_FAIL_B = 4
+TARGET_RX_B = 5
+TARGET_COUNT_A = 6
+TARGET_COUNT_B = 7
+TARGET_GMD_OUT_LOW = 8
+TARGET_GMD_OUT_HIGH = 9
+TARGET_RM_OUT_LOW = 10
+TARGET_RM_OUT_HIGH = 11
+TARGET_FLAG = 12
+TARGET_SYMBOL = 13
+
+# When the flip lands
+TRIGGER_NOW = 0
+TRIGGER_FEED = 1
+TRIGGER_READ = 2
+
+# Flips inside a reconstruct window: target, trigger, transfer or read count, mask.
+# The symbol counter mask is the step added to it after the transfer.
+WINDOW_FLIPS = (
+    ("chosen_a", TARGET_CHOSEN_A, TRIGGER_READ, 10, 0x10),
+    ("chosen_b", TARGET_CHOSEN_B, TRIGGER_READ, 30, 0x01),
+    ("pass_b", TARGET_PASS_B, TRIGGER_FEED, 40, 0x1),
+    ("repeat", TARGET_SYMBOL, TRIGGER_FEED, 12, 0),
+    ("skip", TARGET_SYMBOL, TRIGGER_FEED, 25, 2),
+)
+
+# Flips of a frozen pair on its compared side, each fatal at once
+IDLE_FATAL_FLIPS = (
+    ("fail_b", TARGET_FAIL_B, 0x1),
+    ("pass_b", TARGET_PASS_B, 0x4),
+    ("gmd_out_low", TARGET_GMD_OUT_LOW, 0),
+    ("gmd_out_high", TARGET_GMD_OUT_HIGH, 0),
+    ("rm_out_low", TARGET_RM_OUT_LOW, 0),
+    ("rm_out_high", TARGET_RM_OUT_HIGH, 0),
+    ("flag_low", TARGET_FLAG, 0x1),
+    ("flag_high", TARGET_FLAG, 0x2),
+)
+
+# Window stages and their done pulses: net and its pulse number after the window opens
+DONE_ENC = 1
+DONE_GMD = 2
+DONE_HLP = 3
+DONE_KC = 4
+WINDOW_DONES = (
+    ("s1_enc", 1, DONE_ENC, 1),
+    ("s1_gmd", 1, DONE_GMD, 1),
+    ("s1_hlp", 1, DONE_HLP, 1),
+    ("s1_kc", 1, DONE_KC, 1),
+    ("s2_kc", 2, DONE_KC, 2),
+    ("s2_enc", 2, DONE_ENC, 2),
+    ("s3_kc", 3, DONE_KC, 3),
+    ("s4_hlp", 4, DONE_HLP, 2),
+)
+
+# A delayed done comes this many cycles after the last done of its stage in the
+# reference run, so the stage always ends late
+DONE_LATE = 5
+
+# Decision codes forced from stage 3 to the result, each to both values that are
+# neither good nor bad
+CODE_MATCH = 1
+CODE_FAULT = 2
+CODE_SCHEDULE = 3
+CODE_VALUES = (0b00, 0b11)
+
+# Record bit flipped so that the tag fails
+TAG_FLIP = (4, 9)
+
+UNIT_PUF = 1
+UNIT_HELPER = 2
+
+# Handoffs of a reconstruct: unit and its done pulse after the push
+RECONSTRUCT_HANDOFFS = (
+    ("readout", UNIT_PUF, 1),
+    ("fetch", UNIT_HELPER, 1),
+    ("digest", UNIT_HELPER, 2),
+    ("tag_check", UNIT_HELPER, 3),
+)
+
+# Handoffs of an enroll, one status bit each
+ENROLL_HANDOFFS = (
+    ("readout", UNIT_PUF, 7, 2),
+    ("header", UNIT_HELPER, 1, 0),
+    ("digest", UNIT_HELPER, 2, 1),
+    ("tag_write", UNIT_HELPER, 3, 2),
+    ("store", UNIT_HELPER, 4, 3),
+)
+STATUS_BITS = 4
+
+
+def checked_root(case, name, port=1):
+    """Reconstruct, fill a slot from the root and fetch it on its port."""
+    case.reconstruct(name)
+    case.derive(port, ROOT, EXPORTABLE | port, name=f"{name}.derive")
+    case.sideload(port, port, name=f"{name}.sideload")
+
+
+def fatal_run(case, name, enroll=False):
+    """A command that posts ERR_FAULT, then the reset that clears the fatal state."""
+    if enroll:
+        record = case.record
+        case.enroll(name, fault="ERR_FAULT")
+        case.record = record
+    else:
+        case.reconstruct(name, fault="ERR_FAULT")
+    case.check_vault(name)
+    case.vault.reset()
+
+
+def flip_fields(case, name, target, trigger=TRIGGER_NOW, at=0, mask=0):
+    case.set(f"{name}.target", target)
+    case.set(f"{name}.trigger", trigger)
+    case.set(f"{name}.at", at)
+    case.set(f"{name}.mask", mask)
+
+
+def case_pair_fault(case, args):
+    case.device(0, 201, 0.15)
+    case.enroll_offline("nvm")
+    checked_root(case, "start")
+    for index, (what, target, trigger, at, mask) in enumerate(WINDOW_FLIPS):
+        name = f"pf{index}"
+        flip_fields(case, name, target, trigger, at, mask)
+        print(f"gen: {name}: {what}")
+
+        # The slot filled before the fault must be gone after it
+        case.derive(0, ROOT, EXPORTABLE, name=f"{name}.slot")
+        fatal_run(case, f"{name}.run")
+        checked_root(case, f"{name}.after")
+    case.set("faults", len(WINDOW_FLIPS))
+
+
+def case_pair_idle(case, args):
+    case.device(0, 211, 0.15)
+    case.enroll_offline("nvm")
+    checked_root(case, "start")
+
+    # Compared side of a frozen pair: two slots and a sideload, the flip, the fatal
+    # zeroize and a reset
+    for index, (what, target, mask) in enumerate(IDLE_FATAL_FLIPS):
+        steps = f"if{index}"
+        flip_fields(case, steps, target, mask=mask)
+        print(f"gen: {steps}: {what}")
+        case.reconstruct(listname=steps)
+        case.derive(0, ROOT, EXPORTABLE, listname=steps)
+        case.derive(4, ROOT, 0, listname=steps)
+        case.sideload(0, 0, listname=steps)
+        case.check_vault(listname=steps)
+        case.vault.zeroize()
+        case.vault.reset()
+    case.set("idle_fatal", len(IDLE_FATAL_FLIPS))
+
+    # A received word flipped in idle is overwritten by the next decode
+    flip_fields(case, "rx", TARGET_RX_B, mask=0x1)
+    checked_root(case, "rx.after", port=2)
+
+    # A feed count flipped in idle is used by the next decode
+    flip_fields(case, "count", TARGET_COUNT_A, mask=0x1)
+    case.derive(0, ROOT, EXPORTABLE, name="count.slot")
+    fatal_run(case, "count.run")
+    checked_root(case, "count.after", port=3)
+
+    # Zeroize in mid-decode and with its clear in the cycles after copy A's done
+    for index in range(4):
+        name = f"zc{index}"
+        case.reconstruct(f"{name}.run")
+        case.vault.zeroize()
+        checked_root(case, f"{name}.after", port=index % vault.PORTS)
+    case.set("zc.count", 4)
+
+    # Reset in mid-decode with an access in the first cycle after it
+    case.reconstruct("rs.run")
+    case.vault.reset()
+    checked_root(case, "rs.after", port=0)
+
+
+def case_window_code(case, args):
+    case.device(0, 221, 0.15)
+    case.enroll_offline("nvm")
+    checked_root(case, "start")
+    index = 0
+    for failing in (True, False):
+        for code in (CODE_MATCH, CODE_FAULT, CODE_SCHEDULE):
+            for value in CODE_VALUES:
+                name = f"wc{index}"
+                case.set(f"{name}.code", code)
+                case.set(f"{name}.value", value)
+                case.set(f"{name}.failing", failing)
+                if failing:
+                    case.flip(*TAG_FLIP, name=f"{name}.flip")
+                case.derive(0, ROOT, EXPORTABLE, name=f"{name}.slot")
+                fatal_run(case, f"{name}.run")
+                if failing:
+                    case.flip(*TAG_FLIP, name=f"{name}.restore")
+                index += 1
+    case.set("codes", index)
+    checked_root(case, "end")
+
+
+def case_window_done(case, args):
+    case.device(0, 231, 0.15)
+    case.enroll_offline("nvm")
+    checked_root(case, "start")
+    index = 0
+    for delayed in (False, True):
+        for what, stage, net, pulse in WINDOW_DONES:
+            name = f"wd{index}"
+            case.set(f"{name}.stage", stage)
+            case.set(f"{name}.net", net)
+            case.set(f"{name}.pulse", pulse)
+            case.set(f"{name}.delayed", delayed)
+            print(f"gen: {name}: {what} {'delayed' if delayed else 'stopped'}")
+            fatal_run(case, f"{name}.run")
+            checked_root(case, f"{name}.after", port=index % vault.PORTS)
+            index += 1
+    case.set("dones", index)
+    case.set("late", DONE_LATE)
+
+
+def case_status_flip(case, args):
+    case.device(0, 241, 0.15)
+    case.enroll_offline("nvm")
+    checked_root(case, "start")
+    index = 0
+    for what, unit, pulse in RECONSTRUCT_HANDOFFS:
+        for bit in range(STATUS_BITS):
+            name = f"sh{index}"
+            case.set(f"{name}.unit", unit)
+            case.set(f"{name}.pulse", pulse)
+            case.set(f"{name}.mask", 1 << bit)
+            case.set(f"{name}.enroll", False)
+            case.set(f"{name}.window", what in ("digest", "tag_check"))
+            print(f"gen: {name}: reconstruct {what} bit {bit}")
+            fatal_run(case, f"{name}.run")
+            index += 1
+    for what, unit, pulse, bit in ENROLL_HANDOFFS:
+        name = f"sh{index}"
+        case.set(f"{name}.unit", unit)
+        case.set(f"{name}.pulse", pulse)
+        case.set(f"{name}.mask", 1 << bit)
+        case.set(f"{name}.enroll", True)
+        case.set(f"{name}.window", False)
+        print(f"gen: {name}: enroll {what} bit {bit}")
+        fatal_run(case, f"{name}.run", enroll=True)
+        index += 1
+    case.set("handoffs", index)
+    checked_root(case, "end")
+
+
+CASES = {
+    "pair_fault": case_pair_fault,
+    "pair_idle": case_pair_idle,
+    "window_code": case_window_code,
+    "window_done": case_window_done,
+    "status_flip": case_status_flip,
+}

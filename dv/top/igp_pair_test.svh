@@ -1,0 +1,498 @@
+// Decoder pair and window check tests
+
+  // Pair registers that the testbench flips
+  localparam int unsigned TARGET_CHOSEN_A = 1;
+  localparam int unsigned TARGET_CHOSEN_B = 2;
+  localparam int unsigned TARGET_PASS_B = 3;
+  localparam int unsigned TARGET_FAIL_B = 4;
+  localparam int unsigned TARGET_RX_B = 5;
+  localparam int unsigned TARGET_COUNT_A = 6;
+  localparam int unsigned TARGET_COUNT_B = 7;
+  localparam int unsigned TARGET_GMD_OUT_LOW = 8;
+  localparam int unsigned TARGET_GMD_OUT_HIGH = 9;
+  localparam int unsigned TARGET_RM_OUT_LOW = 10;
+  localparam int unsigned TARGET_RM_OUT_HIGH = 11;
+  localparam int unsigned TARGET_FLAG = 12;
+  localparam int unsigned TARGET_SYMBOL = 13;
+
+  // Triggers of a pair flip: at once, at a feed transfer or at a candidate read
+  localparam int unsigned TRIGGER_NOW = 0;
+  localparam int unsigned TRIGGER_FEED = 1;
+  localparam int unsigned TRIGGER_READ = 2;
+
+  // Done nets of the window and its decision codes
+  localparam int unsigned DONE_ENC = 1;
+  localparam int unsigned DONE_GMD = 2;
+  localparam int unsigned DONE_HLP = 3;
+  localparam int unsigned DONE_KC = 4;
+  localparam int unsigned CODE_MATCH = 1;
+  localparam int unsigned CODE_FAULT = 2;
+  localparam int unsigned CODE_SCHEDULE = 3;
+  localparam int unsigned WINDOW_STAGES = 4;
+
+  // Requests that arm a fault or disarm it
+  localparam int unsigned FAULT_PAIR_FLIP = 40;
+  localparam int unsigned FAULT_DONE_ARM = 41;
+  localparam int unsigned FAULT_STATUS_FLIP = 42;
+  localparam int unsigned FAULT_CODE_ARM = 43;
+  localparam int unsigned FAULT_DISARM = 44;
+
+  localparam logic [31:0] CAUSE_LOCKSTEP = 32'h1 << (16 + FATAL_LOCKSTEP);
+  localparam logic [31:0] CAUSE_FATAL_ALL = 32'h000f_0000;
+
+  // The lockstep error of a frozen pair raises the fatal alert by the third cycle
+  // after the first cycle with a difference
+  localparam int unsigned IDLE_ALERT_DELAY = 3;
+  localparam int unsigned FEED_WAIT_LIMIT = 200000;
+  localparam int unsigned ZEROIZE_FEED_TRANSFER = 20;
+
+  // Per-cycle log of the running command, as the design sees it
+  int unsigned enc_pulses[$];
+  int unsigned gmd_pulses[$];
+  int unsigned hlp_pulses[$];
+  int unsigned kc_pulses[$];
+  int unsigned puf_pulses[$];
+  int unsigned feed_cycles[$];
+  int unsigned read_cycles[$];
+  int unsigned clear_cycles[$];
+  int unsigned start_cycles[$];
+  int unsigned flag_bad_cycle = 0;
+
+  // Window schedule of the reference run, counted from the GMD start
+  int unsigned schedule_enc[$];
+  int unsigned schedule_gmd[$];
+  int unsigned schedule_hlp[$];
+  int unsigned schedule_kc[$];
+
+  task automatic clear_log();
+    enc_pulses.delete();
+    gmd_pulses.delete();
+    hlp_pulses.delete();
+    kc_pulses.delete();
+    puf_pulses.delete();
+    feed_cycles.delete();
+    read_cycles.delete();
+    clear_cycles.delete();
+    start_cycles.delete();
+    flag_bad_cycle = 0;
+  endtask
+
+  task automatic watch_pair();
+    forever begin
+      @(posedge ctl.clk);
+      if (fault.enc_done === 1'b1) enc_pulses.push_back(ctl.cycle);
+      if (fault.gmd_done === 1'b1) gmd_pulses.push_back(ctl.cycle);
+      if (fault.hlp_done === 1'b1) hlp_pulses.push_back(ctl.cycle);
+      if (fault.kc_done === 1'b1) kc_pulses.push_back(ctl.cycle);
+      if (fault.puf_done === 1'b1) puf_pulses.push_back(ctl.cycle);
+      if (fault.feed_transfer === 1'b1) feed_cycles.push_back(ctl.cycle);
+      if (fault.cand_read === 1'b1) read_cycles.push_back(ctl.cycle);
+      if (fault.datapath_clear === 1'b1) clear_cycles.push_back(ctl.cycle);
+      if (fault.gmd_start === 1'b1) start_cycles.push_back(ctl.cycle);
+      if (ctl.rst_n === 1'b1 && fault.flag_state !== CODE_GOOD && flag_bad_cycle == 0)
+        flag_bad_cycle = ctl.cycle;
+    end
+  endtask
+
+  task automatic start_watches();
+    fork
+      watch_pair();
+      note_fatal_rise();
+    join_none
+  endtask
+
+  // Pulses of one log at or after a cycle
+  function automatic int unsigned count_from(ref int unsigned cycles[$], input int unsigned first);
+    int unsigned count = 0;
+    foreach (cycles[i]) if (cycles[i] >= first) count++;
+    return count;
+  endfunction
+
+  // First entry of a log at or after a cycle, zero if none
+  function automatic int unsigned first_from(ref int unsigned cycles[$], input int unsigned first);
+    foreach (cycles[i]) if (cycles[i] >= first) return cycles[i];
+    return 0;
+  endfunction
+
+  // Arm or fire a pair flip with the fields the generator gave
+  task automatic pair_flip(string name);
+    fault.target = exp.get_int({name, ".target"});
+    fault.trigger = exp.get_int({name, ".trigger"});
+    fault.trigger_at = exp.get_int({name, ".at"});
+    fault.mask = exp.get({name, ".mask"});
+    request(FAULT_PAIR_FLIP);
+  endtask
+
+  // Reconstruct with a window of the specification's length, then fill a slot from
+  // the root and fetch it on its port
+  task automatic pair_checked_root(string name, ref int unsigned lengths[$]);
+    int unsigned first = env.nvm.log.size();
+    int unsigned length;
+    logic [31:0] data;
+    clear_log();
+    do_reconstruct(name);
+    length = window_length(name, first);
+    igp_check::equal({name, ": window cycles"}, length, WINDOW_CYCLES);
+    lengths.push_back(length);
+    do_derive({name, ".derive"});
+    do_sideload({name, ".sideload"});
+    apb.read_check({name, ": ALERT_CAUSE"}, REG_ALERT_CAUSE, 32'h0);
+    igp_check::equal({name, ": lockstep flag"}, flag_bad_cycle, 0);
+    $display("[%0d] %s: window %0d cycles, %0d feed transfers, %0d candidate reads", ctl.cycle,
+             name, length, feed_cycles.size(), read_cycles.size());
+  endtask
+
+  // Run a command armed with a fault until it posts ERR_FAULT, and check the fatal
+  // causes, the window, the zeroize, the refused pushes and sideloads, then reset
+  task automatic fatal_command(string name, logic [3:0] opcode, bit window,
+                               logic [31:0] causes, ref int unsigned lengths[$]);
+    int unsigned first = env.nvm.log.size();
+    int unsigned start = ctl.cycle;
+    int unsigned result_cycle;
+    int unsigned empty_cycle;
+    logic [31:0] data;
+
+    fault.fatal_allowed = 1'b1;
+    fatal_rise_cycle = 0;
+    env.use_readout(name);
+    push_check(name, opcode, 3'd0, 4'd0, 4'd0, 1'b0);
+
+    // The result comes at the window end and no port gets a key from then on
+    watch_on = 1'b1;
+    fork
+      watch_fault();
+      begin
+        while (ctl.irq !== 1'b1) begin
+          @(posedge ctl.clk);
+          if (ctl.cycle - start > env.command_limit) $fatal(1, "%s: no result", name);
+        end
+        result_cycle = ctl.cycle;
+        env.puf.note_abort();
+        wait_cycle(result_cycle + FAULT_ALERT_DELAY - APB_SAMPLE_DELAY);
+        apb.read(REG_ALERT_CAUSE, data);
+        $display("[%0d] %s: fault fired %0d, result shown in cycle %0d, ALERT_CAUSE %08h", ctl.cycle,
+                 name, fault.fired, result_cycle, data);
+        request(FAULT_DISARM);
+        igp_check::equal({name, ": fault fired"}, fault.fired, 1'b1);
+        igp_check::equal($sformatf("%s: fatal causes %0d cycles after the result", name,
+                                   FAULT_ALERT_DELAY), data & CAUSE_FATAL_ALL, causes);
+        igp_check::require($sformatf("%s: o_alert_fatal rose in cycle %0d, result in cycle %0d",
+                                     name, fatal_rise_cycle, result_cycle),
+                           fatal_rise_cycle >= result_cycle &&
+                           fatal_rise_cycle <= result_cycle + FAULT_ALERT_DELAY);
+
+        // Vault empty and sideloads refused within the zeroize bound
+        fork
+          env.engine[0].fetch_check({name, ": sideload after the result"}, 3'd0, 1'b1, 256'h0);
+          begin
+            do begin
+              apb.read(REG_VAULT_STATUS, data);
+            end while (data != 32'h0 && ctl.cycle - result_cycle <= ZEROIZE_CLEAR_LIMIT);
+            empty_cycle = ctl.cycle;
+          end
+        join
+        igp_check::equal({name, ": VAULT_STATUS after the result"}, data, 32'h0);
+        igp_check::require($sformatf("%s: vault read empty %0d cycles after the result", name,
+                                     empty_cycle - result_cycle),
+                           empty_cycle - result_cycle <= ZEROIZE_CLEAR_LIMIT);
+        igp_check::require($sformatf("%s: sideload refused %0d cycles after the result", name,
+                                     env.engine[0].last_ack_cycle - result_cycle),
+                           env.engine[0].last_ack_cycle - result_cycle <= ZEROIZE_CLEAR_LIMIT);
+        if (window) begin
+          int unsigned length = window_length(name, first);
+          igp_check::equal({name, ": window cycles"}, length, WINDOW_CYCLES);
+          lengths.push_back(length);
+        end
+
+        // The zeroize keeps the result, and every later push is refused
+        wait_fault_zeroize(name, result_cycle);
+        env.check_vault(name, exp.get({name, ".vault"}));
+        apb.read_check({name, ": DISCARDED"}, REG_DISCARDED, 32'h0);
+        apb.read(REG_STATUS, data);
+        igp_check::equal({name, ": STATUS.fatal"}, data[STATUS_FATAL], 1'b1);
+        igp_check::equal({name, ": STATUS.res_count"}, igp_regs::res_count(data), 1);
+        pop_check(name, opcode, ST_ERR_FAULT);
+        apb.read(REG_RESULT, data);
+        igp_check::equal({name, ": RESULT valid after the pop"}, data[31], 1'b0);
+        push_check({name, ": reconstruct after the fault"}, OP_RECONSTRUCT, 3'd0, 4'd0, 4'd0,
+                   1'b1);
+        push_check({name, ": derive after the fault"}, OP_DERIVE, 3'd1, PARENT_ROOT, 4'h5, 1'b1);
+        env.check_no_keys(name);
+        env.cycles(20);
+        watch_on = 1'b0;
+      end
+    join
+    igp_check::equal({name, ": cycles with a key on a port after the result"}, watch_keys, 0);
+    igp_check::equal({name, ": cycles with o_alert_fatal low after it rose"}, watch_fatal_low, 0);
+
+    // Reset clears the fatal state
+    env.reset();
+    fault.fatal_allowed = 1'b0;
+    igp_check::equal({name, ": o_alert_fatal after reset"}, ctl.alert_fatal, 1'b0);
+    apb.read_check({name, ": ALERT_CAUSE after reset"}, REG_ALERT_CAUSE, 32'h0);
+    env.wait_wipe();
+    env.configure(ABORT_SETTLE, PWR_OFF_RESET);
+  endtask
+
+  // Check every window of a test against the specification's length
+  function automatic void check_pair_windows(string what, ref int unsigned lengths[$]);
+    check_windows(what, lengths);
+    foreach (lengths[i])
+      igp_check::equal($sformatf("%s: window %0d cycles", what, i), lengths[i], WINDOW_CYCLES);
+  endfunction
+
+  // 1 and 4. Flips of either copy inside the window, and a repeated or skipped feed
+  // transfer, each posting ERR_FAULT with the lockstep cause at the window end
+
+  task test_pair_fault();
+    int unsigned faults = exp.get_int("faults");
+    int unsigned lengths[$];
+    start_watches();
+    start_device(0, ABORT_SETTLE, PWR_OFF_RESET);
+    load_record("nvm");
+    pair_checked_root("start", lengths);
+    for (int unsigned i = 0; i < faults; i++) begin
+      string name = $sformatf("pf%0d", i);
+      string run = {name, ".run"};
+      do_derive({name, ".slot"});
+      clear_log();
+      pair_flip(name);
+      fatal_command(run, OP_RECONSTRUCT, 1'b1, CAUSE_FAULT | CAUSE_LOCKSTEP, lengths);
+      if (exp.get_int({name, ".target"}) == TARGET_SYMBOL)
+        $display("[%0d] %s: symbol counter held %0d after transfer %0d, %0d transfers in all",
+                 ctl.cycle, run, fault.seen, exp.get_int({name, ".at"}) - 1, feed_cycles.size());
+      else if (exp.get_int({name, ".trigger"}) == TRIGGER_READ)
+        $display("[%0d] %s: symbol %0d flipped at candidate read %0d", ctl.cycle, run,
+                 fault.symbol, exp.get_int({name, ".at"}));
+      igp_check::require({run, ": lockstep flag set"}, flag_bad_cycle != 0);
+      pair_checked_root({name, ".after"}, lengths);
+    end
+    check_pair_windows("pair_fault", lengths);
+  endtask
+
+  // 2, 3, 8 and 9. A frozen pair, zeroizes around the decode and a reset inside it
+
+  task test_pair_idle();
+    int unsigned lengths[$];
+    int unsigned gmd_offset;
+    int unsigned clear_delay = 0;
+    int unsigned write_delay = 0;
+    start_watches();
+    start_device(0, ABORT_SETTLE, PWR_OFF_RESET);
+    load_record("nvm");
+    pair_checked_root("start", lengths);
+    igp_check::equal("start: GMD done pulses", gmd_pulses.size(), 1);
+    gmd_offset = gmd_pulses[0] - env.nvm.last_read_cycle;
+    $display("[%0d] start: GMD done %0d cycles after the window opened", ctl.cycle, gmd_offset);
+
+    // Compared side of the frozen pair: fatal at once
+    for (int unsigned i = 0; i < exp.get_int("idle_fatal"); i++) begin
+      string name = $sformatf("if%0d", i);
+      fault.target = exp.get_int({name, ".target"});
+      fault.trigger = TRIGGER_NOW;
+      fault.mask = exp.get({name, ".mask"});
+      inject(name, FAULT_PAIR_FLIP, CAUSE_LOCKSTEP, 32'hffff_ffff);
+      igp_check::require($sformatf("%s: o_alert_fatal rose %0d cycles after the flip", name,
+                                   watch_fatal_rise - fault.fault_cycle),
+                         watch_fatal_rise - fault.fault_cycle <= IDLE_ALERT_DELAY);
+    end
+
+    // An internal register that the next decode overwrites
+    env.wait_idle();
+    pair_flip("rx");
+    pair_checked_root("rx.after", lengths);
+
+    // An internal register that the next decode uses
+    do_derive("count.slot");
+    env.wait_idle();
+    pair_flip("count");
+    fatal_command("count.run", OP_RECONSTRUCT, 1'b1, CAUSE_FAULT | CAUSE_LOCKSTEP, lengths);
+    pair_checked_root("count.after", lengths);
+
+    // Zeroize in mid-decode, then with its clear in the cycle of copy A's GMD done and
+    // in each of the two cycles after it
+    for (int unsigned i = 0; i < exp.get_int("zc.count"); i++) begin
+      string name = $sformatf("zc%0d", i);
+      string run = {name, ".run"};
+      int unsigned first = env.nvm.log.size();
+      int unsigned call_cycle;
+      int unsigned write_cycle;
+      int unsigned clear_cycle;
+      clear_log();
+      env.use_readout(run);
+      push_check(run, OP_RECONSTRUCT, 3'd0, 4'd0, 4'd0, 1'b0);
+      if (i == 0) begin
+        int unsigned start = ctl.cycle;
+        while (feed_cycles.size() < ZEROIZE_FEED_TRANSFER) begin
+          @(posedge ctl.clk);
+          if (ctl.cycle - start > FEED_WAIT_LIMIT) $fatal(1, "%s: feed never started", run);
+        end
+      end else begin
+        wait_beats(first, REC_WORDS);
+        wait_cycle(env.nvm.last_read_cycle + gmd_offset + (i - 1) - clear_delay - write_delay);
+      end
+      call_cycle = ctl.cycle;
+      zeroize(write_cycle);
+      zeroize_outcome(run, 1);
+      clear_cycle = first_from(clear_cycles, write_cycle);
+      if (i == 0) begin
+        clear_delay = clear_cycle - write_cycle;
+        write_delay = write_cycle - call_cycle;
+        $display("[%0d] %s: clear %0d cycles after the ZEROIZE write, %0d feed transfers",
+                 ctl.cycle, run, clear_delay, feed_cycles.size());
+      end else begin
+        int unsigned gmd_cycle = env.nvm.last_read_cycle + gmd_offset;
+        igp_check::require($sformatf("%s: clear in cycle %0d, GMD done due in cycle %0d", run,
+                                     clear_cycle, gmd_cycle), clear_cycle == gmd_cycle + i - 1);
+        igp_check::equal({run, ": cycle of copy A's GMD done"}, first_from(gmd_pulses, 0),
+                         gmd_cycle);
+        $display("[%0d] %s: clear %0d cycles after copy A's GMD done", ctl.cycle, run,
+                 clear_cycle - gmd_cycle);
+      end
+      apb.read_check({run, ": ALERT_CAUSE"}, REG_ALERT_CAUSE, 32'h0);
+      igp_check::equal({run, ": o_alert_fatal"}, ctl.alert_fatal, 1'b0);
+      igp_check::equal({run, ": lockstep flag"}, flag_bad_cycle, 0);
+      pair_checked_root({name, ".after"}, lengths);
+    end
+
+    // Reset in mid-decode and a read in the first cycle after it
+    begin
+      int unsigned start;
+      clear_log();
+      env.use_readout("rs.run");
+      push_check("rs.run", OP_RECONSTRUCT, 3'd0, 4'd0, 4'd0, 1'b0);
+      start = ctl.cycle;
+      while (feed_cycles.size() < ZEROIZE_FEED_TRANSFER) begin
+        @(posedge ctl.clk);
+        if (ctl.cycle - start > FEED_WAIT_LIMIT) $fatal(1, "rs.run: feed never started");
+      end
+      reset_release(4);
+      apb.read_check("rs.run: STATUS in the first cycle after reset", REG_STATUS, 32'h0000_0400);
+      env.wait_wipe();
+      env.configure(ABORT_SETTLE, PWR_OFF_RESET);
+      pair_checked_root("rs.after", lengths);
+    end
+    check_pair_windows("pair_idle", lengths);
+  endtask
+
+  // 5. Decision codes forced to a value that is neither good nor bad from stage 3,
+  // on a record that fails its tag and on a good one
+
+  task test_window_code();
+    int unsigned lengths[$];
+    start_watches();
+    start_device(0, ABORT_SETTLE, PWR_OFF_RESET);
+    load_record("nvm");
+    pair_checked_root("start", lengths);
+    for (int unsigned i = 0; i < exp.get_int("codes"); i++) begin
+      string name = $sformatf("wc%0d", i);
+      bit failing = exp.get({name, ".failing"}) != 0;
+      if (failing) run_step_flip({name, ".flip"});
+      do_derive({name, ".slot"});
+      clear_log();
+      fault.target = exp.get_int({name, ".code"});
+      fault.mask = exp.get({name, ".value"});
+      request(FAULT_CODE_ARM);
+      $display("[%0d] %s: code %0d forced to %02b, tag %s", ctl.cycle, name, fault.target,
+               fault.mask[1:0], failing ? "failing" : "good");
+      fatal_command({name, ".run"}, OP_RECONSTRUCT, 1'b1, CAUSE_FAULT, lengths);
+      if (failing) run_step_flip({name, ".restore"});
+    end
+    pair_checked_root("end", lengths);
+    check_pair_windows("window_code", lengths);
+  endtask
+
+  // 6. A done pulse stopped or delayed in each window stage
+
+  task test_window_done();
+    int unsigned lengths[$];
+    int unsigned stage_end[WINDOW_STAGES + 1];
+    start_watches();
+    start_device(0, ABORT_SETTLE, PWR_OFF_RESET);
+    load_record("nvm");
+    pair_checked_root("start", lengths);
+    window_schedule("start", stage_end);
+    for (int unsigned i = 0; i < exp.get_int("dones"); i++) begin
+      string name = $sformatf("wd%0d", i);
+      int unsigned stage = exp.get_int({name, ".stage"});
+      int unsigned net = exp.get_int({name, ".net"});
+      int unsigned pulse = exp.get_int({name, ".pulse"});
+      int unsigned due = scheduled_done(net, pulse);
+      int unsigned delay = 0;
+      if (exp.get({name, ".delayed"}) != 0) delay = stage_end[stage] - due + exp.get_int("late");
+      clear_log();
+      fault.target = net;
+      fault.trigger_at = pulse;
+      fault.mask = delay;
+      request(FAULT_DONE_ARM);
+      $display("[%0d] %s: done %0d pulse %0d of stage %0d (cycle %0d of the window) %s", ctl.cycle,
+               name, net, pulse, stage, due, delay == 0 ? "stopped" : $sformatf("delayed %0d", delay));
+      fatal_command({name, ".run"}, OP_RECONSTRUCT, 1'b1, CAUSE_FAULT, lengths);
+      pair_checked_root({name, ".after"}, lengths);
+    end
+    check_pair_windows("window_done", lengths);
+  endtask
+
+  // Note the done pulses of the reference window, counted from the GMD start, and
+  // the last done of each stage
+  task automatic window_schedule(string name, ref int unsigned stage_end[WINDOW_STAGES + 1]);
+    int unsigned origin;
+    igp_check::equal({name, ": GMD starts"}, start_cycles.size(), 1);
+    origin = start_cycles[0];
+    foreach (enc_pulses[i]) if (enc_pulses[i] > origin) schedule_enc.push_back(enc_pulses[i] - origin);
+    foreach (gmd_pulses[i]) if (gmd_pulses[i] > origin) schedule_gmd.push_back(gmd_pulses[i] - origin);
+    foreach (hlp_pulses[i]) if (hlp_pulses[i] > origin) schedule_hlp.push_back(hlp_pulses[i] - origin);
+    foreach (kc_pulses[i]) if (kc_pulses[i] > origin) schedule_kc.push_back(kc_pulses[i] - origin);
+    igp_check::equal({name, ": encoder dones in the window"}, schedule_enc.size(), 2);
+    igp_check::equal({name, ": GMD dones in the window"}, schedule_gmd.size(), 1);
+    igp_check::equal({name, ": helper dones in the window"}, schedule_hlp.size(), 2);
+    igp_check::equal({name, ": Keccak dones in the window"}, schedule_kc.size(), 3);
+    if (schedule_enc.size() != 2 || schedule_gmd.size() != 1 || schedule_hlp.size() != 2 ||
+        schedule_kc.size() != 3)
+      $fatal(1, "%s: the window's done pulses are not those of its four stages", name);
+    stage_end[1] = schedule_enc[0];
+    if (schedule_gmd[0] > stage_end[1]) stage_end[1] = schedule_gmd[0];
+    if (schedule_hlp[0] > stage_end[1]) stage_end[1] = schedule_hlp[0];
+    if (schedule_kc[0] > stage_end[1]) stage_end[1] = schedule_kc[0];
+    stage_end[2] = schedule_kc[1] > schedule_enc[1] ? schedule_kc[1] : schedule_enc[1];
+    stage_end[3] = schedule_kc[2];
+    stage_end[4] = schedule_hlp[1];
+    $display("%s: GMD start %0d cycles into the window, stages end %0d, %0d, %0d and %0d cycles after it",
+             name, origin - env.nvm.last_read_cycle, stage_end[1], stage_end[2], stage_end[3],
+             stage_end[4]);
+  endtask
+
+  function automatic int unsigned scheduled_done(int unsigned net, int unsigned pulse);
+    case (net)
+      DONE_ENC: return schedule_enc[pulse - 1];
+      DONE_GMD: return schedule_gmd[pulse - 1];
+      DONE_HLP: return schedule_hlp[pulse - 1];
+      default: return schedule_kc[pulse - 1];
+    endcase
+  endfunction
+
+  // 7. Every bit of both unit status registers flipped in the cycle of its handoff
+
+  task test_status_flip();
+    int unsigned lengths[$];
+    start_watches();
+    start_device(0, ABORT_SETTLE, PWR_OFF_RESET);
+    load_record("nvm");
+    pair_checked_root("start", lengths);
+    for (int unsigned i = 0; i < exp.get_int("handoffs"); i++) begin
+      string name = $sformatf("sh%0d", i);
+      bit enroll = exp.get({name, ".enroll"}) != 0;
+      clear_log();
+      fault.status_unit = exp.get_int({name, ".unit"});
+      fault.trigger_at = exp.get_int({name, ".pulse"});
+      fault.mask = exp.get({name, ".mask"});
+      request(FAULT_STATUS_FLIP);
+      $display("[%0d] %s: %s status mask %04b at done %0d of the %s", ctl.cycle, name,
+               fault.status_unit == UNIT_PUF ? "PUF" : "helper", fault.mask[3:0], fault.trigger_at,
+               enroll ? "enroll" : "reconstruct");
+      fatal_command({name, ".run"}, enroll ? OP_ENROLL : OP_RECONSTRUCT,
+                    exp.get({name, ".window"}) != 0, CAUSE_FAULT, lengths);
+    end
+    pair_checked_root("end", lengths);
+    check_pair_windows("status_flip", lengths);
+  endtask
