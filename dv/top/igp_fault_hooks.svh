@@ -1,9 +1,10 @@
 // Fault injection hooks of the top-level testbench
 
   // This block holds every hierarchical name into the design that the testbench
-  // uses: the vault and dispatcher state flops, the unit status nets, the wipe flag,
-  // the work RAM array, the registers that hold the response and the Keccak unit's
-  // mode and lane handshake. The fault tests force or peek through it, and the
+  // uses: the vault and dispatcher state flops, the unit status registers, the
+  // decoder pair's registers, the window's decision codes and done nets, the
+  // encoder's symbol counter, the wipe flag, the work RAM array, the registers that
+  // hold the response and the Keccak unit's mode and lane handshake. The fault tests force or peek through it, and the
   // response wipe peeks are published for every test.
   igp_fault_if fault (.clk(clk));
 
@@ -130,14 +131,18 @@
   endtask
 
   // Force a unit status register to the code in status_code, or release both. The
-  // force holds until the release. The dispatcher asserts that every unit status is
-  // in its set, so its assertions are held off while a force holds.
+  // force holds until the release, and the register keeps the code after it until
+  // reset. The dispatcher asserts that every unit status is in its set, so its
+  // assertions are held off from the force until the test turns them on after the
+  // reset.
   logic [3:0] status_code;
+  bit checks_held = 1'b0;
 
   task automatic force_status(int unsigned action);
     case (action)
       igp_top_test::FAULT_STATUS_FORCE: begin
         $assertoff(0, u_dut.u_regs.u_dispatch);
+        checks_held = 1'b1;
         status_code = fault.status_code;
         if (fault.status_unit == igp_top_test::UNIT_PUF)
           force u_dut.u_puf_seq.u_status.state_r = status_code;
@@ -146,7 +151,6 @@
       igp_top_test::FAULT_STATUS_RELEASE: begin
         release u_dut.u_puf_seq.u_status.state_r;
         release u_dut.u_helper.u_status.state_r;
-        $asserton(0, u_dut.u_regs.u_dispatch);
       end
       default: $fatal(1, "unknown unit status action %0d", action);
     endcase
@@ -214,10 +218,22 @@
   // Force one done net of the window to a level, or release it
   task automatic force_done(int unsigned net, logic level);
     case (net)
-      igp_top_test::DONE_ENC: if (level) force u_dut.enc_done = 1'b1; else force u_dut.enc_done = 1'b0;
-      igp_top_test::DONE_GMD: if (level) force u_dut.gmd_done = 1'b1; else force u_dut.gmd_done = 1'b0;
-      igp_top_test::DONE_HLP: if (level) force u_dut.hlp_done = 1'b1; else force u_dut.hlp_done = 1'b0;
-      igp_top_test::DONE_KC: if (level) force u_dut.kc_done = 1'b1; else force u_dut.kc_done = 1'b0;
+      igp_top_test::DONE_ENC: begin
+        if (level) force u_dut.enc_done = 1'b1;
+        else force u_dut.enc_done = 1'b0;
+      end
+      igp_top_test::DONE_GMD: begin
+        if (level) force u_dut.gmd_done = 1'b1;
+        else force u_dut.gmd_done = 1'b0;
+      end
+      igp_top_test::DONE_HLP: begin
+        if (level) force u_dut.hlp_done = 1'b1;
+        else force u_dut.hlp_done = 1'b0;
+      end
+      igp_top_test::DONE_KC: begin
+        if (level) force u_dut.kc_done = 1'b1;
+        else force u_dut.kc_done = 1'b0;
+      end
       default: $fatal(1, "unknown done net %0d", net);
     endcase
   endtask
@@ -287,9 +303,10 @@
   int unsigned done_release = 0;
   int unsigned done_late = 0;
   bit codes_forced = 1'b0;
-  bit checks_held = 1'b0;
 
-  // Arm a fault, flip at once, or disarm and release every force
+  // Arm a fault, flip at once, or disarm and release every force. A flipped status
+  // register keeps its code until reset, so the dispatcher's assertions stay off
+  // until the test turns them on after the reset.
   task automatic arm_fault(int unsigned action);
     if (action == igp_top_test::FAULT_DISARM) begin
       fault.armed = 1'b0;
@@ -299,6 +316,9 @@
       done_forced = 1'b0;
       if (codes_forced) release_codes();
       codes_forced = 1'b0;
+      return;
+    end
+    if (action == igp_top_test::FAULT_CHECKS_ON) begin
       if (checks_held) $asserton(0, u_dut.u_regs.u_dispatch);
       checks_held = 1'b0;
       return;

@@ -36,6 +36,7 @@
   localparam int unsigned FAULT_STATUS_FLIP = 42;
   localparam int unsigned FAULT_CODE_ARM = 43;
   localparam int unsigned FAULT_DISARM = 44;
+  localparam int unsigned FAULT_CHECKS_ON = 45;
 
   localparam logic [31:0] CAUSE_LOCKSTEP = 32'h1 << (16 + FATAL_LOCKSTEP);
   localparam logic [31:0] CAUSE_FATAL_ALL = 32'h000f_0000;
@@ -227,6 +228,7 @@
 
     // Reset clears the fatal state
     env.reset();
+    request(FAULT_CHECKS_ON);
     fault.fatal_allowed = 1'b0;
     igp_check::equal({name, ": o_alert_fatal after reset"}, ctl.alert_fatal, 1'b0);
     apb.read_check({name, ": ALERT_CAUSE after reset"}, REG_ALERT_CAUSE, 32'h0);
@@ -492,6 +494,9 @@
                enroll ? "enroll" : "reconstruct");
       fatal_command({name, ".run"}, enroll ? OP_ENROLL : OP_RECONSTRUCT,
                     exp.get({name, ".window"}) != 0, CAUSE_FAULT, lengths);
+
+      // An enroll that reached its store step has written its own record
+      if (enroll) load_record("nvm");
     end
     pair_checked_root("end", lengths);
     check_pair_windows("status_flip", lengths);

@@ -215,6 +215,7 @@
 
     // Reset clears the fatal alert
     env.reset();
+    request(FAULT_CHECKS_ON);
     fault.fatal_allowed = 1'b0;
     igp_check::equal({run, ": o_alert_fatal after reset"}, ctl.alert_fatal, 1'b0);
     apb.read_check({run, ": ALERT_CAUSE after reset"}, REG_ALERT_CAUSE, 32'h0);
