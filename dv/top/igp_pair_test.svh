@@ -337,6 +337,7 @@
       zeroize(write_cycle);
       zeroize_outcome(run, 1);
       clear_cycle = first_from(clear_cycles, write_cycle);
+      igp_check::require({run, ": clear after the ZEROIZE write"}, clear_cycle != 0);
       if (i == 0) begin
         clear_delay = clear_cycle - write_cycle;
         write_delay = write_cycle - call_cycle;
