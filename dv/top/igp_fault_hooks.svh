@@ -4,8 +4,9 @@
   // uses: the vault and dispatcher state flops, the unit status registers, the
   // decoder pair's registers, the window's decision codes and done nets, the
   // encoder's symbol counter, the wipe flag, the work RAM array, the registers that
-  // hold the response and the Keccak unit's mode and lane handshake. The fault tests force or peek through it, and the
-  // response wipe peeks are published for every test.
+  // hold the response and the Keccak unit's mode and lane handshake. The fault tests
+  // force or peek through it, and the response wipe peeks are published for every
+  // test.
   igp_fault_if fault (.clk(clk));
 
   localparam int unsigned DISPATCH_CHECK_HOLD = 8;

@@ -171,8 +171,8 @@
         env.puf.note_abort();
         wait_cycle(result_cycle + FAULT_ALERT_DELAY - APB_SAMPLE_DELAY);
         apb.read(REG_ALERT_CAUSE, data);
-        $display("[%0d] %s: fault fired %0d, result shown in cycle %0d, ALERT_CAUSE %08h", ctl.cycle,
-                 name, fault.fired, result_cycle, data);
+        $display("[%0d] %s: fault fired %0d, result shown in cycle %0d, ALERT_CAUSE %08h",
+                 ctl.cycle, name, fault.fired, result_cycle, data);
         request(FAULT_DISARM);
         igp_check::equal({name, ": fault fired"}, fault.fired, 1'b1);
         igp_check::equal($sformatf("%s: fatal causes %0d cycles after the result", name,
@@ -428,8 +428,9 @@
       fault.trigger_at = pulse;
       fault.mask = delay;
       request(FAULT_DONE_ARM);
-      $display("[%0d] %s: done %0d pulse %0d of stage %0d (cycle %0d of the window) %s", ctl.cycle,
-               name, net, pulse, stage, due, delay == 0 ? "stopped" : $sformatf("delayed %0d", delay));
+      $display("[%0d] %s: done %0d pulse %0d of stage %0d (%0d cycles after the GMD start) %s",
+               ctl.cycle, name, net, pulse, stage, due,
+               delay == 0 ? "stopped" : $sformatf("delayed %0d", delay));
       fatal_command({name, ".run"}, OP_RECONSTRUCT, 1'b1, CAUSE_FAULT, lengths);
       pair_checked_root({name, ".after"}, lengths);
     end
@@ -442,10 +443,10 @@
     int unsigned origin;
     igp_check::equal({name, ": GMD starts"}, start_cycles.size(), 1);
     origin = start_cycles[0];
-    foreach (enc_pulses[i]) if (enc_pulses[i] > origin) schedule_enc.push_back(enc_pulses[i] - origin);
-    foreach (gmd_pulses[i]) if (gmd_pulses[i] > origin) schedule_gmd.push_back(gmd_pulses[i] - origin);
-    foreach (hlp_pulses[i]) if (hlp_pulses[i] > origin) schedule_hlp.push_back(hlp_pulses[i] - origin);
-    foreach (kc_pulses[i]) if (kc_pulses[i] > origin) schedule_kc.push_back(kc_pulses[i] - origin);
+    offsets_after(enc_pulses, origin, schedule_enc);
+    offsets_after(gmd_pulses, origin, schedule_gmd);
+    offsets_after(hlp_pulses, origin, schedule_hlp);
+    offsets_after(kc_pulses, origin, schedule_kc);
     igp_check::equal({name, ": encoder dones in the window"}, schedule_enc.size(), 2);
     igp_check::equal({name, ": GMD dones in the window"}, schedule_gmd.size(), 1);
     igp_check::equal({name, ": helper dones in the window"}, schedule_hlp.size(), 2);
@@ -460,10 +461,15 @@
     stage_end[2] = schedule_kc[1] > schedule_enc[1] ? schedule_kc[1] : schedule_enc[1];
     stage_end[3] = schedule_kc[2];
     stage_end[4] = schedule_hlp[1];
-    $display("%s: GMD start %0d cycles into the window, stages end %0d, %0d, %0d and %0d cycles after it",
+    $display("%s: GMD start %0d cycles into the window, stages end %0d, %0d, %0d and %0d after it",
              name, origin - env.nvm.last_read_cycle, stage_end[1], stage_end[2], stage_end[3],
              stage_end[4]);
   endtask
+
+  function automatic void offsets_after(ref int unsigned cycles[$], input int unsigned origin,
+                                        ref int unsigned offsets[$]);
+    foreach (cycles[i]) if (cycles[i] > origin) offsets.push_back(cycles[i] - origin);
+  endfunction
 
   function automatic int unsigned scheduled_done(int unsigned net, int unsigned pulse);
     case (net)
