@@ -39,6 +39,8 @@ rtl/rsdec/igp_rs_forney.sv
 rtl/rsdec/igp_rs_dec.sv
 rtl/gmd/igp_gmd_rank.sv
 rtl/gmd/igp_gmd.sv
+rtl/pair/igp_feed_check.sv
+rtl/pair/igp_dec_pair.sv
 rtl/keccak/igp_keccak_round.sv
 rtl/keccak/igp_keccak.sv
 rtl/vault/igp_vault_sideload.sv

@@ -15,6 +15,13 @@ BUILDS = [
     ("rtl/igp.f", "igp_top", []),
     ("rtl/rmdec/rmdec.f", "igp_rm_dec", ["M=4", "VALUE_W=8", "MARGIN_BITS=7"]),
     ("rtl/gmd/gmd.f", "igp_gmd", ["M=4", "POLY=19", "N=12", "T=2", "TRIALS=3", "ERASE_STEP=2"]),
+    ("rtl/pair/pair.f", "igp_dec_pair", []),
+    (
+        "rtl/pair/pair.f",
+        "igp_dec_pair",
+        ["M=4", "VALUE_W=8", "MARGIN_BITS=7", "FIELD_W=4", "POLY=19", "N=12", "T=2", "TRIALS=3",
+         "ERASE_STEP=2", "INDEX_W=4"],
+    ),
 ]
 
 

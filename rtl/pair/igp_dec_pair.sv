@@ -1,0 +1,487 @@
+// Decoder pair in delayed lockstep
+
+module igp_dec_pair
+  import igp_pkg::*;
+#(
+    parameter int unsigned M = RM_M,
+    parameter int unsigned BUTTERFLIES = 8,
+    parameter int unsigned VALUE_W = FHT_VALUE_W,
+    parameter int unsigned MARGIN_BITS = MARGIN_W,
+    parameter int unsigned FIELD_W = GF_M,
+    parameter int unsigned POLY = GF_POLY,
+    parameter int unsigned N = RS_N,
+    parameter int unsigned T = RS_T,
+    parameter int unsigned TRIALS = GMD_TRIALS,
+    parameter int unsigned ERASE_STEP = GMD_ERASE_STEP,
+    parameter int unsigned INDEX_W = SYM_INDEX_W,
+    parameter int unsigned DELAY = PAIR_DELAY
+) (
+    input  logic                         i_rm_clk,
+    input  logic                         i_gmd_clk,
+    input  logic                         i_flag_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_clear,
+    input  logic                         i_feed_valid,
+    input  logic [           (1<<M)-1:0] i_feed_y,
+    input  logic [ CLASS_W*(1<<M)-1:0] i_feed_cls,
+    input  logic [          INDEX_W-1:0] i_feed_index,
+    output logic                         o_feed_ready,
+    input  logic                         i_gmd_start,
+    input  logic [          INDEX_W-1:0] i_cand_index,
+    input  logic                         i_cand_read,
+    output logic [          FIELD_W-1:0] o_cand_symbol,
+    output logic                         o_rm_busy,
+    output logic                         o_gmd_busy,
+    output logic                         o_gmd_done,
+    output logic                         o_gmd_fail,
+    output logic [           TRIALS-1:0] o_trial_pass,
+    output logic                         o_rm_clk_req,
+    output logic                         o_gmd_clk_req,
+    output logic                         o_lockstep_err,
+    output logic                         o_rm_fsm_err,
+    output logic                         o_gmd_fsm_err
+);
+
+  localparam int unsigned POINTS = 1 << M;
+  localparam int unsigned CLS_W = CLASS_W * POINTS;
+  localparam int unsigned SYM_W = M + 1;
+  localparam int unsigned LAST = DELAY - 1;
+  localparam int unsigned RM_OUT_W = 3 + SYM_W + MARGIN_BITS;
+  localparam int unsigned GMD_OUT_W = 3 + TRIALS + FIELD_W;
+
+  // A cleared RM decoder is idle and ready with a zero symbol and margin, and a
+  // cleared GMD sequencer reads zero at every index.
+  localparam logic [RM_OUT_W-1:0] RM_OUT_CLEAR = {1'b1, (RM_OUT_W - 1)'(0)};
+  localparam logic [GMD_OUT_W-1:0] GMD_OUT_CLEAR = '0;
+
+  if (DELAY < 1) begin : g_bad_delay
+    $error("The pair needs at least one delay stage");
+  end
+
+  if (FIELD_W > SYM_W) begin : g_bad_field
+    $error("The GF field is wider than the RM symbol");
+  end
+
+  // Copy A outputs
+  logic                   rm_busy_a;
+  logic                   feed_ready_a;
+  logic                   sym_valid_a;
+  logic [      SYM_W-1:0] sym_a;
+  logic [MARGIN_BITS-1:0] margin_a;
+  logic                   rm_fsm_err_a;
+  logic                   gmd_busy_a;
+  logic                   gmd_done_a;
+  logic                   gmd_fail_a;
+  logic [     TRIALS-1:0] trial_pass_a;
+  logic [    FIELD_W-1:0] cand_symbol_a;
+  logic                   gmd_fsm_err_a;
+
+  // Copy B outputs
+  logic                   rm_busy_b;
+  logic                   feed_ready_b;
+  logic                   sym_valid_b;
+  logic [      SYM_W-1:0] sym_b;
+  logic [MARGIN_BITS-1:0] margin_b;
+  logic                   rm_fsm_err_b;
+  logic                   gmd_busy_b;
+  logic                   gmd_done_b;
+  logic                   gmd_fail_b;
+  logic [     TRIALS-1:0] trial_pass_b;
+  logic [    FIELD_W-1:0] cand_symbol_b;
+  logic                   gmd_fsm_err_b;
+
+  // Copy A
+  (* keep_hierarchy *)
+  igp_rm_dec #(
+      .M          (M),
+      .BUTTERFLIES(BUTTERFLIES),
+      .VALUE_W    (VALUE_W),
+      .MARGIN_BITS(MARGIN_BITS)
+  ) u_rm_a (
+      .i_clk       (i_rm_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (i_clear),
+      .o_busy      (rm_busy_a),
+      .i_feed_valid(i_feed_valid),
+      .i_feed_y    (i_feed_y),
+      .i_feed_cls  (i_feed_cls),
+      .o_feed_ready(feed_ready_a),
+      .o_sym_valid (sym_valid_a),
+      .o_sym       (sym_a),
+      .o_margin    (margin_a),
+      .o_fsm_err   (rm_fsm_err_a)
+  );
+
+  (* keep_hierarchy *)
+  igp_gmd #(
+      .M          (FIELD_W),
+      .POLY       (POLY),
+      .N          (N),
+      .T          (T),
+      .TRIALS     (TRIALS),
+      .ERASE_STEP (ERASE_STEP),
+      .MARGIN_BITS(MARGIN_BITS),
+      .INDEX_W    (INDEX_W)
+  ) u_gmd_a (
+      .i_clk        (i_gmd_clk),
+      .i_rst_n      (i_rst_n),
+      .i_clear      (i_clear),
+      .i_start      (i_gmd_start),
+      .o_busy       (gmd_busy_a),
+      .i_sym_valid  (sym_valid_a),
+      .i_sym        (sym_a[FIELD_W-1:0]),
+      .i_margin     (margin_a),
+      .o_done       (gmd_done_a),
+      .o_fail       (gmd_fail_a),
+      .o_trial_pass (trial_pass_a),
+      .i_cand_index (i_cand_index),
+      .o_cand_symbol(cand_symbol_a),
+      .o_fsm_err    (gmd_fsm_err_a)
+  );
+
+  // Feed delay of copy B
+  (* keep *) logic [DELAY-1:0]              feed_valid_d_r;
+  (* keep *) logic [DELAY-1:0][ POINTS-1:0] feed_y_d_r;
+  (* keep *) logic [DELAY-1:0][  CLS_W-1:0] feed_cls_d_r;
+  (* keep *) logic [DELAY-1:0][INDEX_W-1:0] feed_index_d_r;
+  logic [DELAY-1:0]              feed_valid_d_nxt;
+  logic [DELAY-1:0][ POINTS-1:0] feed_y_d_nxt;
+  logic [DELAY-1:0][  CLS_W-1:0] feed_cls_d_nxt;
+  logic [DELAY-1:0][INDEX_W-1:0] feed_index_d_nxt;
+
+  always_comb begin
+    feed_valid_d_nxt[0] = i_feed_valid;
+    feed_y_d_nxt[0]     = i_feed_y;
+    feed_cls_d_nxt[0]   = i_feed_cls;
+    feed_index_d_nxt[0] = i_feed_index;
+    for (int unsigned stage = 1; stage < DELAY; stage++) begin
+      feed_valid_d_nxt[stage] = feed_valid_d_r[stage-1];
+      feed_y_d_nxt[stage]     = feed_y_d_r[stage-1];
+      feed_cls_d_nxt[stage]   = feed_cls_d_r[stage-1];
+      feed_index_d_nxt[stage] = feed_index_d_r[stage-1];
+    end
+    if (i_clear) begin
+      feed_valid_d_nxt = '0;
+      feed_y_d_nxt     = '0;
+      feed_cls_d_nxt   = '0;
+      feed_index_d_nxt = '0;
+    end
+  end
+
+  always_ff @(posedge i_rm_clk) begin
+    if (!i_rst_n) begin
+      feed_valid_d_r <= '0;
+      feed_y_d_r     <= '0;
+      feed_cls_d_r   <= '0;
+      feed_index_d_r <= '0;
+    end else begin
+      feed_valid_d_r <= feed_valid_d_nxt;
+      feed_y_d_r     <= feed_y_d_nxt;
+      feed_cls_d_r   <= feed_cls_d_nxt;
+      feed_index_d_r <= feed_index_d_nxt;
+    end
+  end
+
+  // Start and candidate delay of copy B
+  (* keep *) logic [DELAY-1:0]              start_d_r;
+  (* keep *) logic [DELAY-1:0][INDEX_W-1:0] cand_index_d_r;
+  (* keep *) logic [DELAY-1:0]              cand_read_d_r;
+  logic [DELAY-1:0]              start_d_nxt;
+  logic [DELAY-1:0][INDEX_W-1:0] cand_index_d_nxt;
+  logic [DELAY-1:0]              cand_read_d_nxt;
+
+  always_comb begin
+    start_d_nxt[0]      = i_gmd_start;
+    cand_index_d_nxt[0] = i_cand_index;
+    cand_read_d_nxt[0]  = i_cand_read;
+    for (int unsigned stage = 1; stage < DELAY; stage++) begin
+      start_d_nxt[stage]      = start_d_r[stage-1];
+      cand_index_d_nxt[stage] = cand_index_d_r[stage-1];
+      cand_read_d_nxt[stage]  = cand_read_d_r[stage-1];
+    end
+    if (i_clear) begin
+      start_d_nxt      = '0;
+      cand_index_d_nxt = '0;
+      cand_read_d_nxt  = '0;
+    end
+  end
+
+  always_ff @(posedge i_gmd_clk) begin
+    if (!i_rst_n) begin
+      start_d_r      <= '0;
+      cand_index_d_r <= '0;
+      cand_read_d_r  <= '0;
+    end else begin
+      start_d_r      <= start_d_nxt;
+      cand_index_d_r <= cand_index_d_nxt;
+      cand_read_d_r  <= cand_read_d_nxt;
+    end
+  end
+
+  // Copy B
+  (* keep_hierarchy *)
+  igp_rm_dec #(
+      .M          (M),
+      .BUTTERFLIES(BUTTERFLIES),
+      .VALUE_W    (VALUE_W),
+      .MARGIN_BITS(MARGIN_BITS)
+  ) u_rm_b (
+      .i_clk       (i_rm_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (i_clear),
+      .o_busy      (rm_busy_b),
+      .i_feed_valid(feed_valid_d_r[LAST]),
+      .i_feed_y    (feed_y_d_r[LAST]),
+      .i_feed_cls  (feed_cls_d_r[LAST]),
+      .o_feed_ready(feed_ready_b),
+      .o_sym_valid (sym_valid_b),
+      .o_sym       (sym_b),
+      .o_margin    (margin_b),
+      .o_fsm_err   (rm_fsm_err_b)
+  );
+
+  (* keep_hierarchy *)
+  igp_gmd #(
+      .M          (FIELD_W),
+      .POLY       (POLY),
+      .N          (N),
+      .T          (T),
+      .TRIALS     (TRIALS),
+      .ERASE_STEP (ERASE_STEP),
+      .MARGIN_BITS(MARGIN_BITS),
+      .INDEX_W    (INDEX_W)
+  ) u_gmd_b (
+      .i_clk        (i_gmd_clk),
+      .i_rst_n      (i_rst_n),
+      .i_clear      (i_clear),
+      .i_start      (start_d_r[LAST]),
+      .o_busy       (gmd_busy_b),
+      .i_sym_valid  (sym_valid_b),
+      .i_sym        (sym_b[FIELD_W-1:0]),
+      .i_margin     (margin_b),
+      .o_done       (gmd_done_b),
+      .o_fail       (gmd_fail_b),
+      .o_trial_pass (trial_pass_b),
+      .i_cand_index (cand_index_d_r[LAST]),
+      .o_cand_symbol(cand_symbol_b),
+      .o_fsm_err    (gmd_fsm_err_b)
+  );
+
+  // Feed index checks
+  logic index_error_a;
+  logic index_error_b;
+
+  igp_feed_check #(
+      .INDEX_W(INDEX_W)
+  ) u_check_a (
+      .i_clk       (i_rm_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (i_clear),
+      .i_feed_valid(i_feed_valid),
+      .i_feed_ready(feed_ready_a),
+      .i_feed_index(i_feed_index),
+      .o_error     (index_error_a)
+  );
+
+  igp_feed_check #(
+      .INDEX_W(INDEX_W)
+  ) u_check_b (
+      .i_clk       (i_rm_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (i_clear),
+      .i_feed_valid(feed_valid_d_r[LAST]),
+      .i_feed_ready(feed_ready_b),
+      .i_feed_index(feed_index_d_r[LAST]),
+      .o_error     (index_error_b)
+  );
+
+  // Delay copy A outputs for the compare
+  logic [RM_OUT_W-1:0] rm_out_a;
+  logic [RM_OUT_W-1:0] rm_out_b;
+  logic [GMD_OUT_W-1:0] gmd_out_a;
+  logic [GMD_OUT_W-1:0] gmd_out_b;
+
+  assign rm_out_a  = {feed_ready_a, rm_busy_a, sym_valid_a, sym_a, margin_a};
+  assign rm_out_b  = {feed_ready_b, rm_busy_b, sym_valid_b, sym_b, margin_b};
+  assign gmd_out_a = {gmd_busy_a, gmd_done_a, gmd_fail_a, trial_pass_a, cand_symbol_a};
+  assign gmd_out_b = {gmd_busy_b, gmd_done_b, gmd_fail_b, trial_pass_b, cand_symbol_b};
+
+  (* keep *) logic [DELAY-1:0][RM_OUT_W-1:0] rm_out_d_r;
+  (* keep *) logic [DELAY-1:0][GMD_OUT_W-1:0] gmd_out_d_r;
+  logic [DELAY-1:0][RM_OUT_W-1:0] rm_out_d_nxt;
+  logic [DELAY-1:0][GMD_OUT_W-1:0] gmd_out_d_nxt;
+
+  always_comb begin
+    rm_out_d_nxt[0]  = rm_out_a;
+    gmd_out_d_nxt[0] = gmd_out_a;
+    for (int unsigned stage = 1; stage < DELAY; stage++) begin
+      rm_out_d_nxt[stage]  = rm_out_d_r[stage-1];
+      gmd_out_d_nxt[stage] = gmd_out_d_r[stage-1];
+    end
+    if (i_clear) begin
+      rm_out_d_nxt  = {DELAY{RM_OUT_CLEAR}};
+      gmd_out_d_nxt = {DELAY{GMD_OUT_CLEAR}};
+    end
+  end
+
+  always_ff @(posedge i_rm_clk) begin
+    if (!i_rst_n) begin
+      rm_out_d_r <= {DELAY{RM_OUT_CLEAR}};
+    end else begin
+      rm_out_d_r <= rm_out_d_nxt;
+    end
+  end
+
+  always_ff @(posedge i_gmd_clk) begin
+    if (!i_rst_n) begin
+      gmd_out_d_r <= {DELAY{GMD_OUT_CLEAR}};
+    end else begin
+      gmd_out_d_r <= gmd_out_d_nxt;
+    end
+  end
+
+  // Compare registers with registers, so no clock is needed while the gates are shut
+  logic outputs_differ;
+
+  assign outputs_differ = (rm_out_d_r[LAST] != rm_out_b) || (gmd_out_d_r[LAST] != gmd_out_b);
+
+  // Lockstep flag
+  logic [1:0] flag_q;
+  logic [1:0] flag_nxt;
+
+  always_comb begin
+    flag_nxt = CODE_GOOD;
+    if (outputs_differ || index_error_a || index_error_b || (flag_q != CODE_GOOD)) begin
+      flag_nxt = CODE_BAD;
+    end
+  end
+
+  igp_flop #(
+      .WIDTH      (2),
+      .RESET_VALUE(CODE_GOOD)
+  ) u_flag (
+      .i_clk  (i_flag_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (flag_nxt),
+      .o_q    (flag_q)
+  );
+
+  assign o_lockstep_err = (flag_q != CODE_GOOD);
+
+  // Find compare stages that still differ from each other. In a working pair they
+  // are equal whenever the other requests are low, but a stage upset while the
+  // gate is shut must still be pushed to the compare.
+  logic rm_stages_differ;
+  logic gmd_stages_differ;
+
+  always_comb begin
+    rm_stages_differ  = 1'b0;
+    gmd_stages_differ = 1'b0;
+    for (int unsigned stage = 1; stage < DELAY; stage++) begin
+      if (rm_out_d_r[stage] != rm_out_d_r[stage-1]) rm_stages_differ = 1'b1;
+      if (gmd_out_d_r[stage] != gmd_out_d_r[stage-1]) gmd_stages_differ = 1'b1;
+    end
+  end
+
+  // Clock requests
+  assign o_rm_clk_req = rm_busy_a || rm_busy_b || (|feed_valid_d_r) || rm_stages_differ;
+  assign o_gmd_clk_req = gmd_busy_a || gmd_busy_b || sym_valid_a || sym_valid_b ||
+      (|start_d_r) || (|cand_read_d_r) || gmd_stages_differ;
+
+  // Copy A drives the block
+  assign o_feed_ready  = feed_ready_a;
+  assign o_rm_busy     = rm_busy_a;
+  assign o_gmd_busy    = gmd_busy_a;
+  assign o_gmd_done    = gmd_done_a;
+  assign o_gmd_fail    = gmd_fail_a;
+  assign o_trial_pass  = trial_pass_a;
+  assign o_cand_symbol = cand_symbol_a;
+  assign o_rm_fsm_err  = rm_fsm_err_a || rm_fsm_err_b;
+  assign o_gmd_fsm_err = gmd_fsm_err_a || gmd_fsm_err_b;
+
+  // Assertions, each one expression so that formal tools read them
+  a_flag_sticky :
+  assert property (@(posedge i_flag_clk) disable iff (!i_rst_n)
+      (flag_q == CODE_GOOD) || (flag_nxt == CODE_BAD));
+
+  a_flag_reset_only :
+  assert property (@(posedge i_flag_clk) disable iff (!i_rst_n)
+      !$past(flag_q != CODE_GOOD) || !$past(i_rst_n) || (flag_q != CODE_GOOD));
+
+  a_flag_on_difference :
+  assert property (@(posedge i_flag_clk) disable iff (!i_rst_n)
+      !$past(outputs_differ || index_error_a || index_error_b) || !$past(i_rst_n) ||
+      (flag_q == CODE_BAD));
+
+  a_rm_clear :
+  assert property (@(posedge i_rm_clk) disable iff (!i_rst_n)
+      !i_clear || ((feed_valid_d_nxt == '0) && (feed_y_d_nxt == '0) && (feed_cls_d_nxt == '0) &&
+      (feed_index_d_nxt == '0) && (rm_out_d_nxt == {DELAY{RM_OUT_CLEAR}})));
+
+  a_gmd_clear :
+  assert property (@(posedge i_gmd_clk) disable iff (!i_rst_n)
+      !i_clear || ((start_d_nxt == '0) && (cand_index_d_nxt == '0) && (cand_read_d_nxt == '0) &&
+      (gmd_out_d_nxt == {DELAY{GMD_OUT_CLEAR}})));
+
+  a_rm_req_feed :
+  assert property (@(posedge i_flag_clk) disable iff (!i_rst_n) !(|feed_valid_d_r) || o_rm_clk_req);
+
+  a_gmd_req_start :
+  assert property (@(posedge i_flag_clk) disable iff (!i_rst_n) !(|start_d_r) || o_gmd_clk_req);
+
+  a_gmd_req_read :
+  assert property (@(posedge i_flag_clk) disable iff (!i_rst_n) !(|cand_read_d_r) || o_gmd_clk_req);
+
+  a_gmd_req_symbol :
+  assert property (@(posedge i_flag_clk) disable iff (!i_rst_n)
+      !(sym_valid_a || sym_valid_b) || o_gmd_clk_req);
+
+`ifndef SYNTHESIS
+  // Count the edges of each side since the last clear, up to DELAY
+  localparam int unsigned SETTLE_W = $clog2(DELAY + 1);
+
+  logic [SETTLE_W-1:0] rm_settled_r;
+  logic [SETTLE_W-1:0] gmd_settled_r;
+
+  always_ff @(posedge i_rm_clk) begin
+    if (!i_rst_n || i_clear) begin
+      rm_settled_r <= '0;
+    end else if (rm_settled_r != SETTLE_W'(DELAY)) begin
+      rm_settled_r <= rm_settled_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_gmd_clk) begin
+    if (!i_rst_n || i_clear) begin
+      gmd_settled_r <= '0;
+    end else if (gmd_settled_r != SETTLE_W'(DELAY)) begin
+      gmd_settled_r <= gmd_settled_r + 1'b1;
+    end
+  end
+
+  // Copy B sees the inputs of copy A DELAY edges of its own clock later
+  a_copy_b_feed :
+  assert property (@(posedge i_rm_clk) disable iff (!i_rst_n)
+      (rm_settled_r == SETTLE_W'(DELAY)) |->
+      (feed_valid_d_r[LAST] == $past(i_feed_valid, DELAY)) &&
+      (feed_y_d_r[LAST] == $past(i_feed_y, DELAY)) &&
+      (feed_cls_d_r[LAST] == $past(i_feed_cls, DELAY)) &&
+      (feed_index_d_r[LAST] == $past(i_feed_index, DELAY)));
+
+  a_copy_b_gmd :
+  assert property (@(posedge i_gmd_clk) disable iff (!i_rst_n)
+      (gmd_settled_r == SETTLE_W'(DELAY)) |->
+      (start_d_r[LAST] == $past(i_gmd_start, DELAY)) &&
+      (cand_index_d_r[LAST] == $past(i_cand_index, DELAY)));
+
+  // The compare pipe carries copy A outputs DELAY edges later
+  a_rm_out_delay :
+  assert property (@(posedge i_rm_clk) disable iff (!i_rst_n)
+      (rm_settled_r == SETTLE_W'(DELAY)) |-> (rm_out_d_r[LAST] == $past(rm_out_a, DELAY)));
+
+  a_gmd_out_delay :
+  assert property (@(posedge i_gmd_clk) disable iff (!i_rst_n)
+      (gmd_settled_r == SETTLE_W'(DELAY)) |-> (gmd_out_d_r[LAST] == $past(gmd_out_a, DELAY)));
+`endif
+
+endmodule
