@@ -16,30 +16,30 @@ module igp_dec_pair
     parameter int unsigned INDEX_W = SYM_INDEX_W,
     parameter int unsigned DELAY = PAIR_DELAY
 ) (
-    input  logic                         i_rm_clk,
-    input  logic                         i_gmd_clk,
-    input  logic                         i_flag_clk,
-    input  logic                         i_rst_n,
-    input  logic                         i_clear,
-    input  logic                         i_feed_valid,
-    input  logic [           (1<<M)-1:0] i_feed_y,
-    input  logic [ CLASS_W*(1<<M)-1:0] i_feed_cls,
-    input  logic [          INDEX_W-1:0] i_feed_index,
-    output logic                         o_feed_ready,
-    input  logic                         i_gmd_start,
-    input  logic [          INDEX_W-1:0] i_cand_index,
-    input  logic                         i_cand_read,
-    output logic [          FIELD_W-1:0] o_cand_symbol,
-    output logic                         o_rm_busy,
-    output logic                         o_gmd_busy,
-    output logic                         o_gmd_done,
-    output logic                         o_gmd_fail,
-    output logic [           TRIALS-1:0] o_trial_pass,
-    output logic                         o_rm_clk_req,
-    output logic                         o_gmd_clk_req,
-    output logic                         o_lockstep_err,
-    output logic                         o_rm_fsm_err,
-    output logic                         o_gmd_fsm_err
+    input  logic                      i_rm_clk,
+    input  logic                      i_gmd_clk,
+    input  logic                      i_flag_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_clear,
+    input  logic                      i_feed_valid,
+    input  logic [        (1<<M)-1:0] i_feed_y,
+    input  logic [CLASS_W*(1<<M)-1:0] i_feed_cls,
+    input  logic [       INDEX_W-1:0] i_feed_index,
+    output logic                      o_feed_ready,
+    input  logic                      i_gmd_start,
+    input  logic [       INDEX_W-1:0] i_cand_index,
+    input  logic                      i_cand_read,
+    output logic [       FIELD_W-1:0] o_cand_symbol,
+    output logic                      o_rm_busy,
+    output logic                      o_gmd_busy,
+    output logic                      o_gmd_done,
+    output logic                      o_gmd_fail,
+    output logic [        TRIALS-1:0] o_trial_pass,
+    output logic                      o_rm_clk_req,
+    output logic                      o_gmd_clk_req,
+    output logic                      o_lockstep_err,
+    output logic                      o_rm_fsm_err,
+    output logic                      o_gmd_fsm_err
 );
 
   localparam int unsigned POINTS = 1 << M;
@@ -62,7 +62,7 @@ module igp_dec_pair
     $error("The GF field is wider than the RM symbol");
   end
 
-  // Copy A outputs
+  // Name the outputs of both copies
   logic                   rm_busy_a;
   logic                   feed_ready_a;
   logic                   sym_valid_a;
@@ -76,7 +76,6 @@ module igp_dec_pair
   logic [    FIELD_W-1:0] cand_symbol_a;
   logic                   gmd_fsm_err_a;
 
-  // Copy B outputs
   logic                   rm_busy_b;
   logic                   feed_ready_b;
   logic                   sym_valid_b;
@@ -90,7 +89,7 @@ module igp_dec_pair
   logic [    FIELD_W-1:0] cand_symbol_b;
   logic                   gmd_fsm_err_b;
 
-  // Copy A
+  // Run copy A on the pair inputs
   (* keep_hierarchy *)
   igp_rm_dec #(
       .M          (M),
@@ -139,7 +138,7 @@ module igp_dec_pair
       .o_fsm_err    (gmd_fsm_err_a)
   );
 
-  // Feed delay of copy B
+  // Delay the feed for copy B
   (* keep *) logic [DELAY-1:0]              feed_valid_d_r;
   (* keep *) logic [DELAY-1:0][ POINTS-1:0] feed_y_d_r;
   (* keep *) logic [DELAY-1:0][  CLS_W-1:0] feed_cls_d_r;
@@ -182,7 +181,7 @@ module igp_dec_pair
     end
   end
 
-  // Start and candidate delay of copy B
+  // Delay the start and the candidate reads for copy B
   (* keep *) logic [DELAY-1:0]              start_d_r;
   (* keep *) logic [DELAY-1:0][INDEX_W-1:0] cand_index_d_r;
   (* keep *) logic [DELAY-1:0]              cand_read_d_r;
@@ -218,7 +217,7 @@ module igp_dec_pair
     end
   end
 
-  // Copy B
+  // Run copy B on the delayed inputs only
   (* keep_hierarchy *)
   igp_rm_dec #(
       .M          (M),
@@ -267,7 +266,7 @@ module igp_dec_pair
       .o_fsm_err    (gmd_fsm_err_b)
   );
 
-  // Feed index checks
+  // Check the feed index in each copy
   logic index_error_a;
   logic index_error_b;
 
@@ -296,8 +295,8 @@ module igp_dec_pair
   );
 
   // Delay copy A outputs for the compare
-  logic [RM_OUT_W-1:0] rm_out_a;
-  logic [RM_OUT_W-1:0] rm_out_b;
+  logic [ RM_OUT_W-1:0] rm_out_a;
+  logic [ RM_OUT_W-1:0] rm_out_b;
   logic [GMD_OUT_W-1:0] gmd_out_a;
   logic [GMD_OUT_W-1:0] gmd_out_b;
 
@@ -306,9 +305,9 @@ module igp_dec_pair
   assign gmd_out_a = {gmd_busy_a, gmd_done_a, gmd_fail_a, trial_pass_a, cand_symbol_a};
   assign gmd_out_b = {gmd_busy_b, gmd_done_b, gmd_fail_b, trial_pass_b, cand_symbol_b};
 
-  (* keep *) logic [DELAY-1:0][RM_OUT_W-1:0] rm_out_d_r;
+  (* keep *) logic [DELAY-1:0][ RM_OUT_W-1:0] rm_out_d_r;
   (* keep *) logic [DELAY-1:0][GMD_OUT_W-1:0] gmd_out_d_r;
-  logic [DELAY-1:0][RM_OUT_W-1:0] rm_out_d_nxt;
+  logic [DELAY-1:0][ RM_OUT_W-1:0] rm_out_d_nxt;
   logic [DELAY-1:0][GMD_OUT_W-1:0] gmd_out_d_nxt;
 
   always_comb begin
@@ -345,7 +344,7 @@ module igp_dec_pair
 
   assign outputs_differ = (rm_out_d_r[LAST] != rm_out_b) || (gmd_out_d_r[LAST] != gmd_out_b);
 
-  // Lockstep flag
+  // Hold the lockstep flag on the ungated clock
   logic [1:0] flag_q;
   logic [1:0] flag_nxt;
 
@@ -383,35 +382,40 @@ module igp_dec_pair
     end
   end
 
-  // Clock requests
+  // Request the clocks
   assign o_rm_clk_req = rm_busy_a || rm_busy_b || (|feed_valid_d_r) || rm_stages_differ;
   assign o_gmd_clk_req = gmd_busy_a || gmd_busy_b || sym_valid_a || sym_valid_b ||
       (|start_d_r) || (|cand_read_d_r) || gmd_stages_differ;
 
-  // Copy A drives the block
-  assign o_feed_ready  = feed_ready_a;
-  assign o_rm_busy     = rm_busy_a;
-  assign o_gmd_busy    = gmd_busy_a;
-  assign o_gmd_done    = gmd_done_a;
-  assign o_gmd_fail    = gmd_fail_a;
-  assign o_trial_pass  = trial_pass_a;
+  // Drive the block from copy A
+  assign o_feed_ready = feed_ready_a;
+  assign o_rm_busy = rm_busy_a;
+  assign o_gmd_busy = gmd_busy_a;
+  assign o_gmd_done = gmd_done_a;
+  assign o_gmd_fail = gmd_fail_a;
+  assign o_trial_pass = trial_pass_a;
   assign o_cand_symbol = cand_symbol_a;
-  assign o_rm_fsm_err  = rm_fsm_err_a || rm_fsm_err_b;
+  assign o_rm_fsm_err = rm_fsm_err_a || rm_fsm_err_b;
   assign o_gmd_fsm_err = gmd_fsm_err_a || gmd_fsm_err_b;
 
-  // Assertions, each one expression so that formal tools read them
+  // Check the flag, the clears and the clock requests, each in one expression for formal tools
   a_flag_sticky :
   assert property (@(posedge i_flag_clk) disable iff (!i_rst_n)
       (flag_q == CODE_GOOD) || (flag_nxt == CODE_BAD));
 
   a_flag_reset_only :
-  assert property (@(posedge i_flag_clk) disable iff (!i_rst_n)
-      !$past(flag_q != CODE_GOOD) || !$past(i_rst_n) || (flag_q != CODE_GOOD));
+  assert property (@(posedge i_flag_clk) disable iff (!i_rst_n) !$past(
+      flag_q != CODE_GOOD
+  ) || !$past(
+      i_rst_n
+  ) || (flag_q != CODE_GOOD));
 
   a_flag_on_difference :
-  assert property (@(posedge i_flag_clk) disable iff (!i_rst_n)
-      !$past(outputs_differ || index_error_a || index_error_b) || !$past(i_rst_n) ||
-      (flag_q == CODE_BAD));
+  assert property (@(posedge i_flag_clk) disable iff (!i_rst_n) !$past(
+      outputs_differ || index_error_a || index_error_b
+  ) || !$past(
+      i_rst_n
+  ) || (flag_q == CODE_BAD));
 
   a_rm_clear :
   assert property (@(posedge i_rm_clk) disable iff (!i_rst_n)
@@ -463,25 +467,37 @@ module igp_dec_pair
   a_copy_b_feed :
   assert property (@(posedge i_rm_clk) disable iff (!i_rst_n)
       (rm_settled_r == SETTLE_W'(DELAY)) |->
-      (feed_valid_d_r[LAST] == $past(i_feed_valid, DELAY)) &&
-      (feed_y_d_r[LAST] == $past(i_feed_y, DELAY)) &&
-      (feed_cls_d_r[LAST] == $past(i_feed_cls, DELAY)) &&
-      (feed_index_d_r[LAST] == $past(i_feed_index, DELAY)));
+      (feed_valid_d_r[LAST] == $past(
+      i_feed_valid, DELAY
+  )) && (feed_y_d_r[LAST] == $past(
+      i_feed_y, DELAY
+  )) && (feed_cls_d_r[LAST] == $past(
+      i_feed_cls, DELAY
+  )) && (feed_index_d_r[LAST] == $past(
+      i_feed_index, DELAY
+  )));
 
   a_copy_b_gmd :
   assert property (@(posedge i_gmd_clk) disable iff (!i_rst_n)
       (gmd_settled_r == SETTLE_W'(DELAY)) |->
-      (start_d_r[LAST] == $past(i_gmd_start, DELAY)) &&
-      (cand_index_d_r[LAST] == $past(i_cand_index, DELAY)));
+      (start_d_r[LAST] == $past(
+      i_gmd_start, DELAY
+  )) && (cand_index_d_r[LAST] == $past(
+      i_cand_index, DELAY
+  )));
 
   // The compare pipe carries copy A outputs DELAY edges later
   a_rm_out_delay :
   assert property (@(posedge i_rm_clk) disable iff (!i_rst_n)
-      (rm_settled_r == SETTLE_W'(DELAY)) |-> (rm_out_d_r[LAST] == $past(rm_out_a, DELAY)));
+      (rm_settled_r == SETTLE_W'(DELAY)) |-> (rm_out_d_r[LAST] == $past(
+      rm_out_a, DELAY
+  )));
 
   a_gmd_out_delay :
   assert property (@(posedge i_gmd_clk) disable iff (!i_rst_n)
-      (gmd_settled_r == SETTLE_W'(DELAY)) |-> (gmd_out_d_r[LAST] == $past(gmd_out_a, DELAY)));
+      (gmd_settled_r == SETTLE_W'(DELAY)) |-> (gmd_out_d_r[LAST] == $past(
+      gmd_out_a, DELAY
+  )));
 `endif
 
 endmodule

@@ -47,7 +47,7 @@ module igp_feed_check
 
   assign o_error = error_r;
 
-  // Assertions
+  // Check the clear, the sticky error and every index
   a_clear_zeroes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_clear || ((count_nxt == '0) && !error_nxt));
