@@ -197,9 +197,9 @@ def case_window_code(case, args):
                 case.set(f"{name}.code", code)
                 case.set(f"{name}.value", value)
                 case.set(f"{name}.failing", failing)
+                checked_root(case, f"{name}.before", port=index % vault.PORTS)
                 if failing:
                     case.flip(*TAG_FLIP, name=f"{name}.flip")
-                case.derive(0, ROOT, EXPORTABLE, name=f"{name}.slot")
                 fatal_run(case, f"{name}.run")
                 if failing:
                     case.flip(*TAG_FLIP, name=f"{name}.restore")
@@ -236,6 +236,7 @@ def case_status_flip(case, args):
     for what, unit, pulse in RECONSTRUCT_HANDOFFS:
         for bit in range(STATUS_BITS):
             name = f"sh{index}"
+            checked_root(case, f"{name}.before", port=index % vault.PORTS)
             case.set(f"{name}.unit", unit)
             case.set(f"{name}.pulse", pulse)
             case.set(f"{name}.mask", 1 << bit)
@@ -246,6 +247,7 @@ def case_status_flip(case, args):
             index += 1
     for what, unit, pulse, bit in ENROLL_HANDOFFS:
         name = f"sh{index}"
+        checked_root(case, f"{name}.before", port=index % vault.PORTS)
         case.set(f"{name}.unit", unit)
         case.set(f"{name}.pulse", pulse)
         case.set(f"{name}.mask", 1 << bit)

@@ -138,6 +138,8 @@
   // reset.
   logic [3:0] status_code;
   bit checks_held = 1'b0;
+  bit trials_held = 1'b0;
+  bit done_checks_held = 1'b0;
 
   task automatic force_status(int unsigned action);
     case (action)
@@ -321,7 +323,18 @@
     end
     if (action == igp_top_test::FAULT_CHECKS_ON) begin
       if (checks_held) $asserton(0, u_dut.u_regs.u_dispatch);
+      if (trials_held) begin
+        $asserton(0, u_dut.u_pair.u_gmd_a.a_no_symbol_in_trials);
+        $asserton(0, u_dut.u_pair.u_gmd_b.a_no_symbol_in_trials);
+      end
+      if (done_checks_held) begin
+        $asserton(0, u_dut.a_clear_in_time);
+        $asserton(0, u_dut.a_gmd_clock_at_done);
+        $asserton(0, u_dut.u_wram.g_client_check[3].a_req_held);
+      end
       checks_held = 1'b0;
+      trials_held = 1'b0;
+      done_checks_held = 1'b0;
       return;
     end
     armed_action = action;
@@ -367,6 +380,7 @@
         end else if (done_level(fault.target)) begin
           trigger_count++;
           if (trigger_count == fault.trigger_at) begin
+            hold_done_checks();
             force_done(fault.target, 1'b0);
             done_forced = 1'b1;
             done_release = ctl.cycle + 1;
@@ -413,11 +427,28 @@
     endcase
   endtask
 
+  // A stopped or delayed done leaves the window to its count. The response clear
+  // after the encoder's rebuild then waits for the clear at the window end, a
+  // delayed GMD done comes with the decoder clocks stopped, and the clean step can
+  // clear the helper while its work RAM request waits. The assertions on these
+  // three stay off until the reset.
+  task automatic hold_done_checks();
+    $assertoff(0, u_dut.a_clear_in_time);
+    $assertoff(0, u_dut.a_gmd_clock_at_done);
+    $assertoff(0, u_dut.u_wram.g_client_check[3].a_req_held);
+    done_checks_held = 1'b1;
+  endtask
+
   // Serve the armed fault and its follow-ups, then publish what the design sees.
   // A feed fault moves the encoder's symbol counter one cycle after the transfer,
-  // once the counter has moved on by itself.
+  // once the counter has moved on by itself. A repeated symbol reaches the GMD
+  // sequencers during their trials, so their check on that stays off until the
+  // reset.
   always @(negedge clk) begin
     if (symbol_pending) begin
+      $assertoff(0, u_dut.u_pair.u_gmd_a.a_no_symbol_in_trials);
+      $assertoff(0, u_dut.u_pair.u_gmd_b.a_no_symbol_in_trials);
+      trials_held = 1'b1;
       fault.seen = u_dut.u_encoder.sym_r;
       u_dut.u_encoder.sym_r = fault.trigger_at - 1 + fault.mask;
       fault.fault_cycle = ctl.cycle;

@@ -288,16 +288,8 @@
     $display("[%0d] start: GMD done %0d cycles after the window opened", ctl.cycle, gmd_offset);
 
     // Compared side of the frozen pair: fatal at once
-    for (int unsigned i = 0; i < exp.get_int("idle_fatal"); i++) begin
-      string name = $sformatf("if%0d", i);
-      fault.target = exp.get_int({name, ".target"});
-      fault.trigger = TRIGGER_NOW;
-      fault.mask = exp.get({name, ".mask"});
-      inject(name, FAULT_PAIR_FLIP, CAUSE_LOCKSTEP, 32'hffff_ffff);
-      igp_check::require($sformatf("%s: o_alert_fatal rose %0d cycles after the flip", name,
-                                   watch_fatal_rise - fault.fault_cycle),
-                         watch_fatal_rise - fault.fault_cycle <= IDLE_ALERT_DELAY);
-    end
+    for (int unsigned i = 0; i < exp.get_int("idle_fatal"); i++)
+      idle_fatal($sformatf("if%0d", i));
 
     // An internal register that the next decode overwrites
     env.wait_idle();
@@ -378,6 +370,78 @@
     check_pair_windows("pair_idle", lengths);
   endtask
 
+  // Fill two slots, flip a register of the frozen pair, and check the fatal alert
+  // by the third cycle, the lockstep cause, the zeroize and the refused commands.
+  // A sideload may still be served until the alert rises, so the ports are watched
+  // for keys from the cycle after it.
+  task automatic idle_fatal(string name);
+    logic [31:0] data;
+    int unsigned flip_cycle;
+    int unsigned empty_cycle;
+    int unsigned start;
+    run_steps(name);
+    fault.target = exp.get_int({name, ".target"});
+    fault.trigger = TRIGGER_NOW;
+    fault.mask = exp.get({name, ".mask"});
+    fault.fatal_allowed = 1'b1;
+    fatal_rise_cycle = 0;
+    request(FAULT_PAIR_FLIP);
+    flip_cycle = fault.fault_cycle;
+    start = ctl.cycle;
+    while (ctl.alert_fatal !== 1'b1) begin
+      @(posedge ctl.clk);
+      if (ctl.cycle - start > ZEROIZE_CLEAR_LIMIT) $fatal(1, "%s: no fatal alert", name);
+    end
+    $display("[%0d] %s: register flipped in cycle %0d, o_alert_fatal rose in cycle %0d",
+             ctl.cycle, name, flip_cycle, fatal_rise_cycle);
+    igp_check::require($sformatf("%s: o_alert_fatal rose %0d cycles after the flip", name,
+                                 fatal_rise_cycle - flip_cycle),
+                       fatal_rise_cycle > flip_cycle &&
+                       fatal_rise_cycle <= flip_cycle + IDLE_ALERT_DELAY);
+    watch_on = 1'b1;
+    fork
+      watch_fault();
+      begin
+        fork
+          env.engine[0].fetch_check({name, ": sideload after the alert"}, 3'd0, 1'b1, 256'h0);
+          begin
+            do begin
+              apb.read(REG_VAULT_STATUS, data);
+            end while (data != 32'h0 && ctl.cycle - flip_cycle <= ZEROIZE_CLEAR_LIMIT);
+            empty_cycle = ctl.cycle;
+          end
+        join
+        igp_check::equal({name, ": VAULT_STATUS after the flip"}, data, 32'h0);
+        igp_check::require($sformatf("%s: vault read empty %0d cycles after the flip", name,
+                                     empty_cycle - flip_cycle),
+                           empty_cycle - flip_cycle <= ZEROIZE_CLEAR_LIMIT);
+        push_check({name, ": push after the flip"}, OP_RECONSTRUCT, 3'd0, 4'd0, 4'd0, 1'b1);
+        apb.read_check({name, ": ALERT_CAUSE"}, REG_ALERT_CAUSE, CAUSE_LOCKSTEP | CAUSE_SIDELOAD);
+        env.check_alert({name, ": refused sideload"}, RECOV_SIDELOAD);
+        apb.read(REG_STATUS, data);
+        igp_check::equal({name, ": STATUS.fatal"}, data[STATUS_FATAL], 1'b1);
+        wait_zeroize(name);
+        apb.read_check({name, ": DISCARDED"}, REG_DISCARDED, 32'h0);
+        apb.read(REG_STATUS, data);
+        igp_check::equal({name, ": STATUS.res_count"}, igp_regs::res_count(data), 0);
+        env.check_vault({name, ": after the zeroize"}, 32'h0);
+        env.check_no_keys(name);
+        env.cycles(20);
+        watch_on = 1'b0;
+      end
+    join
+    igp_check::equal({name, ": cycles with a key on a port after the alert"}, watch_keys, 0);
+    igp_check::equal({name, ": cycles with o_alert_fatal low after it rose"}, watch_fatal_low, 0);
+
+    // Reset clears the alert
+    env.reset();
+    fault.fatal_allowed = 1'b0;
+    igp_check::equal({name, ": o_alert_fatal after reset"}, ctl.alert_fatal, 1'b0);
+    apb.read_check({name, ": ALERT_CAUSE after reset"}, REG_ALERT_CAUSE, 32'h0);
+    env.wait_wipe();
+    env.configure(ABORT_SETTLE, PWR_OFF_RESET);
+  endtask
+
   // 5. Decision codes forced to a value that is neither good nor bad from stage 3,
   // on a record that fails its tag and on a good one
 
@@ -390,8 +454,8 @@
     for (int unsigned i = 0; i < exp.get_int("codes"); i++) begin
       string name = $sformatf("wc%0d", i);
       bit failing = exp.get({name, ".failing"}) != 0;
+      pair_checked_root({name, ".before"}, lengths);
       if (failing) run_step_flip({name, ".flip"});
-      do_derive({name, ".slot"});
       clear_log();
       fault.target = exp.get_int({name, ".code"});
       fault.mask = exp.get({name, ".value"});
@@ -437,16 +501,18 @@
     check_pair_windows("window_done", lengths);
   endtask
 
-  // Note the done pulses of the reference window, counted from the GMD start, and
-  // the last done of each stage
+  // Note the done pulses of the reference window, counted from the GMD start up to
+  // the window end, and the last done of each stage
   task automatic window_schedule(string name, ref int unsigned stage_end[WINDOW_STAGES + 1]);
     int unsigned origin;
+    int unsigned close;
     igp_check::equal({name, ": GMD starts"}, start_cycles.size(), 1);
     origin = start_cycles[0];
-    offsets_after(enc_pulses, origin, schedule_enc);
-    offsets_after(gmd_pulses, origin, schedule_gmd);
-    offsets_after(hlp_pulses, origin, schedule_hlp);
-    offsets_after(kc_pulses, origin, schedule_kc);
+    close = env.nvm.last_read_cycle + WINDOW_CYCLES;
+    offsets_in(enc_pulses, origin, close, schedule_enc);
+    offsets_in(gmd_pulses, origin, close, schedule_gmd);
+    offsets_in(hlp_pulses, origin, close, schedule_hlp);
+    offsets_in(kc_pulses, origin, close, schedule_kc);
     igp_check::equal({name, ": encoder dones in the window"}, schedule_enc.size(), 2);
     igp_check::equal({name, ": GMD dones in the window"}, schedule_gmd.size(), 1);
     igp_check::equal({name, ": helper dones in the window"}, schedule_hlp.size(), 2);
@@ -466,9 +532,10 @@
              stage_end[4]);
   endtask
 
-  function automatic void offsets_after(ref int unsigned cycles[$], input int unsigned origin,
-                                        ref int unsigned offsets[$]);
-    foreach (cycles[i]) if (cycles[i] > origin) offsets.push_back(cycles[i] - origin);
+  function automatic void offsets_in(ref int unsigned cycles[$], input int unsigned origin,
+                                     input int unsigned close, ref int unsigned offsets[$]);
+    foreach (cycles[i])
+      if (cycles[i] > origin && cycles[i] <= close) offsets.push_back(cycles[i] - origin);
   endfunction
 
   function automatic int unsigned scheduled_done(int unsigned net, int unsigned pulse);
@@ -491,6 +558,7 @@
     for (int unsigned i = 0; i < exp.get_int("handoffs"); i++) begin
       string name = $sformatf("sh%0d", i);
       bit enroll = exp.get({name, ".enroll"}) != 0;
+      pair_checked_root({name, ".before"}, lengths);
       clear_log();
       fault.status_unit = exp.get_int({name, ".unit"});
       fault.trigger_at = exp.get_int({name, ".pulse"});
