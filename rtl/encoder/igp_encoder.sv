@@ -25,9 +25,11 @@ module igp_encoder
     output logic                           o_feed_valid,
     output logic        [        RM_N-1:0] o_feed_y,
     output logic        [CLASS_W*RM_N-1:0] o_feed_cls,
+    output logic        [ SYM_INDEX_W-1:0] o_feed_index,
     input  logic                           i_feed_ready,
     output logic        [ SYM_INDEX_W-1:0] o_cand_index,
     input  logic        [        GF_M-1:0] i_cand_symbol,
+    output logic                           o_cand_read,
     output logic                           o_lane_valid,
     output logic        [      LANE_W-1:0] o_lane_a,
     output logic        [      LANE_W-1:0] o_lane_b,
@@ -410,7 +412,9 @@ module igp_encoder
   assign o_feed_valid = fsm_r[S_FEED_OUT];
   assign o_feed_y = y_r;
   assign o_feed_cls = cls_r;
+  assign o_feed_index = sym_r;
   assign o_cand_index = sym_r;
+  assign o_cand_read = lane_push && !return_step_r[0];
   assign o_fsm_err = (fsm_r == '0) || ((fsm_r & (fsm_r - 1'b1)) != '0);
 
 `ifndef SYNTHESIS
@@ -436,6 +440,16 @@ module igp_encoder
   ) && $stable(
       o_lane_last
   ));
+  a_feed_index_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      o_feed_valid && !i_feed_ready && !i_clear |=> $stable(
+      o_feed_index
+  ));
+
+  // Candidate reads only in the rebuild
+  a_cand_read_rebuild :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_cand_read |-> fsm_r[S_REBUILD] && (o_cand_index <= LAST_SYM));
 
   // Work RAM requests are reads, held until granted
   a_ram_hold :

@@ -39,9 +39,12 @@ module tb_igp_encoder;
   logic feed_valid;
   logic [RM_N-1:0] feed_y;
   logic [CLASS_W*RM_N-1:0] feed_cls;
+  logic [SYM_INDEX_W-1:0] feed_index;
   logic feed_ready;
   logic [SYM_INDEX_W-1:0] cand_index;
   logic [GF_M-1:0] cand_symbol;
+  logic [GF_M-1:0] cand_noise;
+  logic cand_read;
   logic lane_valid;
   logic [LANE_W-1:0] lane_a;
   logic [LANE_W-1:0] lane_b;
@@ -72,9 +75,11 @@ module tb_igp_encoder;
       .o_feed_valid (feed_valid),
       .o_feed_y     (feed_y),
       .o_feed_cls   (feed_cls),
+      .o_feed_index (feed_index),
       .i_feed_ready (feed_ready),
       .o_cand_index (cand_index),
       .i_cand_symbol(cand_symbol),
+      .o_cand_read  (cand_read),
       .o_lane_valid (lane_valid),
       .o_lane_a     (lane_a),
       .o_lane_b     (lane_b),
@@ -107,6 +112,7 @@ module tb_igp_encoder;
   int unsigned feed_count = 0;
   int unsigned lane_count = 0;
   int unsigned read_count = 0;
+  int unsigned cand_read_count = 0;
   int unsigned last_feed_cycle = 0;
   int unsigned decoder_timer = 0;
   int unsigned rate_count = 0;
@@ -144,7 +150,14 @@ module tb_igp_encoder;
   assign ent_data = ent_mem[case_index*MSG_WORDS+(ent_count%MSG_WORDS)];
   assign feed_ready = feed_allow && (decoder_timer == 0);
   assign lane_ready = lane_allow && (permute_timer == 0);
-  assign cand_symbol = (cand_index < RS_N) ? dec_mem[case_index*RS_N+cand_index] : '0;
+  // Drive the decoded symbol only in a cycle with a candidate read and noise in every other
+  // cycle, so a symbol taken without o_cand_read corrupts a lane.
+  always @(posedge clk) begin
+    cand_noise <= GF_M'($urandom);
+  end
+
+  assign cand_symbol = (cand_read && (cand_index < RS_N)) ?
+      dec_mem[case_index*RS_N+cand_index] : cand_noise;
 
   // Work RAM with one cycle of read latency
   always @(posedge clk) begin
@@ -190,7 +203,11 @@ module tb_igp_encoder;
         $error("case %0d symbol %0d: classes differ", case_index, feed_count);
         monitor_errors <= monitor_errors + 1;
       end
-      monitor_checks <= monitor_checks + 2;
+      if (feed_index !== SYM_INDEX_W'(feed_count)) begin
+        $error("case %0d symbol %0d: feed index %0d", case_index, feed_count, feed_index);
+        monitor_errors <= monitor_errors + 1;
+      end
+      monitor_checks <= monitor_checks + 3;
       feed_count <= feed_count + 1;
     end
   end
@@ -222,6 +239,18 @@ module tb_igp_encoder;
       end
       monitor_checks <= monitor_checks + 2;
       lane_count <= lane_count + 1;
+    end
+  end
+
+  // Candidate reads: one per symbol, in symbol order
+  always @(posedge clk) begin
+    if (rst_n && cand_read) begin
+      if (cand_index !== SYM_INDEX_W'(cand_read_count)) begin
+        $error("case %0d candidate read %0d: index %0d", case_index, cand_read_count, cand_index);
+        monitor_errors <= monitor_errors + 1;
+      end
+      monitor_checks <= monitor_checks + 1;
+      cand_read_count <= cand_read_count + 1;
     end
   end
 
@@ -277,6 +306,7 @@ module tb_igp_encoder;
     lane_count = 0;
     read_count = 0;
     rate_count = 0;
+    cand_read_count = 0;
     op <= which;
     start <= 1'b1;
     @(posedge clk);
@@ -344,10 +374,12 @@ module tb_igp_encoder;
         run_op(ENC_FEED, feed_cycles);
         check_count("fed symbols", feed_count, RS_N);
         check_count("feed reads", read_count, 10 * RS_N);
+        check_count("candidate reads in the feed", cand_read_count, 0);
 
         run_op(ENC_REBUILD, rebuild_cycles);
         check_count("lanes", lane_count, LANES);
         check_count("rebuild reads", read_count, LANES);
+        check_count("candidate reads", cand_read_count, RS_N);
         $display("  draw %0d, feed %0d, rebuild %0d cycles", draw_cycles, feed_cycles,
                  rebuild_cycles);
 
@@ -417,6 +449,7 @@ module tb_igp_encoder;
     run_op(ENC_DRAW, draw_cycles);
     run_op(ENC_REBUILD, rebuild_cycles);
     check_count("lanes after clear", lane_count, LANES);
+    check_count("candidate reads after clear", cand_read_count, RS_N);
 
     checks += monitor_checks;
     errors += monitor_errors;
