@@ -12,7 +12,7 @@ module igp_helper
     output logic                           o_busy,
     output logic                           o_done,
     output unit_status_e                   o_status,
-    output logic                           o_tag_match,
+    output code_e                          o_tag_code,
     input  logic         [      TAG_W-1:0] i_tag,
     output logic                           o_ram_req,
     output logic                           o_ram_we,
@@ -78,6 +78,7 @@ module igp_helper
 
   helper_op_e op_r;
   helper_op_e op_nxt;
+  logic [3:0] status_q;
   unit_status_e status_r;
   unit_status_e status_nxt;
   logic launched_r;
@@ -98,10 +99,14 @@ module igp_helper
   logic [HALF_W-1:0] header_nxt;
   logic half_r;
   logic half_nxt;
-  logic mismatch_r;
-  logic mismatch_nxt;
-  logic match_r;
-  logic match_nxt;
+  (* keep *) logic tag_equal_r;
+  logic tag_equal_nxt;
+  (* keep *) logic tag_differ_r;
+  logic tag_differ_nxt;
+  (* keep *) logic row_equal;
+  (* keep *) logic row_differ;
+  logic [1:0] match_q;
+  logic [1:0] match_nxt;
 
   logic start;
   logic mgr_start;
@@ -149,6 +154,29 @@ module igp_helper
       .i_rst_n(i_rst_n),
       .i_d    (fsm_nxt),
       .o_q    (fsm_r)
+  );
+
+  // Status and tag match code flops
+  igp_flop #(
+      .WIDTH      (4),
+      .RESET_VALUE(UNIT_OK)
+  ) u_status (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (status_nxt),
+      .o_q    (status_q)
+  );
+
+  assign status_r = unit_status_e'(status_q);
+
+  igp_flop #(
+      .WIDTH      (2),
+      .RESET_VALUE(CODE_BAD)
+  ) u_match (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (match_nxt),
+      .o_q    (match_q)
   );
 
   assign start = fsm_r[H_IDLE] && i_start && !i_clear;
@@ -258,6 +286,12 @@ module igp_helper
 
   assign check_pop = fsm_r[H_CHECK] && reader_valid;
 
+  // Compare each tag row twice, for equality and for a difference, in kept nets and
+  // registers. Synthesis must not share the two, so that an upset in either one gives a
+  // code that is neither good nor bad.
+  assign row_equal  = (reader_head & tag_mask) == (tag_row & tag_mask);
+  assign row_differ = |((reader_head ^ tag_row) & tag_mask);
+
   assign reader_pop = lane_pop || check_pop || (mgr_wr_pop && half_r);
 
   // Header word of the selected response source
@@ -304,8 +338,9 @@ module igp_helper
     low_word_nxt = low_word_r;
     header_nxt = header_r;
     half_nxt = half_r;
-    mismatch_nxt = mismatch_r;
-    match_nxt = match_r;
+    tag_equal_nxt = tag_equal_r;
+    tag_differ_nxt = tag_differ_r;
+    match_nxt = match_q;
 
     // Start an operation
     if (start) begin
@@ -314,8 +349,9 @@ module igp_helper
       launched_nxt = 1'b0;
       row_nxt = '0;
       half_nxt = 1'b0;
-      mismatch_nxt = 1'b0;
-      match_nxt = 1'b0;
+      tag_equal_nxt = 1'b1;
+      tag_differ_nxt = 1'b0;
+      match_nxt = CODE_BAD;
       header_nxt = '0;
       case (i_op)
         HLP_HEADER, HLP_TAG_WRITE: fsm_nxt = FSM_WRITE;
@@ -388,9 +424,10 @@ module igp_helper
 
     // Tag check: every row compared, no early exit
     if (check_pop) begin
-      mismatch_nxt = mismatch_r || (((reader_head ^ tag_row) & tag_mask) != '0);
+      tag_equal_nxt  = tag_equal_r && row_equal;
+      tag_differ_nxt = tag_differ_r || row_differ;
       if (reader_head_row == LAST_TAG_ROW) begin
-        match_nxt = !mismatch_nxt;
+        match_nxt = {tag_differ_nxt, tag_equal_nxt};
         fsm_nxt   = FSM_DONE;
       end
     end
@@ -413,15 +450,15 @@ module igp_helper
       low_word_nxt = '0;
       header_nxt = '0;
       half_nxt = 1'b0;
-      mismatch_nxt = 1'b0;
-      match_nxt = 1'b0;
+      tag_equal_nxt = 1'b1;
+      tag_differ_nxt = 1'b0;
+      match_nxt = CODE_BAD;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       op_r <= HLP_HEADER;
-      status_r <= UNIT_OK;
       launched_r <= 1'b0;
       row_r <= '0;
       wreq_r <= 1'b0;
@@ -431,11 +468,10 @@ module igp_helper
       low_word_r <= '0;
       header_r <= '0;
       half_r <= 1'b0;
-      mismatch_r <= 1'b0;
-      match_r <= 1'b0;
+      tag_equal_r <= 1'b1;
+      tag_differ_r <= 1'b0;
     end else begin
       op_r <= op_nxt;
-      status_r <= status_nxt;
       launched_r <= launched_nxt;
       row_r <= row_nxt;
       wreq_r <= wreq_nxt;
@@ -445,15 +481,15 @@ module igp_helper
       low_word_r <= low_word_nxt;
       header_r <= header_nxt;
       half_r <= half_nxt;
-      mismatch_r <= mismatch_nxt;
-      match_r <= match_nxt;
+      tag_equal_r <= tag_equal_nxt;
+      tag_differ_r <= tag_differ_nxt;
     end
   end
 
   assign o_busy = !fsm_r[H_IDLE] || !mgr_idle || reader_busy || wreq_r;
   assign o_done = fsm_r[H_DONE];
   assign o_status = status_r;
-  assign o_tag_match = match_r;
+  assign o_tag_code = code_e'(match_q);
   assign o_recov_bus = fsm_r[H_DONE] && (status_r == UNIT_BUS);
   // Only the bus settings and the source are used here
   logic unused_cfg;

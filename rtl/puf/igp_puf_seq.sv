@@ -128,6 +128,8 @@ module igp_puf_seq
   logic [POP_W-1:0] word_ones;
   logic health_fail;
   logic power_fail;
+  logic [3:0] status_q;
+  unit_status_e status_nxt;
   logic up_fail;
   logic down_end;
   logic [PUF_WORD_W-1:0] head_a;
@@ -515,14 +517,34 @@ module igp_puf_seq
       fsm_r
   ) || sram_hs_fsm_err || sram_fsm_err || ro_hs_fsm_err || ro_fsm_err;
 
+  // Status for the done cycle, taken as the sequencer enters it. A failed power-up sets
+  // its flag only in that cycle, so it is taken from the event itself.
   always_comb begin
-    o_status = UNIT_OK;
-    if (power_fail) begin
-      o_status = UNIT_POWER;
-    end else if (health_fail) begin
-      o_status = UNIT_HEALTH;
+    status_nxt = unit_status_e'(status_q);
+    if (i_clear || start) begin
+      status_nxt = UNIT_OK;
+    end else if (fsm_nxt[C_DONE]) begin
+      if (up_fail || power_fail) begin
+        status_nxt = UNIT_POWER;
+      end else if (health_fail) begin
+        status_nxt = UNIT_HEALTH;
+      end else begin
+        status_nxt = UNIT_OK;
+      end
     end
   end
+
+  igp_flop #(
+      .WIDTH      (4),
+      .RESET_VALUE(UNIT_OK)
+  ) u_status (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (status_nxt),
+      .o_q    (status_q)
+  );
+
+  assign o_status = unit_status_e'(status_q);
 
 `ifndef SYNTHESIS
   // A clear leaves no response word or share behind

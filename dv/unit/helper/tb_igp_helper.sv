@@ -33,7 +33,7 @@ module tb_igp_helper;
   logic busy;
   logic done;
   unit_status_e status;
-  logic tag_match;
+  code_e tag_code;
   logic [TAG_W-1:0] tag = '0;
   logic ram_req;
   logic ram_we;
@@ -70,7 +70,7 @@ module tb_igp_helper;
       .o_busy      (busy),
       .o_done      (done),
       .o_status    (status),
-      .o_tag_match (tag_match),
+      .o_tag_code  (tag_code),
       .i_tag       (tag),
       .o_ram_req   (ram_req),
       .o_ram_we    (ram_we),
@@ -108,6 +108,9 @@ module tb_igp_helper;
   logic [WRAM_DATA_W-1:0] digest_c[REC_ROWS];
   logic [WRAM_DATA_W-1:0] digest_ro[REC_ROWS];
   logic [TAG_W-1:0] tags[3];
+
+  // Tag bits in row 0 (high half), rows 1 to 3, and the last tag bit
+  localparam int unsigned TAG_FLIP_BITS[6] = '{0, 31, 32, 100, 160, TAG_W - 1};
   logic [WRAM_DATA_W-1:0] ram_init[WRAM_ROWS];
 
   logic [31:0] nvm[REC_WORDS];
@@ -634,24 +637,71 @@ module tb_igp_helper;
 
     // Tag check, matching and with one bit off, in equal time
     $display("tag check");
+    check("tag code bad after reset", tag_code == CODE_BAD);
     tag <= tags[0];
     run_op(HLP_TAG_CHECK, result, match_cycles);
-    check("matching tag", tag_match && result == UNIT_OK);
+    check("matching tag", (tag_code == CODE_GOOD) && (result == UNIT_OK));
     repeat (5) @(posedge clk);
-    check("tag match held", tag_match);
+    check("tag code held", tag_code == CODE_GOOD);
     tag <= tags[1];
     run_op(HLP_TAG_CHECK, result, cycles);
-    check("wrong tag", !tag_match);
+    check("wrong tag", tag_code == CODE_BAD);
     check("tag check length", cycles == match_cycles);
     $display("  %0d and %0d cycles", match_cycles, cycles);
+
+    // One bit off in each tag row, and in the first and last tag bits
+    $display("tag check with one bit off in each row");
+    foreach (TAG_FLIP_BITS[index]) begin
+      logic [TAG_W-1:0] flipped;
+      flipped = tags[0];
+      flipped[TAG_FLIP_BITS[index]] = !flipped[TAG_FLIP_BITS[index]];
+      tag <= flipped;
+      run_op(HLP_TAG_CHECK, result, cycles);
+      check($sformatf("tag bit %0d off", TAG_FLIP_BITS[index]), tag_code == CODE_BAD);
+      check("tag check length with a bit off", cycles == match_cycles);
+    end
+
+    // The code stays bad from the start of a check until the check has its value
+    $display("tag code while a check runs");
+    tag <= tags[0];
+    run_op(HLP_TAG_CHECK, result, cycles);
+    check("tag code good before the next check", tag_code == CODE_GOOD);
+    start_op(HLP_TAG_CHECK);
+    @(posedge clk);
+    while (!done) begin
+      check("tag code bad before the check ends", tag_code == CODE_BAD);
+      @(posedge clk);
+    end
+    check("tag code good at the done", tag_code == CODE_GOOD);
+    @(posedge clk);
+
+    // A fault in one compare gives a code that is neither good nor bad
+    $display("tag check with one compare faulted");
+    tag <= tags[0];
+    force dut.tag_equal_r = 1'b0;
+    run_op(HLP_TAG_CHECK, result, cycles);
+    release dut.tag_equal_r;
+    check("equality compare stuck low gives 2'b00", tag_code == code_e'(2'b00));
+    force dut.tag_differ_r = 1'b1;
+    run_op(HLP_TAG_CHECK, result, cycles);
+    release dut.tag_differ_r;
+    check("difference compare stuck high gives 2'b11", tag_code == code_e'(2'b11));
+    tag <= tags[1];
+    force dut.tag_differ_r = 1'b0;
+    force dut.row_differ = 1'b0;
+    run_op(HLP_TAG_CHECK, result, cycles);
+    release dut.tag_differ_r;
+    release dut.row_differ;
+    check("difference compare stuck low on a wrong tag gives 2'b00", tag_code == code_e'(2'b00));
+
     pulse_clear();
     @(posedge clk);
     tag <= tags[0];
     run_op(HLP_TAG_CHECK, result, cycles);
-    check("tag match after clear", tag_match);
+    check("tag match after clear", tag_code == CODE_GOOD);
     pulse_clear();
     @(posedge clk);
-    check("tag match cleared", !tag_match);
+    check("tag code bad after a clear", tag_code == CODE_BAD);
 
     // Errors within the retry limit
     $display("fetch with ERROR responses within the limit");
