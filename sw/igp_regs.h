@@ -157,7 +157,7 @@
 #define IGP_ALERT_CAUSE_RECOV_SHIFT 0u
 #define IGP_ALERT_CAUSE_RECOV_MASK  (0xFu << 0)
 #define IGP_ALERT_CAUSE_FATAL_SHIFT 16u
-#define IGP_ALERT_CAUSE_FATAL_MASK  (0x7u << 16)
+#define IGP_ALERT_CAUSE_FATAL_MASK  (0xFu << 16)
 #define IGP_ALERT_RECOV_POWER       (0x1u << 0)
 #define IGP_ALERT_RECOV_HEALTH      (0x1u << 1)
 #define IGP_ALERT_RECOV_BUS         (0x1u << 2)
@@ -165,6 +165,7 @@
 #define IGP_ALERT_FATAL_FSM         (0x1u << 16)
 #define IGP_ALERT_FATAL_MISMATCH    (0x1u << 17)
 #define IGP_ALERT_FATAL_FAULT       (0x1u << 18)
+#define IGP_ALERT_FATAL_LOCKSTEP    (0x1u << 19)
 
 /* VAULT_STATUS and SLOT_POLICY */
 #define IGP_VAULT_STATUS_SLOT_VALID_SHIFT  0u

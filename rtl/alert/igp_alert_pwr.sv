@@ -18,6 +18,8 @@ module igp_alert_pwr
     input logic [NUM_FSM_SRC-1:0] i_fsm_err,
     input logic [    NUM_DUP-1:0] i_fsm_mismatch,
     input logic                   i_fault_posted,
+    input logic                   i_lockstep_err,
+    input logic                   i_lockstep_defer,
 
     // Zeroize
     input  logic i_zeroize_req,
@@ -75,6 +77,9 @@ module igp_alert_pwr
     end
     if (i_fault_posted) begin
       fatal_cause_nxt[FATAL_FAULT] = 1'b1;
+    end
+    if (i_lockstep_err && !i_lockstep_defer) begin
+      fatal_cause_nxt[FATAL_LOCKSTEP] = 1'b1;
     end
   end
 
@@ -186,6 +191,14 @@ module igp_alert_pwr
   a_fault_cause :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_fault_posted |=> o_fatal_cause[FATAL_FAULT]);
+
+  // A lockstep error sets its cause at the next edge unless the window defers it
+  a_lockstep_cause :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_lockstep_err && !i_lockstep_defer |=> o_fatal_cause[FATAL_LOCKSTEP]);
+  a_lockstep_deferred :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !o_fatal_cause[FATAL_LOCKSTEP] && i_lockstep_defer |=> !o_fatal_cause[FATAL_LOCKSTEP]);
 
   a_fatal_zeroizes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
