@@ -49,7 +49,7 @@ module helper_hwdata_harness
       .o_busy      (),
       .o_done      (),
       .o_status    (),
-      .o_tag_match (),
+      .o_tag_code  (),
       .i_tag       (i_tag),
       .o_ram_req   (ram_req_a),
       .o_ram_we    (ram_we_a),
@@ -87,7 +87,7 @@ module helper_hwdata_harness
       .o_busy      (),
       .o_done      (),
       .o_status    (),
-      .o_tag_match (),
+      .o_tag_code  (),
       .i_tag       (i_tag),
       .o_ram_req   (ram_req_b),
       .o_ram_we    (ram_we_b),
@@ -171,8 +171,9 @@ module helper_hwdata_harness
       (u_copy_a.low_word_r == u_copy_b.low_word_r) &&
       (u_copy_a.header_r == u_copy_b.header_r) &&
       (u_copy_a.half_r == u_copy_b.half_r) &&
-      (u_copy_a.mismatch_r == u_copy_b.mismatch_r) &&
-      (u_copy_a.match_r == u_copy_b.match_r)));
+      (u_copy_a.tag_equal_r == u_copy_b.tag_equal_r) &&
+      (u_copy_a.tag_differ_r == u_copy_b.tag_differ_r) &&
+      (u_copy_a.match_q == u_copy_b.match_q)));
   a_same_manager :
   assert property (@(posedge i_clk) !checking || (
       (u_copy_a.u_ahb_mgr.fsm_r == u_copy_b.u_ahb_mgr.fsm_r) &&

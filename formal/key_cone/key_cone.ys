@@ -73,7 +73,7 @@ select -set secret w:u_vault.root_key_r w:u_vault.slot_key_r w:u_keccak.state_r 
 # are readable only as ERR_HEALTH, so the cut of the status and the health alert
 # covers them, as it covers the SRAM health tests. They are not cut in the front
 # end, which keeps every other path from them in the check.
-select -assert-count 1 w:u_helper.o_tag_match
+select -assert-count 1 w:u_helper.o_tag_code
 select -assert-count 1 w:u_gmd.o_fail
 select -assert-count 1 w:u_puf_seq.o_status
 select -assert-count 1 w:u_puf_seq.o_recov_health
@@ -81,7 +81,7 @@ select -assert-min 1 w:u_puf_seq.u_ro.window_fail_r %ci1 t:$dff %i
 select -assert-min 1 w:u_puf_seq.u_ro.class0_r %ci1 t:$dff %i
 select -assert-min 1 w:u_puf_seq.u_ro.class0_fail_r %ci1 t:$dff %i
 select -set ro_health w:u_puf_seq.u_ro.window_fail_r w:u_puf_seq.u_ro.class0_r w:u_puf_seq.u_ro.class0_fail_r
-connect -unset u_helper.o_tag_match
+connect -unset u_helper.o_tag_code
 connect -unset u_gmd.o_fail
 connect -unset u_puf_seq.o_status
 connect -unset u_puf_seq.o_recov_health

@@ -70,7 +70,7 @@ module igp_dispatch
     output helper_op_e   o_hlp_op,
     input  logic         i_hlp_done,
     input  unit_status_e i_hlp_status,
-    input  logic         i_hlp_tag_match,
+    input  code_e        i_hlp_tag_code,
     input  logic         i_hlp_busy,
 
     // GMD sequencer and RM decoder
@@ -79,6 +79,10 @@ module igp_dispatch
     input  logic i_gmd_fail,
     input  logic i_gmd_busy,
     input  logic i_rm_busy,
+
+    // Decoder pair lockstep
+    input  logic i_lockstep_err,
+    output logic o_lockstep_defer,
 
     // Keccak unit
     output logic           o_kc_start,
@@ -380,10 +384,12 @@ module igp_dispatch
       .o_hlp_op         (o_hlp_op),
       .i_hlp_done       (i_hlp_done),
       .i_hlp_status     (i_hlp_status),
-      .i_hlp_tag_match  (i_hlp_tag_match),
+      .i_hlp_tag_code   (i_hlp_tag_code),
       .o_gmd_start      (o_gmd_start),
       .i_gmd_done       (i_gmd_done),
       .i_gmd_fail       (i_gmd_fail),
+      .i_lockstep_err   (i_lockstep_err),
+      .o_lockstep_defer (o_lockstep_defer),
       .o_kc_start       (o_kc_start),
       .o_kc_mode        (o_kc_mode),
       .o_kc_client      (o_kc_client),
@@ -418,33 +424,31 @@ module igp_dispatch
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_key_dest == KD_SLOT) |-> state_r[S_D_RUN]);
 
-  // Window stages move only on done pulses, and stage 4 posts in the next cycle
+  // Window stages move on done pulses, or to the post at the end count, which then clears
+  // or promotes the root
   a_window_decode :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r[S_R_DECODE] && !i_zeroize_start && !state_nxt[S_R_DECODE] |->
-      step_done(
+      state_nxt[S_POST] || (state_nxt[S_R_KDF] && step_done(
       done_all, done_bit(D_ENC) | done_bit(D_GMD) | done_bit(D_HLP) | done_bit(D_KC)
-  ));
+  )));
   a_window_kdf :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r[S_R_KDF] && !i_zeroize_start && !state_nxt[S_R_KDF] |->
-      step_done(
+      state_nxt[S_POST] || (state_nxt[S_R_HMAC] && step_done(
       done_all, done_bit(D_KC) | done_bit(D_ENC)
-  ));
+  )));
   a_window_hmac :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r[S_R_HMAC] && !i_zeroize_start && !state_nxt[S_R_HMAC] |-> i_kc_done || done_seen_r[D_KC]);
+      state_r[S_R_HMAC] && !i_zeroize_start && !state_nxt[S_R_HMAC] |->
+      state_nxt[S_POST] || (state_nxt[S_R_CHECK] && (i_kc_done || done_seen_r[D_KC])));
   a_window_check :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r[S_R_CHECK] && !i_zeroize_start && !state_nxt[S_R_CHECK] |->
-      i_hlp_done || done_seen_r[D_HLP]);
+      state_r[S_R_CHECK] && !i_zeroize_start && !state_nxt[S_R_CHECK] |-> state_nxt[S_POST]);
   a_window_post :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r[S_R_CHECK] && !i_zeroize_start && (i_hlp_done || done_seen_r[D_HLP]) |=>
-      state_r[S_POST] && (i_zeroize_active || (o_root_clear != o_root_promote)));
-  a_window_stage_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r[S_R_DECODE] && !i_zeroize_start && !state_nxt[S_R_DECODE] |-> state_nxt[S_R_KDF]);
+      o_lockstep_defer && !i_zeroize_start && state_nxt[S_POST] |=>
+      i_zeroize_active || (o_root_clear != o_root_promote));
 
   // The response clear and its ranged wipe follow the KDF client's done
   a_secret_clear_in_kdf :

@@ -55,12 +55,16 @@ module igp_dispatch_seq
     output helper_op_e   o_hlp_op,
     input  logic         i_hlp_done,
     input  unit_status_e i_hlp_status,
-    input  logic         i_hlp_tag_match,
+    input  code_e        i_hlp_tag_code,
 
     // GMD sequencer
     output logic o_gmd_start,
     input  logic i_gmd_done,
     input  logic i_gmd_fail,
+
+    // Decoder pair lockstep
+    input  logic i_lockstep_err,
+    output logic o_lockstep_defer,
 
     // Keccak unit
     output logic           o_kc_start,
@@ -116,9 +120,16 @@ module igp_dispatch_seq
   logic [READOUT_W-1:0] readout_nxt;
   logic gmd_fail_r;
   logic gmd_fail_nxt;
-  logic window_fault_r;
-  logic window_fault_nxt;
   status_e derive_status;
+
+  // Window check
+  logic in_window;
+  logic window_open;
+  logic [3:0] stage_done;
+  logic window_end;
+  logic window_fault;
+  code_e schedule_code;
+  code_e fault_code;
 
   // Unit controls, registered so every pulse lasts exactly one cycle
   logic puf_start_r, puf_start_nxt;
@@ -152,13 +163,38 @@ module igp_dispatch_seq
   assign hlp_fail = i_hlp_done && (i_hlp_status != UNIT_OK);
   assign derive_status = derive_result(i_derive_check);
 
+  // Window opening and stage ends
+  assign in_window = (state_r & WINDOW_STATES) != '0;
+  assign window_open = i_step_en && state_r[S_R_FETCH] && !hlp_fail &&
+      step_done(done_all, done_bit(D_HLP));
+  assign stage_done[0] = i_step_en && state_r[S_R_DECODE] &&
+      step_done(done_all, done_bit(D_ENC) | done_bit(D_GMD) | done_bit(D_HLP) | done_bit(D_KC));
+  assign stage_done[1] = i_step_en && state_r[S_R_KDF] &&
+      step_done(done_all, done_bit(D_KC) | done_bit(D_ENC));
+  assign stage_done[2] = i_step_en && state_r[S_R_HMAC] && step_done(done_all, done_bit(D_KC));
+  assign stage_done[3] = i_step_en && state_r[S_R_CHECK] && i_done_now[D_HLP];
+
+  igp_window_check u_window (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_open         (window_open),
+      .i_in_window    (in_window),
+      .i_stage_done   (stage_done),
+      .i_hlp_fail     (hlp_fail),
+      .i_tag_code     (i_hlp_tag_code),
+      .i_lockstep_err (i_lockstep_err),
+      .o_end          (window_end),
+      .o_fault        (window_fault),
+      .o_schedule_code(schedule_code),
+      .o_fault_code   (fault_code)
+  );
+
   // Next state and unit controls
   always_comb begin
     state_nxt           = state_r;
     status_nxt          = i_status;
     readout_nxt         = readout_r;
     gmd_fail_nxt        = gmd_fail_r;
-    window_fault_nxt    = window_fault_r;
     step_end            = 1'b0;
 
     puf_start_nxt       = 1'b0;
@@ -185,14 +221,6 @@ module igp_dispatch_seq
 
     if (i_gmd_done) begin
       gmd_fail_nxt = i_gmd_fail;
-    end
-
-    // Keep any helper failure inside the window for stage 4. The digest and the tag check
-    // never fail in a working block, and the window must not end early.
-    if (state_r[S_R_FETCH]) begin
-      window_fault_nxt = 1'b0;
-    end else if (hlp_fail && ((state_r & WINDOW_STATES) != '0)) begin
-      window_fault_nxt = 1'b1;
     end
 
     // Apply the requests of the command context, which never meet a step
@@ -370,7 +398,7 @@ module igp_dispatch_seq
             root_clear_nxt = 1'b1;
             state_nxt      = state_t'(1) << S_POST;
             step_end       = 1'b1;
-          end else if (step_done(done_all, done_bit(D_HLP))) begin
+          end else if (window_open) begin
             // Window stage 1: decode and digest side by side
             gmd_start_nxt = 1'b1;
             enc_start_nxt = 1'b1;
@@ -385,11 +413,9 @@ module igp_dispatch_seq
           end
         end
 
-        // Timed window, left only on done pulses
+        // Timed window, whose stages end on done pulses
         state_r[S_R_DECODE]: begin
-          if (step_done(
-                  done_all, done_bit(D_ENC) | done_bit(D_GMD) | done_bit(D_HLP) | done_bit(D_KC)
-              )) begin
+          if (stage_done[0]) begin
             kc_start_nxt  = 1'b1;
             kc_mode_nxt   = KM_KDF;
             kc_client_nxt = KC_ENCODER;
@@ -407,7 +433,7 @@ module igp_dispatch_seq
             range_wipe_nxt   = 1'b1;
             range_last_nxt   = WRAM_ADDR_W'(RECON_SECRET_LAST);
           end
-          if (step_done(done_all, done_bit(D_KC) | done_bit(D_ENC))) begin
+          if (stage_done[1]) begin
             kc_start_nxt  = 1'b1;
             kc_mode_nxt   = KM_HMAC;
             kc_client_nxt = KC_HELPER;
@@ -418,7 +444,7 @@ module igp_dispatch_seq
         end
 
         state_r[S_R_HMAC]: begin
-          if (step_done(done_all, done_bit(D_KC))) begin
+          if (stage_done[2]) begin
             hlp_start_nxt = 1'b1;
             hlp_op_nxt    = HLP_TAG_CHECK;
             state_nxt     = state_t'(1) << S_R_CHECK;
@@ -426,25 +452,8 @@ module igp_dispatch_seq
           end
         end
 
-        // Stage 4 takes one cycle whatever the outcome
+        // Stage 4 waits for the end count below
         state_r[S_R_CHECK]: begin
-          if (step_done(done_all, done_bit(D_HLP))) begin
-            if (window_fault_r || hlp_fail) begin
-              status_nxt     = ST_ERR_FAULT;
-              root_clear_nxt = 1'b1;
-            end else if (gmd_fail_r) begin
-              status_nxt     = ST_ERR_DECODE;
-              root_clear_nxt = 1'b1;
-            end else if (!i_hlp_tag_match) begin
-              status_nxt     = ST_ERR_TAG;
-              root_clear_nxt = 1'b1;
-            end else begin
-              status_nxt       = ST_OK;
-              root_promote_nxt = 1'b1;
-            end
-            state_nxt = state_t'(1) << S_POST;
-            step_end  = 1'b1;
-          end
         end
 
         // Derive
@@ -474,6 +483,29 @@ module igp_dispatch_seq
         default: begin
         end
       endcase
+
+      // Post at the end count from any window state. A forced post starts nothing more and
+      // gives the key destination back.
+      if (window_end) begin
+        kc_start_nxt   = 1'b0;
+        enc_start_nxt  = 1'b0;
+        hlp_start_nxt  = 1'b0;
+        key_dest_nxt   = KD_NONE;
+        root_clear_nxt = 1'b1;
+        if (window_fault) begin
+          status_nxt = ST_ERR_FAULT;
+        end else if (gmd_fail_r) begin
+          status_nxt = ST_ERR_DECODE;
+        end else if (i_hlp_tag_code != CODE_GOOD) begin
+          status_nxt = ST_ERR_TAG;
+        end else begin
+          status_nxt       = ST_OK;
+          root_clear_nxt   = 1'b0;
+          root_promote_nxt = 1'b1;
+        end
+        state_nxt = state_t'(1) << S_POST;
+        step_end  = 1'b1;
+      end
     end
   end
 
@@ -481,7 +513,6 @@ module igp_dispatch_seq
     if (!i_rst_n) begin
       readout_r         <= '0;
       gmd_fail_r        <= 1'b0;
-      window_fault_r    <= 1'b0;
       puf_start_r       <= 1'b0;
       puf_store_r       <= 1'b0;
       enroll_start_r    <= 1'b0;
@@ -506,7 +537,6 @@ module igp_dispatch_seq
     end else begin
       readout_r         <= readout_nxt;
       gmd_fail_r        <= gmd_fail_nxt;
-      window_fault_r    <= window_fault_nxt;
       puf_start_r       <= puf_start_nxt;
       puf_store_r       <= puf_store_nxt;
       enroll_start_r    <= enroll_start_nxt;
@@ -558,6 +588,7 @@ module igp_dispatch_seq
   assign o_range_wipe      = range_wipe_r && !i_zeroize_active;
   assign o_range_first     = WRAM_ADDR_W'(SECRET_ROW0);
   assign o_range_last      = range_last_r;
+  assign o_lockstep_defer  = in_window;
 
 `ifndef SYNTHESIS
   // Context requests and steps never meet in one cycle
@@ -596,7 +627,41 @@ module igp_dispatch_seq
       root_clear_nxt && !root_promote_nxt);
   a_window_fault_no_promote :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      root_promote_nxt |-> !window_fault_r && !hlp_fail && (status_nxt == ST_OK));
+      root_promote_nxt |-> !window_fault && !hlp_fail && (status_nxt == ST_OK));
+
+  // Promote the root only with every code good
+  a_promote_codes_good :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      root_promote_r |-> (schedule_code == CODE_GOOD) && (fault_code == CODE_GOOD) && $past(
+      (i_hlp_tag_code == CODE_GOOD) && !i_lockstep_err
+  ));
+
+  // Count the window apart from the check, and leave it only at its end count, where the
+  // result is posted. The end count lies three cycles after the last record beat and two
+  // before RESULT shows the result.
+  localparam int unsigned WINDOW_END_COUNT = WINDOW_CYCLES - 5;
+  int unsigned window_cycles;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      window_cycles <= 0;
+    end else if (window_open) begin
+      window_cycles <= 1;
+    end else if (in_window) begin
+      window_cycles <= window_cycles + 1;
+    end else begin
+      window_cycles <= 0;
+    end
+  end
+
+  a_window_left_at_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      in_window && i_step_en && !state_nxt[S_R_DECODE] && !state_nxt[S_R_KDF] &&
+      !state_nxt[S_R_HMAC] && !state_nxt[S_R_CHECK] |->
+      window_end && (window_cycles == WINDOW_END_COUNT));
+  a_window_posts_at_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      in_window && i_step_en && window_end |=> state_r[S_POST]);
   a_derive_fault_no_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       derive_start_nxt |-> (i_derive_check == ST_OK));

@@ -79,7 +79,7 @@ module igp_regs
     output helper_op_e   o_hlp_op,
     input  logic         i_hlp_done,
     input  unit_status_e i_hlp_status,
-    input  logic         i_hlp_tag_match,
+    input  code_e        i_hlp_tag_code,
     input  logic         i_hlp_busy,
 
     // GMD sequencer and RM decoder
@@ -88,6 +88,10 @@ module igp_regs
     input  logic i_gmd_fail,
     input  logic i_gmd_busy,
     input  logic i_rm_busy,
+
+    // Decoder pair lockstep
+    input  logic i_lockstep_err,
+    output logic o_lockstep_defer,
 
     // Keccak unit
     output logic           o_kc_start,
@@ -263,13 +267,15 @@ module igp_regs
       .o_hlp_op         (o_hlp_op),
       .i_hlp_done       (i_hlp_done),
       .i_hlp_status     (i_hlp_status),
-      .i_hlp_tag_match  (i_hlp_tag_match),
+      .i_hlp_tag_code   (i_hlp_tag_code),
       .i_hlp_busy       (i_hlp_busy),
       .o_gmd_start      (o_gmd_start),
       .i_gmd_done       (i_gmd_done),
       .i_gmd_fail       (i_gmd_fail),
       .i_gmd_busy       (i_gmd_busy),
       .i_rm_busy        (i_rm_busy),
+      .i_lockstep_err   (i_lockstep_err),
+      .o_lockstep_defer (o_lockstep_defer),
       .o_kc_start       (o_kc_start),
       .o_kc_mode        (o_kc_mode),
       .o_kc_client      (o_kc_client),

@@ -168,6 +168,8 @@ module igp_top
   logic feed_ready;
   logic [SYM_INDEX_W-1:0] cand_index;
   logic [GF_M-1:0] cand_symbol;
+  logic [SYM_INDEX_W-1:0] feed_index;
+  logic cand_read;
   logic enc_lane_valid;
   logic [LANE_W-1:0] enc_lane_a;
   logic [LANE_W-1:0] enc_lane_b;
@@ -178,7 +180,7 @@ module igp_top
   helper_op_e hlp_op;
   logic hlp_done;
   unit_status_e hlp_status;
-  logic hlp_tag_match;
+  code_e hlp_tag_code;
   logic hlp_busy;
   logic hlp_lane_valid;
   logic [LANE_W-1:0] hlp_lane;
@@ -195,6 +197,14 @@ module igp_top
   logic gmd_fail;
   logic gmd_busy;
   logic [GMD_TRIALS-1:0] gmd_trial_pass;
+  logic lockstep_err;
+  logic lockstep_defer;
+
+  // The decoder copies are not yet duplicated, so no lockstep error can arise and the feed
+  // index and candidate reads have no user
+  logic unused_pair_inputs;
+  assign lockstep_err = 1'b0;
+  assign unused_pair_inputs = ^{feed_index, cand_read};
 
   // Keccak unit
   logic kc_start;
@@ -290,13 +300,15 @@ module igp_top
       .o_hlp_op           (hlp_op),
       .i_hlp_done         (hlp_done),
       .i_hlp_status       (hlp_status),
-      .i_hlp_tag_match    (hlp_tag_match),
+      .i_hlp_tag_code     (hlp_tag_code),
       .i_hlp_busy         (hlp_busy),
       .o_gmd_start        (gmd_start),
       .i_gmd_done         (gmd_done),
       .i_gmd_fail         (gmd_fail),
       .i_gmd_busy         (gmd_busy),
       .i_rm_busy          (rm_busy),
+      .i_lockstep_err     (lockstep_err),
+      .o_lockstep_defer   (lockstep_defer),
       .o_kc_start         (kc_start),
       .o_kc_mode          (kc_mode),
       .o_kc_client        (kc_client),
@@ -330,6 +342,8 @@ module igp_top
       .i_fsm_err       (fsm_err),
       .i_fsm_mismatch  (fsm_mismatch),
       .i_fault_posted  (fault_posted),
+      .i_lockstep_err  (lockstep_err),
+      .i_lockstep_defer(lockstep_defer),
       .i_zeroize_req   (zeroize_req),
       .i_wipe_busy     (wram_wipe_busy),
       .i_dispatch_idle (dispatch_idle),
@@ -495,9 +509,11 @@ module igp_top
       .o_feed_valid   (feed_valid),
       .o_feed_y       (feed_y),
       .o_feed_cls     (feed_cls),
+      .o_feed_index   (feed_index),
       .i_feed_ready   (feed_ready),
       .o_cand_index   (cand_index),
       .i_cand_symbol  (cand_symbol),
+      .o_cand_read    (cand_read),
       .o_lane_valid   (enc_lane_valid),
       .o_lane_a       (enc_lane_a),
       .o_lane_b       (enc_lane_b),
@@ -517,7 +533,7 @@ module igp_top
       .o_busy        (hlp_busy),
       .o_done        (hlp_done),
       .o_status      (hlp_status),
-      .o_tag_match   (hlp_tag_match),
+      .o_tag_code    (hlp_tag_code),
       .i_tag         (tag),
       .o_ram_req     (wram_req[WC_HELPER]),
       .o_ram_we      (wram_we[WC_HELPER]),

@@ -3,7 +3,7 @@
 module tb_igp_regs;
   import igp_pkg::*;
 
-  localparam int unsigned WATCHDOG_CYCLES = 200000;
+  localparam int unsigned WATCHDOG_CYCLES = 2000000;
   localparam int unsigned POLL_LIMIT = 20000;
   localparam int unsigned WIPE_CYCLES = 40;
   localparam int unsigned FULL_WIPE_CYCLES = 520;
@@ -138,11 +138,12 @@ module tb_igp_regs;
   localparam logic [7:0] R_ERR_LOCKED = 8'h0A;
   localparam logic [7:0] R_ERR_FAULT = 8'h0B;
 
-  // Unit status codes outside the unit's set: the unused codes, and codes of other units
+  // Unit status codes outside the unit's set: one upset of UNIT_OK, all zeros and all ones,
+  // and codes of other units
   localparam unit_status_e FAULT_CODES[3] = '{
-      unit_status_e'(3'd5),
-      unit_status_e'(3'd6),
-      unit_status_e'(3'd7)
+      unit_status_e'(4'b0100),
+      unit_status_e'(4'b0000),
+      unit_status_e'(4'b1111)
   };
   localparam unit_status_e FOREIGN_PUF_CODES[2] = '{UNIT_BUS, UNIT_HEADER};
   localparam unit_status_e FOREIGN_HELPER_CODES[2] = '{UNIT_POWER, UNIT_HEALTH};
@@ -256,7 +257,26 @@ module tb_igp_regs;
   helper_op_e hlp_fail_op = HLP_HEADER;
   unit_status_e hlp_fail_code = UNIT_OK;
   logic gmd_fail_cfg = 1'b0;
-  logic tag_match_cfg = 1'b1;
+  code_e tag_code_cfg = CODE_GOOD;
+
+  // Window delays. The responders end each stage at its scheduled count when these follow
+  // the schedule, and a done that never comes is a delay beyond the window.
+  localparam int unsigned NEVER = 100000;
+  int unsigned stage_end[4];
+  int unsigned feed_delay;
+  int unsigned digest_delay;
+  int unsigned kc_digest_delay;
+  int unsigned rebuild_delay;
+  int unsigned kdf_delay;
+  int unsigned hmac_delay;
+  int unsigned tag_check_delay;
+  int unsigned enc_delay_now;
+  int unsigned hlp_delay_now;
+  int unsigned kc_delay_now;
+
+  // Decoder pair lockstep flag
+  logic lockstep_err = 1'b0;
+  logic lockstep_defer;
 
   // Responder outputs
   logic puf_done, puf_busy;
@@ -406,6 +426,20 @@ module tb_igp_regs;
     end
   end
 
+  // Pick each window operation's delay by its select, which holds from the start
+  always_comb begin
+    enc_delay_now = enc_delay;
+    if (enc_op == ENC_FEED) enc_delay_now = feed_delay;
+    if (enc_op == ENC_REBUILD) enc_delay_now = rebuild_delay;
+    hlp_delay_now = hlp_delay;
+    if (hlp_op == HLP_DIGEST) hlp_delay_now = digest_delay;
+    if (hlp_op == HLP_TAG_CHECK) hlp_delay_now = tag_check_delay;
+    kc_delay_now = kc_delay;
+    if (kc_mode == KM_DIGEST) kc_delay_now = kc_digest_delay;
+    if ((kc_mode == KM_KDF) && (kc_client == KC_ENCODER)) kc_delay_now = kdf_delay;
+    if (kc_mode == KM_HMAC) kc_delay_now = hmac_delay;
+  end
+
   tb_unit_responder #(
       .OP_W(1),
       .NAME("puf")
@@ -447,7 +481,7 @@ module tb_igp_regs;
       .i_clear (unit_clear),
       .i_start (enc_start),
       .i_op    (enc_op),
-      .i_delay (enc_delay),
+      .i_delay (enc_delay_now),
       .o_done  (enc_done),
       .o_busy  (enc_busy),
       .o_starts(enc_starts),
@@ -463,7 +497,7 @@ module tb_igp_regs;
       .i_clear (unit_clear),
       .i_start (hlp_start),
       .i_op    (hlp_op),
-      .i_delay (hlp_delay),
+      .i_delay (hlp_delay_now),
       .o_done  (hlp_done),
       .o_busy  (hlp_busy),
       .o_starts(hlp_starts),
@@ -486,16 +520,18 @@ module tb_igp_regs;
       .o_errors(gmd_errors)
   );
 
+  // The key destination is left out of the Keccak select, because a post forced at the
+  // window's end count returns it to none while the Keccak unit still runs
   tb_unit_responder #(
-      .OP_W(6),
+      .OP_W(4),
       .NAME("keccak")
   ) u_keccak (
       .i_clk   (clk),
       .i_rst_n (rst_n),
       .i_clear (unit_clear),
       .i_start (kc_start),
-      .i_op    ({key_dest, kc_client, kc_mode}),
-      .i_delay (kc_delay),
+      .i_op    ({kc_client, kc_mode}),
+      .i_delay (kc_delay_now),
       .o_done  (kc_done),
       .o_busy  (kc_busy),
       .o_starts(kc_starts),
@@ -611,13 +647,15 @@ module tb_igp_regs;
       .o_hlp_op         (hlp_op),
       .i_hlp_done       (hlp_done),
       .i_hlp_status     (hlp_status),
-      .i_hlp_tag_match  (tag_match_cfg),
+      .i_hlp_tag_code   (tag_code_cfg),
       .i_hlp_busy       (hlp_busy),
       .o_gmd_start      (gmd_start),
       .i_gmd_done       (gmd_done),
       .i_gmd_fail       (gmd_fail_cfg),
       .i_gmd_busy       (gmd_busy),
       .i_rm_busy        (1'b0),
+      .i_lockstep_err   (lockstep_err),
+      .o_lockstep_defer (lockstep_defer),
       .o_kc_start       (kc_start),
       .o_kc_mode        (kc_mode),
       .o_kc_client      (kc_client),
@@ -650,6 +688,8 @@ module tb_igp_regs;
       .i_fsm_err       (fsm_err),
       .i_fsm_mismatch  (fsm_mismatch),
       .i_fault_posted  (fault_posted),
+      .i_lockstep_err  (lockstep_err),
+      .i_lockstep_defer(lockstep_defer),
       .i_zeroize_req   (zeroize_req),
       .i_wipe_busy     (wipe_busy),
       .i_dispatch_idle (dispatch_idle),
@@ -704,12 +744,15 @@ module tb_igp_regs;
   int unsigned result_push_cycle = 0;
   int unsigned window_start = 0;
   int unsigned window_length = 0;
+  int unsigned window_ok = 0;
   logic window_open = 1'b0;
   logic irq_prev = 1'b0;
   int unsigned regs_edges = 0;
   int unsigned reset_cycles_checked = 0;
   int unsigned idle_key_dest_errors = 0;
   logic stage1_started = 1'b0;
+  logic clear_prev = 1'b0;
+  int unsigned busy_after_clear = 0;
   int unsigned irq_rise_cycle = 0;
   int unsigned fatal_rise_cycle = 0;
   logic fatal_prev = 1'b0;
@@ -728,6 +771,13 @@ module tb_igp_regs;
     if (rst_n && unit_clear) clears <= clears + 1;
     if (rst_n && u_regs.res_push) result_push_cycle <= cycle;
     if (hlp_start && (hlp_op == HLP_DIGEST) && gmd_start) stage1_started <= 1'b1;
+
+    // Every unit is idle in the cycle after a clear, whether its done came or not
+    clear_prev <= unit_clear;
+    if (rst_n && clear_prev &&
+        (puf_busy || enroll_busy || enc_busy || hlp_busy || gmd_busy || kc_busy || seed_busy)) begin
+      busy_after_clear <= busy_after_clear + 1;
+    end
     if (hlp_done && (hlp_op == HLP_FETCH) && (hlp_status == UNIT_OK)) begin
       window_start <= cycle;
       window_open  <= 1'b1;
@@ -1016,14 +1066,28 @@ module tb_igp_regs;
     enroll_delay = 11;
     enc_delay = 12;
     hlp_delay = 9;
-    gmd_delay = 15;
     kc_delay = 8;
+    schedule_delays();
     seed_delay = 4;
     derive_delay = 6;
     puf_fail_code = UNIT_OK;
     hlp_fail_code = UNIT_OK;
     gmd_fail_cfg = 1'b0;
-    tag_match_cfg = 1'b1;
+    tag_code_cfg = CODE_GOOD;
+    lockstep_err <= 1'b0;
+  endtask
+
+  // Window delays that end every stage at its scheduled count. A responder started in the
+  // cycle after a stage ends is done the given delay plus two cycles later.
+  task automatic schedule_delays();
+    gmd_delay       = stage_end[0] - 2;
+    feed_delay      = gmd_delay - 468;
+    digest_delay    = 705;
+    kc_digest_delay = 730;
+    kdf_delay       = stage_end[1] - stage_end[0] - 2;
+    rebuild_delay   = kdf_delay - 29;
+    hmac_delay      = stage_end[2] - stage_end[1] - 2;
+    tag_check_delay = stage_end[3] - stage_end[2] - 2;
   endtask
 
   // Expected start sequences, from the design guide
@@ -1117,6 +1181,7 @@ module tb_igp_regs;
   // Reset the block and wait for the wipe that follows
   task automatic reset_block();
     rst_n <= 1'b0;
+    lockstep_err <= 1'b0;
     wait_cycles(3);
     rst_n <= 1'b1;
     wait_cycles(1);
@@ -1129,7 +1194,8 @@ module tb_igp_regs;
   // queued commands only, and pushes are refused until the reset that ends the task. The
   // start lines must begin with the given ones, and only unit clears may follow.
   task automatic run_fault(input logic [31:0] word, input int unsigned queued,
-                           input string expected[$], input string what);
+                           input string expected[$], input string what,
+                           input logic [31:0] cause = 32'h0004_0000);
     logic [31:0] data;
     int unsigned zeroizes_before;
     write_reg(A_INTR_STATE, 32'h7);
@@ -1148,7 +1214,7 @@ module tb_igp_regs;
     check(fatal_rise_cycle <= irq_rise_cycle + 4, $sformatf(
           "%s: fatal alert in cycle %0d, result shown in cycle %0d", what, fatal_rise_cycle,
           irq_rise_cycle));
-    expect_reg(A_ALERT_CAUSE, 32'h0004_0000, {what, ": ALERT_CAUSE.fault alone"});
+    expect_reg(A_ALERT_CAUSE, cause, {what, ": ALERT_CAUSE"});
     expect_field(A_STATUS, 32'hE7F, 32'h810, {what, ": STATUS fatal, idle, one result"});
     expect_reg(A_DISCARDED, 32'(queued), {what, ": DISCARDED counts the queued commands only"});
     pop_result(word[3:0], R_ERR_FAULT, {what, ": result kept through the zeroize"});
@@ -1177,6 +1243,60 @@ module tb_igp_regs;
     reset_block();
   endtask
 
+  // Reconstruct whose window is posted early at the end count: the start lines up to the
+  // given one, then the root clear of the post
+  task automatic window_fault(input int unsigned last_line, input string what,
+                              input logic [31:0] cause = 32'h0004_0000);
+    string expected[$];
+    int unsigned busy_before;
+    reconstruct_sequence(expected, "root_clear");
+    expected = expected[0:last_line];
+    if (last_line < 8) expected.push_back("root_clear");
+    busy_before = busy_after_clear;
+    window_length = 0;
+    stage1_started <= 1'b0;
+    run_fault(cmd_word(C_RECONSTRUCT, 3'd0, 4'd0, 4'd0), 0, expected, what, cause);
+    check(window_length == window_ok, $sformatf("%s: window of %0d cycles", what, window_length));
+    check(busy_after_clear == busy_before, {what, ": every unit idle after the clean step"});
+    default_delays();
+  endtask
+
+  // Upset a decision code of the window check 100 cycles into stage 1, or raise the
+  // lockstep flag 200 cycles into it, where only reset clears the flag
+  typedef enum int unsigned {
+    UPSET_NONE,
+    UPSET_SCHEDULE_00,
+    UPSET_SCHEDULE_11,
+    UPSET_FAULT_00,
+    UPSET_FAULT_11,
+    UPSET_LOCKSTEP
+  } upset_e;
+  upset_e upset = UPSET_NONE;
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if ((upset != UPSET_NONE) && stage1_started) begin
+        if (upset == UPSET_LOCKSTEP) begin
+          wait_cycles(199);
+          lockstep_err <= 1'b1;
+        end else begin
+          wait_cycles(99);
+          case (upset)
+            UPSET_SCHEDULE_00: force u_regs.u_dispatch.u_seq.u_window.u_schedule_code.state_r = 2'b00;
+            UPSET_SCHEDULE_11: force u_regs.u_dispatch.u_seq.u_window.u_schedule_code.state_r = 2'b11;
+            UPSET_FAULT_00: force u_regs.u_dispatch.u_seq.u_window.u_fault_code.state_r = 2'b00;
+            default: force u_regs.u_dispatch.u_seq.u_window.u_fault_code.state_r = 2'b11;
+          endcase
+          wait_cycles(1);
+          release u_regs.u_dispatch.u_seq.u_window.u_schedule_code.state_r;
+          release u_regs.u_dispatch.u_seq.u_window.u_fault_code.state_r;
+        end
+        upset = UPSET_NONE;
+      end
+    end
+  end
+
   // Test sequence
   initial begin
     logic [31:0] data;
@@ -1184,10 +1304,10 @@ module tb_igp_regs;
     string expected[$];
     int unsigned release_cycle;
     int unsigned edges_before;
-    int unsigned window_ok;
     int unsigned window_decode;
     int unsigned window_tag;
     int unsigned count_before;
+    int unsigned lockstep_cycle;
     int unsigned clears_before;
     int unsigned push_cycle;
     int unsigned clear_cycle;
@@ -1196,6 +1316,15 @@ module tb_igp_regs;
     logic same_cycle_seen;
 
     $display("tb_igp_regs: start");
+    stage_end = '{
+        u_regs.u_dispatch.u_seq.u_window.DECODE_END,
+        u_regs.u_dispatch.u_seq.u_window.KDF_END,
+        u_regs.u_dispatch.u_seq.u_window.HMAC_END,
+        u_regs.u_dispatch.u_seq.u_window.CHECK_END
+    };
+    $display("window stage ends at counts %0d, %0d, %0d and %0d", stage_end[0], stage_end[1],
+             stage_end[2], stage_end[3]);
+    schedule_delays();
 
     // An access started in reset waits and completes after reset
     $display("phase: reset and reset values");
@@ -1589,30 +1718,35 @@ module tb_igp_regs;
     expect_field(A_STATUS, 32'h80, 32'h0, "no root after ERR_DECODE");
     write_reg(A_INTR_STATE, 32'h1);
 
-    gmd_fail_cfg  = 1'b0;
-    tag_match_cfg = 1'b0;
+    gmd_fail_cfg = 1'b0;
+    tag_code_cfg = CODE_BAD;
     run_reconstruct(R_ERR_TAG, "root_clear", "reconstruct ERR_TAG");
     window_tag = window_length;
     write_reg(A_INTR_STATE, 32'h1);
     $display("  window lengths: OK %0d, ERR_DECODE %0d, ERR_TAG %0d", window_ok, window_decode,
              window_tag);
-    check(window_ok > 0, "window measured");
+    // The helper reports the fetch three cycles after the record's last beat, where the
+    // specification's window opens
+    check(window_ok == WINDOW_CYCLES - 3, $sformatf("window of %0d cycles from the fetch done",
+                                                    window_ok));
     check(window_ok == window_decode, "ERR_DECODE window equals OK window");
     check(window_ok == window_tag, "ERR_TAG window equals OK window");
 
     // Stage 1 done pulses in other orders, two of them in one cycle
     default_delays();
-    enc_delay = 20;
-    gmd_delay = 20;
-    hlp_delay = 5;
-    kc_delay  = 40;
+    kc_digest_delay = gmd_delay;
+    gmd_delay  = gmd_delay - 20;
+    feed_delay = gmd_delay;
     run_reconstruct(R_OK, "root_promote", "reconstruct, Keccak last in stage 1");
     write_reg(A_INTR_STATE, 32'h1);
-    kc_delay  = 3;
-    hlp_delay = 3;
-    enc_delay = 7;
-    gmd_delay = 50;
-    run_reconstruct(R_OK, "root_promote", "reconstruct, GMD last in stage 1");
+    default_delays();
+    digest_delay = gmd_delay;
+    feed_delay   = gmd_delay;
+    run_reconstruct(R_OK, "root_promote", "reconstruct, helper, encoder and GMD last together");
+    write_reg(A_INTR_STATE, 32'h1);
+    default_delays();
+    rebuild_delay = kdf_delay;
+    run_reconstruct(R_OK, "root_promote", "reconstruct, encoder and Keccak end stage 2 together");
     write_reg(A_INTR_STATE, 32'h1);
     write_reg(A_INTR_ENABLE, 32'h0);
 
@@ -1782,6 +1916,101 @@ module tb_igp_regs;
     $asserton(0, tb_igp_regs.u_regs.u_dispatch.a_hlp_status_known);
     default_delays();
 
+    $display("phase: window stages off their counts");
+    gmd_delay = gmd_delay + 1;
+    window_fault(7, "reconstruct, stage 1 one cycle late");
+    gmd_delay = gmd_delay - 1;
+    window_fault(7, "reconstruct, stage 1 one cycle early");
+    hmac_delay = hmac_delay + 1;
+    window_fault(7, "reconstruct, stage 3 one cycle late");
+    kdf_delay = kdf_delay - 1;
+    window_fault(7, "reconstruct, stage 2 one cycle early");
+    tag_check_delay = tag_check_delay - 5;
+    window_fault(7, "reconstruct, tag check five cycles early");
+    gmd_delay = NEVER;
+    window_fault(4, "reconstruct, no GMD done");
+    kdf_delay = NEVER;
+    window_fault(5, "reconstruct, no Keccak done in stage 2");
+    hmac_delay = NEVER;
+    window_fault(6, "reconstruct, no Keccak done in stage 3");
+    tag_check_delay = NEVER;
+    window_fault(7, "reconstruct, no tag check done");
+    gmd_fail_cfg = 1'b1;
+    tag_code_cfg = CODE_BAD;
+    gmd_delay = gmd_delay + 3;
+    window_fault(7, "reconstruct, stage 1 late with a GMD failure and a bad tag");
+
+    $display("phase: window decision codes");
+    write_reg(A_INTR_STATE, 32'h7);
+    write_reg(A_INTR_ENABLE, 32'h1);
+    default_delays();
+    tag_code_cfg = code_e'(2'b00);
+    window_fault(8, "reconstruct, tag code 2'b00");
+    tag_code_cfg = code_e'(2'b11);
+    window_fault(8, "reconstruct, tag code 2'b11");
+    gmd_fail_cfg = 1'b1;
+    tag_code_cfg = code_e'(2'b11);
+    window_fault(8, "reconstruct, tag code 2'b11 with a GMD failure");
+    upset = UPSET_SCHEDULE_00;
+    window_fault(8, "reconstruct, schedule code 2'b00");
+    upset = UPSET_SCHEDULE_11;
+    window_fault(8, "reconstruct, schedule code 2'b11");
+    upset = UPSET_FAULT_00;
+    window_fault(8, "reconstruct, window fault code 2'b00");
+    upset = UPSET_FAULT_11;
+    window_fault(8, "reconstruct, window fault code 2'b11");
+    upset = UPSET_SCHEDULE_11;
+    gmd_fail_cfg = 1'b1;
+    window_fault(8, "reconstruct, schedule code 2'b11 with a GMD failure");
+
+    $display("phase: lockstep error");
+    default_delays();
+    upset = UPSET_LOCKSTEP;
+    window_fault(8, "reconstruct, lockstep error in stage 1", 32'h000C_0000);
+    upset = UPSET_LOCKSTEP;
+    gmd_fail_cfg = 1'b1;
+    tag_code_cfg = CODE_BAD;
+    window_fault(8, "reconstruct, lockstep error with a GMD failure and a bad tag", 32'h000C_0000);
+
+    // Outside a window the flag raises the fatal alert at once. The flag stands for the
+    // pair's, which rises in the cycle after the first difference.
+    wait_quiet();
+    count_before = zeroize_starts;
+    @(posedge clk);
+    lockstep_err <= 1'b1;
+    lockstep_cycle = cycle + 1;
+    wait_cycles(4);
+    check(alert_fatal && (fatal_rise_cycle <= lockstep_cycle + 2), $sformatf(
+          "idle: fatal alert in cycle %0d, flag raised in cycle %0d", fatal_rise_cycle,
+          lockstep_cycle));
+    check(zeroize_starts == count_before + 1, "idle: lockstep error starts a zeroize");
+    wait_quiet();
+    expect_reg(A_ALERT_CAUSE, 32'h0008_0000, "idle: ALERT_CAUSE.lockstep alone");
+    expect_reg(A_RESULT, 32'h0, "idle: no result");
+    reset_block();
+
+    // A reconstruct before its window ends without a result
+    write_reg(A_INTR_STATE, 32'h7);
+    events.delete();
+    puf_delay = 200;
+    push(cmd_word(C_RECONSTRUCT, 3'd0, 4'd0, 4'd0));
+    while (events.size() < 3) wait_cycles(1);
+    wait_cycles(50);
+    @(posedge clk);
+    lockstep_err <= 1'b1;
+    lockstep_cycle = cycle + 1;
+    wait_cycles(4);
+    check(alert_fatal && (fatal_rise_cycle <= lockstep_cycle + 2), $sformatf(
+          "readout: fatal alert in cycle %0d, flag raised in cycle %0d", fatal_rise_cycle,
+          lockstep_cycle));
+    wait_quiet();
+    expect_reg(A_ALERT_CAUSE, 32'h0008_0000, "readout: ALERT_CAUSE.lockstep alone");
+    expect_reg(A_DISCARDED, 32'd1, "readout: DISCARDED counts the reconstruct");
+    expect_reg(A_RESULT, 32'h0, "readout: no result");
+    expect_field(A_STATUS, 32'h80, 32'h0, "readout: no root");
+    reset_block();
+    default_delays();
+
     $display("phase: derive");
     run_reconstruct(R_OK, "root_promote", "reconstruct before derive");
     // The label is captured at the push
@@ -1923,7 +2152,6 @@ module tb_igp_regs;
 
     $display("phase: zeroize inside the timed window");
     default_delays();
-    gmd_delay = 300;
     stage1_started <= 1'b0;
     push(cmd_word(C_RECONSTRUCT, 3'd0, 4'd0, 4'd0));
     polls = 0;

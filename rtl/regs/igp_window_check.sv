@@ -1,0 +1,148 @@
+// Reconstruct window check
+
+module igp_window_check
+  import igp_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Window opening and stage events
+    input logic       i_open,
+    input logic       i_in_window,
+    input logic [3:0] i_stage_done,
+    input logic       i_hlp_fail,
+    input code_e      i_tag_code,
+    input logic       i_lockstep_err,
+
+    // End count and decision codes
+    output logic  o_end,
+    output logic  o_fault,
+    output code_e o_schedule_code,
+    output code_e o_fault_code
+);
+
+  // The record's last beat comes three cycles before the count starts. RESULT shows the
+  // result two cycles after the end count, one for the post and one for the result queue.
+  localparam int unsigned FETCH_TAIL = 3;
+  localparam int unsigned POST_CYCLES = 2;
+  localparam int unsigned END_COUNT = WINDOW_CYCLES - FETCH_TAIL - POST_CYCLES;
+
+  // Stage lengths of a working block, from one stage end to the next
+  localparam int unsigned TAG_CHECK_CYCLES = 13;
+  localparam int unsigned HMAC_CYCLES = 143;
+  localparam int unsigned KDF_CYCLES = 241;
+
+  localparam int unsigned CHECK_END = END_COUNT;
+  localparam int unsigned HMAC_END = CHECK_END - TAG_CHECK_CYCLES;
+  localparam int unsigned KDF_END = HMAC_END - HMAC_CYCLES;
+  localparam int unsigned DECODE_END = KDF_END - KDF_CYCLES;
+
+  localparam int unsigned CYCLE_W = $clog2(WINDOW_CYCLES + 1);
+  localparam logic [3:0][CYCLE_W-1:0] STAGE_END = {
+    CYCLE_W'(CHECK_END), CYCLE_W'(HMAC_END), CYCLE_W'(KDF_END), CYCLE_W'(DECODE_END)
+  };
+
+  logic [CYCLE_W-1:0] count_r;
+  logic [CYCLE_W-1:0] count_nxt;
+  logic [1:0] schedule_q;
+  logic [1:0] schedule_nxt;
+  logic [1:0] fault_q;
+  logic [1:0] fault_nxt;
+  logic off_count;
+  logic window_end;
+
+  // Count window cycles, one in the first cycle of stage 1
+  assign window_end = i_in_window && (count_r >= CYCLE_W'(END_COUNT));
+
+  always_comb begin
+    count_nxt = '0;
+    if (i_open) begin
+      count_nxt = CYCLE_W'(1);
+    end else if (i_in_window && !window_end) begin
+      count_nxt = count_r + CYCLE_W'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r <= '0;
+    end else begin
+      count_r <= count_nxt;
+    end
+  end
+
+  // Check each stage end against its count, and stage 4 at the end count
+  always_comb begin
+    off_count = 1'b0;
+    for (int unsigned stage = 0; stage < 4; stage++) begin
+      if (i_stage_done[stage] && (count_r != STAGE_END[stage])) begin
+        off_count = 1'b1;
+      end
+    end
+    if (window_end && !i_stage_done[3]) begin
+      off_count = 1'b1;
+    end
+  end
+
+  // Update the schedule and window fault codes
+  always_comb begin
+    schedule_nxt = schedule_q;
+    fault_nxt = fault_q;
+    if (i_open) begin
+      schedule_nxt = CODE_GOOD;
+      fault_nxt = CODE_GOOD;
+    end else if (i_in_window) begin
+      if (off_count) begin
+        schedule_nxt = CODE_BAD;
+      end
+      if (i_hlp_fail) begin
+        fault_nxt = CODE_BAD;
+      end
+    end
+  end
+
+  igp_flop #(
+      .WIDTH      (2),
+      .RESET_VALUE(CODE_BAD)
+  ) u_schedule_code (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (schedule_nxt),
+      .o_q    (schedule_q)
+  );
+
+  igp_flop #(
+      .WIDTH      (2),
+      .RESET_VALUE(CODE_BAD)
+  ) u_fault_code (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (fault_nxt),
+      .o_q    (fault_q)
+  );
+
+  // Fault if either code will not stand good after this cycle, the tag code holds neither
+  // value, or the decoder copies differ
+  assign o_end = window_end;
+  assign o_fault = (schedule_nxt != CODE_GOOD) || (fault_nxt != CODE_GOOD) ||
+      !(i_tag_code inside {CODE_GOOD, CODE_BAD}) || i_lockstep_err;
+  assign o_schedule_code = code_e'(schedule_q);
+  assign o_fault_code = code_e'(fault_q);
+
+`ifndef SYNTHESIS
+  // The stage ends are in order and inside the window
+  initial begin
+    assert (DECODE_END > 0 && DECODE_END < KDF_END && KDF_END < HMAC_END && HMAC_END < CHECK_END);
+  end
+
+  // Count only inside the window
+  a_count_in_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_in_window && !i_open |=> (count_r == '0));
+
+  // At most one stage ends in a cycle
+  a_one_stage :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_stage_done));
+`endif
+
+endmodule
