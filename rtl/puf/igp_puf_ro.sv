@@ -46,7 +46,6 @@ module igp_puf_ro
 
   localparam int unsigned TIMER_W = RO_GATE_MAX;
   localparam int unsigned MEASURE_W = $clog2(RO_MEASURES);
-  localparam int unsigned SELECT_W = $clog2(PAIRS);
   localparam int unsigned DIFF_W = RO_COUNT_W + 1;
   localparam int unsigned SCALED_W = RO_COUNT_W + RO_FRAC_W - RO_GATE_MIN;
   localparam int unsigned CLS_W = 2 * PUF_WORD_W;
@@ -159,7 +158,6 @@ module igp_puf_ro
   logic greater;
   logic outside_a;
   logic outside_b;
-  logic [SELECT_W-1:0] diff_select;
   logic [RO_SUM_W-1:0] sum_head;
   logic [RO_SUM_W-1:0] sum_new;
   logic positive;
@@ -373,10 +371,11 @@ module igp_puf_ro
   assign diff_nxt = (count_valid_r && enroll_r && !i_clear) ?
       {1'b0, count_a} - {1'b0, count_b} : '0;
 
-  // Add the difference to its pair's sum. The last measurement of a group hands the
-  // sum on and leaves zero behind.
-  assign diff_select = diff_pair_r[SELECT_W-1:0];
-  assign sum_head = sum_r[diff_select];
+  // Add the difference to the head sum and rotate. Every measurement of an enroll
+  // reads all pairs in order, so the head always holds the sum of the pair in the
+  // difference slot. The last measurement of a group hands the sum on and leaves zero
+  // behind.
+  assign sum_head = sum_r[0];
   assign sum_new = sum_head + {{(RO_SUM_W - DIFF_W) {diff_r[DIFF_W-1]}}, diff_r};
 
   always_comb begin
@@ -385,11 +384,9 @@ module igp_puf_ro
     if (i_clear) begin
       sum_nxt = '0;
     end else if (diff_valid_r) begin
+      sum_nxt = {diff_final_r ? RO_SUM_W'(0) : sum_new, sum_r[PAIRS-1:1]};
       if (diff_final_r) begin
-        sum_nxt[diff_select] = '0;
         total_nxt = sum_new;
-      end else begin
-        sum_nxt[diff_select] = sum_new;
       end
     end
   end
@@ -720,6 +717,27 @@ module igp_puf_ro
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       fsm_r[R_IDLE] |-> !o_ro_run && !o_ro_cs && (o_ro_group == '0) && !o_finish &&
       !o_word_valid && !o_ent_req);
+
+  // Count the rotations of the sums to know the pair at the head
+  logic [RO_PAIR_W-1:0] head_pair_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      head_pair_r <= '0;
+    end else if (diff_valid_r) begin
+      head_pair_r <= (head_pair_r == LAST_PAIR) ? '0 : head_pair_r + 1'b1;
+    end
+  end
+
+  // The head sum belongs to the pair in the difference slot, and the sums are back in
+  // pair order between measurements
+  a_sum_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      diff_valid_r |-> (diff_pair_r == head_pair_r));
+
+  a_sum_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (fsm_r[R_STOP] || fsm_r[R_IDLE]) |-> (head_pair_r == '0));
 
   // No sum overflows
   a_sum_range :
