@@ -759,9 +759,12 @@ module igp_puf_ro
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (compare_write || class_write) |-> !built_r);
 
+  // A reset held low for one edge only rises before the assertions run at that edge.
+  // Disable iff then misses it while the antecedent samples the state before reset, so
+  // the antecedent checks the reset as well.
   a_word_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_word_valid && !i_word_ready && !i_clear |=> o_word_valid && $stable(
+      i_rst_n && o_word_valid && !i_word_ready && !i_clear |=> o_word_valid && $stable(
       o_word
   ) && $stable(
       o_word_cls
@@ -777,7 +780,7 @@ module igp_puf_ro
   // The tie request holds until acknowledged, in an enroll only
   a_ent_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_ent_req && !i_ent_ack && !i_clear |=> o_ent_req);
+      i_rst_n && o_ent_req && !i_ent_ack && !i_clear |=> o_ent_req);
 
   a_ent_enroll :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ent_req |-> enroll_r && built_r);

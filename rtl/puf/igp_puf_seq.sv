@@ -597,9 +597,11 @@ module igp_puf_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ram_req |-> (o_ram_we && (o_ram_addr >= ROW_A0) &&
       (o_ram_addr < ROW_B0 + WRAM_ADDR_W'(SHARE_ROWS))));
 
-  // The write request holds until granted
+  // The write request holds until granted. A reset held low for one edge only rises
+  // before the assertions run at that edge, so the antecedent checks the reset as well.
   a_ram_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) !i_clear && (o_ram_req && !i_ram_gnt) |=> o_ram_req &&
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      i_rst_n && !i_clear && (o_ram_req && !i_ram_gnt) |=> o_ram_req &&
       $stable(
       o_ram_addr
   ) && $stable(
@@ -610,7 +612,8 @@ module igp_puf_seq
 
   // The stream holds while stalled
   a_stream_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) !i_clear && (o_word_valid && !i_word_ready) |=>
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      i_rst_n && !i_clear && (o_word_valid && !i_word_ready) |=>
       o_word_valid && $stable(
       o_word_index
   ) && $stable(

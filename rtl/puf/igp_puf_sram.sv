@@ -317,10 +317,13 @@ module igp_puf_sram
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_puf_we |-> o_puf_cs && age_r && active);
 
-  // Each word read is written back once, two cycles later
+  // Each word read is written back once, two cycles later.
+  // A reset held low for one edge only rises before the assertions run at that edge.
+  // Disable iff then misses it while the antecedent samples the state before reset, so
+  // the antecedent checks the reset as well.
   a_write_follows_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (reading && age_r && !i_clear) ##1 !i_clear |=> o_puf_we &&
+      (i_rst_n && reading && age_r && !i_clear) ##1 (i_rst_n && !i_clear) |=> o_puf_we &&
       (o_puf_addr == $past(
       o_puf_addr, 2
   )));

@@ -42,6 +42,7 @@ module tb_igp_puf_ro #(
     int unsigned ent_delay;
     clear_e clear_when;
     int unsigned clear_at;
+    bit by_reset;
     bit power_dip;
     logic [RO_THRESH_W-1:0] t1;
     logic [RO_THRESH_W-1:0] t2;
@@ -54,6 +55,7 @@ module tb_igp_puf_ro #(
   // Clock, reset and bookkeeping
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  bit reset_over = 1'b0;
   longint unsigned cycle = 0;
   int unsigned checks = 0;
   int unsigned errors = 0;
@@ -462,7 +464,7 @@ module tb_igp_puf_ro #(
       window_seen   = 1'b0;
       window_prev   = 1'b0;
     end
-    clear_seen = rst_n && clear;
+    clear_seen = rst_n ? clear : reset_over;
     if (clear_seen) begin
       measured = 1'b0;
       finish_due = 1'b0;
@@ -612,12 +614,22 @@ module tb_igp_puf_ro #(
           $fatal(1, "watchdog: no clear point in readout %s", s.name);
         end
       end
-      clear = 1'b1;
-      @(negedge clk);
-      clear  = 1'b0;
+      // Hold reset low for exactly one edge and raise it with a nonblocking write at that
+      // edge. The edge then samples the running readout, and the design's assertions are
+      // not disabled there.
+      if (s.by_reset) begin
+        rst_n = 1'b0;
+        @(posedge clk);
+        rst_n <= 1'b1;
+        @(negedge clk);
+      end else begin
+        clear = 1'b1;
+        @(negedge clk);
+        clear = 1'b0;
+      end
       active = 1'b0;
-      $display("puf_ro: cleared %0d cycles in, %0d of %0d measurements started", cycle - begun,
-               meas_started, total_meas);
+      $display("puf_ro: %s %0d cycles in, %0d of %0d measurements started",
+               s.by_reset ? "reset" : "cleared", cycle - begun, meas_started, total_meas);
       repeat (3) @(negedge clk);
       check(!busy && !ro_run && !ro_cs && !word_valid && !ent_req, "busy after a clear");
       return;
@@ -685,6 +697,7 @@ module tb_igp_puf_ro #(
     result.ent_delay = 6;
     result.clear_when = C_NONE;
     result.clear_at = 0;
+    result.by_reset = 1'b0;
     result.power_dip = 1'b0;
     result.t1 = RO_T1_RESET;
     result.t2 = RO_T2_RESET;
@@ -709,6 +722,7 @@ module tb_igp_puf_ro #(
     $display("puf_ro: GROUPS = %0d, PAIRS = %0d", GROUPS, PAIRS);
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
+    reset_over = 1'b1;
     repeat (2) @(negedge clk);
 
     // Normal readouts
@@ -806,6 +820,21 @@ module tb_igp_puf_ro #(
         run_readout(plan);
       end
       run_readout(base("spread counts after clears", 1'b1, 10, M_SPREAD));
+
+      // One-cycle resets at every step, each followed by a full readout
+      for (int unsigned k = 0; k < 10; k++) begin
+        plan = base("one-cycle reset", k[0], 10, M_CLOSE);
+        plan.clear_when = clear_e'(C_RUN + (k % 5));
+        plan.clear_at = plan_below(k[0] ? 8 * 1100 : 2 * 1100);
+        plan.by_reset = 1'b1;
+        plan.ready_pct = 20;
+        plan.ent_delay = 200;
+        if ((plan.clear_when == C_TIE) && !plan.enroll) begin
+          plan.clear_when = C_WORD;
+        end
+        run_readout(plan);
+      end
+      run_readout(base("close pairs after resets", 1'b1, 10, M_CLOSE));
     end
 
     repeat (10) @(negedge clk);
