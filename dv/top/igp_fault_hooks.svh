@@ -48,20 +48,38 @@
     set[SECRET_CODEWORD] = (u_dut.u_encoder.u_rs_enc.codeword_r !== '0);
     set[SECRET_ENCODER] = (u_dut.u_encoder.y_r !== '0) || (u_dut.u_encoder.cand_r !== '0) ||
         (u_dut.u_encoder.lane_mem_r !== '0);
-    rm_values = (u_dut.u_rm_dec.feed_y_r !== '0) || (u_dut.u_rm_dec.u_top_two.low_r !== '0) ||
-        (u_dut.u_rm_dec.u_top_two.high_r !== '0) || (u_dut.u_rm_dec.u_top_two.sym_r !== '0);
+    rm_values = (u_dut.u_pair.u_rm_a.feed_y_r !== '0) ||
+        (u_dut.u_pair.u_rm_a.u_top_two.low_r !== '0) ||
+        (u_dut.u_pair.u_rm_a.u_top_two.high_r !== '0) ||
+        (u_dut.u_pair.u_rm_a.u_top_two.sym_r !== '0) ||
+        (u_dut.u_pair.u_rm_b.feed_y_r !== '0) ||
+        (u_dut.u_pair.u_rm_b.u_top_two.low_r !== '0) ||
+        (u_dut.u_pair.u_rm_b.u_top_two.high_r !== '0) ||
+        (u_dut.u_pair.u_rm_b.u_top_two.sym_r !== '0) || (u_dut.u_pair.feed_y_d_r !== '0);
     for (int unsigned point = 0; point < RM_N; point++) begin
-      if ((u_dut.u_rm_dec.ping_r[point] !== '0) || (u_dut.u_rm_dec.pong_r[point] !== '0)) begin
+      if ((u_dut.u_pair.u_rm_a.ping_r[point] !== '0) || (u_dut.u_pair.u_rm_a.pong_r[point] !== '0) ||
+          (u_dut.u_pair.u_rm_b.ping_r[point] !== '0) || (u_dut.u_pair.u_rm_b.pong_r[point] !== '0)) begin
         rm_values = 1'b1;
       end
     end
+    // The shift drops the three flags at the top of each compare stage (feed ready, busy and
+    // symbol valid), which are not secret. A cleared stage reads feed ready as one.
+    for (int unsigned stage = 0; stage < PAIR_DELAY; stage++) begin
+      if ((u_dut.u_pair.rm_out_d_r[stage] << 3) !== '0) rm_values = 1'b1;
+    end
     set[SECRET_RM] = rm_values;
-    set[SECRET_GMD] = (u_dut.u_gmd.rx_r !== '0) || (u_dut.u_gmd.cand_r !== '0) ||
-        (u_dut.u_gmd.chosen_r !== '0);
-    set[SECRET_RS] = (u_dut.u_gmd.u_syndrome.syndrome_r !== '0) ||
-        (u_dut.u_gmd.u_dec.queue_r !== '0) || (u_dut.u_gmd.u_dec.window_r !== '0) ||
-        (u_dut.u_gmd.u_dec.lambda_r !== '0) || (u_dut.u_gmd.u_dec.b_r !== '0) ||
-        (u_dut.u_gmd.u_dec.omega_r !== '0) || (u_dut.u_gmd.u_dec.delta_r !== '0);
+    set[SECRET_GMD] = (u_dut.u_pair.u_gmd_a.rx_r !== '0) || (u_dut.u_pair.u_gmd_a.cand_r !== '0) ||
+        (u_dut.u_pair.u_gmd_a.chosen_r !== '0) || (u_dut.u_pair.u_gmd_b.rx_r !== '0) ||
+        (u_dut.u_pair.u_gmd_b.cand_r !== '0) || (u_dut.u_pair.u_gmd_b.chosen_r !== '0) ||
+        (u_dut.u_pair.gmd_out_d_r !== '0);
+    set[SECRET_RS] = (u_dut.u_pair.u_gmd_a.u_syndrome.syndrome_r !== '0) ||
+        (u_dut.u_pair.u_gmd_a.u_dec.queue_r !== '0) || (u_dut.u_pair.u_gmd_a.u_dec.window_r !== '0) ||
+        (u_dut.u_pair.u_gmd_a.u_dec.lambda_r !== '0) || (u_dut.u_pair.u_gmd_a.u_dec.b_r !== '0) ||
+        (u_dut.u_pair.u_gmd_a.u_dec.omega_r !== '0) || (u_dut.u_pair.u_gmd_a.u_dec.delta_r !== '0) ||
+        (u_dut.u_pair.u_gmd_b.u_syndrome.syndrome_r !== '0) ||
+        (u_dut.u_pair.u_gmd_b.u_dec.queue_r !== '0) || (u_dut.u_pair.u_gmd_b.u_dec.window_r !== '0) ||
+        (u_dut.u_pair.u_gmd_b.u_dec.lambda_r !== '0) || (u_dut.u_pair.u_gmd_b.u_dec.b_r !== '0) ||
+        (u_dut.u_pair.u_gmd_b.u_dec.omega_r !== '0) || (u_dut.u_pair.u_gmd_b.u_dec.delta_r !== '0);
     set[SECRET_RDATA] = (u_dut.u_wram.u_ram.rdata_r !== '0);
     return set;
   endfunction

@@ -187,11 +187,10 @@ module igp_top
   logic hlp_lane_last;
   logic recov_bus;
 
-  // RM decoder and GMD
+  // Decoder pair
   logic rm_busy;
-  logic sym_valid;
-  logic [GF_M-1:0] sym;
-  logic [MARGIN_W-1:0] margin;
+  logic rm_clk_req;
+  logic gmd_clk_req;
   logic gmd_start;
   logic gmd_done;
   logic gmd_fail;
@@ -199,12 +198,6 @@ module igp_top
   logic [GMD_TRIALS-1:0] gmd_trial_pass;
   logic lockstep_err;
   logic lockstep_defer;
-
-  // The decoder copies are not yet duplicated, so no lockstep error can arise and the feed
-  // index and candidate reads have no user
-  logic unused_pair_inputs;
-  assign lockstep_err = 1'b0;
-  assign unused_pair_inputs = ^{feed_index, cand_read};
 
   // Keccak unit
   logic kc_start;
@@ -561,38 +554,32 @@ module igp_top
       .o_fsm_err     (fsm_err[FS_HELPER])
   );
 
-  // RM soft decoder
-  igp_rm_dec u_rm_dec (
-      .i_clk        (unit_clk[CG_RM]),
-      .i_rst_n      (i_rst_n),
-      .i_clear      (datapath_clear),
-      .o_busy       (rm_busy),
-      .i_feed_valid (feed_valid),
-      .i_feed_y     (feed_y),
-      .i_feed_cls   (feed_cls),
-      .o_feed_ready (feed_ready),
-      .o_sym_valid  (sym_valid),
-      .o_sym        (sym),
-      .o_margin     (margin),
-      .o_fsm_err    (fsm_err[FS_RM])
-  );
-
-  // GMD sequencer with the RS decoder
-  igp_gmd u_gmd (
-      .i_clk         (unit_clk[CG_GMD]),
+  // RM decoder and GMD sequencer, each in two copies in delayed lockstep
+  igp_dec_pair u_pair (
+      .i_rm_clk      (unit_clk[CG_RM]),
+      .i_gmd_clk     (unit_clk[CG_GMD]),
+      .i_flag_clk    (i_clk),
       .i_rst_n       (i_rst_n),
       .i_clear       (datapath_clear),
-      .i_start       (gmd_start),
-      .o_busy        (gmd_busy),
-      .i_sym_valid   (sym_valid),
-      .i_sym         (sym),
-      .i_margin      (margin),
-      .o_done        (gmd_done),
-      .o_fail        (gmd_fail),
-      .o_trial_pass  (gmd_trial_pass),
+      .i_feed_valid  (feed_valid),
+      .i_feed_y      (feed_y),
+      .i_feed_cls    (feed_cls),
+      .i_feed_index  (feed_index),
+      .o_feed_ready  (feed_ready),
+      .i_gmd_start   (gmd_start),
       .i_cand_index  (cand_index),
+      .i_cand_read   (cand_read),
       .o_cand_symbol (cand_symbol),
-      .o_fsm_err     (fsm_err[FS_GMD])
+      .o_rm_busy     (rm_busy),
+      .o_gmd_busy    (gmd_busy),
+      .o_gmd_done    (gmd_done),
+      .o_gmd_fail    (gmd_fail),
+      .o_trial_pass  (gmd_trial_pass),
+      .o_rm_clk_req  (rm_clk_req),
+      .o_gmd_clk_req (gmd_clk_req),
+      .o_lockstep_err(lockstep_err),
+      .o_rm_fsm_err  (fsm_err[FS_RM]),
+      .o_gmd_fsm_err (fsm_err[FS_GMD])
   );
 
   // Keccak lane source
@@ -715,11 +702,11 @@ module igp_top
     unit_busy[CG_HELPER] = hlp_busy;
     unit_wake[CG_HELPER] = hlp_start | unit_clear;
 
-    unit_busy[CG_RM] = rm_busy;
+    unit_busy[CG_RM] = rm_clk_req;
     unit_wake[CG_RM] = feed_valid | datapath_clear;
 
-    unit_busy[CG_GMD] = gmd_busy;
-    unit_wake[CG_GMD] = gmd_start | sym_valid | datapath_clear;
+    unit_busy[CG_GMD] = gmd_clk_req;
+    unit_wake[CG_GMD] = gmd_start | cand_read | datapath_clear;
 
     unit_busy[CG_KECCAK] = kc_busy;
     unit_wake[CG_KECCAK] = kc_start | unit_clear;
@@ -806,6 +793,27 @@ module igp_top
   a_store_after_wipe :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_hwrite && (o_htrans != 2'b00) |-> !wram_range_busy);
+
+  // Both copies see every use of a copy A output, so each decoder clock runs in the cycle
+  // of the use and for the pair's delay after it
+  logic feed_take;
+
+  assign feed_take = feed_valid && feed_ready;
+
+  a_rm_clock_at_feed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && feed_take |-> cg_en[CG_RM] ##1 cg_en[CG_RM] [* PAIR_DELAY]);
+  a_gmd_clock_at_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && gmd_done |-> cg_en[CG_GMD] ##1 cg_en[CG_GMD] [* PAIR_DELAY]);
+  a_gmd_clock_at_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && cand_read |-> cg_en[CG_GMD] ##1 cg_en[CG_GMD] [* PAIR_DELAY]);
+
+  // The response clear never cuts off copy B before it repeats a candidate read
+  a_clear_after_reads :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && cand_read |-> ##1 !secret_clear [* PAIR_DELAY]);
 `endif
 
 endmodule
