@@ -195,10 +195,11 @@ module igp_alert_pwr
   // A lockstep error sets its cause at the next edge unless the window defers it
   a_lockstep_cause :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_lockstep_err && !i_lockstep_defer |=> o_fatal_cause[FATAL_LOCKSTEP]);
+      i_rst_n && i_lockstep_err && !i_lockstep_defer |=> o_fatal_cause[FATAL_LOCKSTEP]);
   a_lockstep_deferred :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !o_fatal_cause[FATAL_LOCKSTEP] && i_lockstep_defer |=> !o_fatal_cause[FATAL_LOCKSTEP]);
+      i_rst_n && !o_fatal_cause[FATAL_LOCKSTEP] && i_lockstep_defer |=>
+      !o_fatal_cause[FATAL_LOCKSTEP]);
 
   a_fatal_zeroizes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(

@@ -442,7 +442,7 @@ module igp_encoder
   ));
   a_feed_index_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      o_feed_valid && !i_feed_ready && !i_clear |=> $stable(
+      i_rst_n && o_feed_valid && !i_feed_ready && !i_clear |=> $stable(
       o_feed_index
   ));
 

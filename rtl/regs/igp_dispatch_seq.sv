@@ -661,7 +661,7 @@ module igp_dispatch_seq
       window_end && (window_cycles == WINDOW_END_COUNT));
   a_window_posts_at_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      in_window && i_step_en && window_end |=> state_r[S_POST]);
+      i_rst_n && in_window && i_step_en && window_end |=> state_r[S_POST]);
   a_derive_fault_no_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       derive_start_nxt |-> (i_derive_check == ST_OK));

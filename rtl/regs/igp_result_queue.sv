@@ -69,19 +69,22 @@ module igp_result_queue
   result_t second;
   assign second = entry_r[read_ptr_r+PTR_W'(1'b1)];
 
+  // A reset held low for one edge only rises before the assertions run at that edge.
+  // Disable iff then misses it while the antecedent samples the state before reset, so
+  // the antecedents below check the reset as well.
   a_pop_next :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_pop && (count_r > QUEUE_COUNT_W'(1)) |=> (o_head == $past(
+      i_rst_n && i_pop && (count_r > QUEUE_COUNT_W'(1)) |=> (o_head == $past(
       second
   )));
   a_push_shown :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_push && ((count_r == '0) || ((count_r == QUEUE_COUNT_W'(1)) && i_pop)) |=>
+      i_rst_n && i_push && ((count_r == '0) || ((count_r == QUEUE_COUNT_W'(1)) && i_pop)) |=>
       (o_head == $past(
       i_data
   )));
   a_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_push && !i_pop |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && !i_push && !i_pop |=> $stable(
       count_r
   ) && $stable(
       o_head

@@ -138,7 +138,7 @@ module igp_window_check
   // Count only inside the window
   a_count_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_in_window && !i_open |=> (count_r == '0));
+      i_rst_n && !i_in_window && !i_open |=> (count_r == '0));
 
   // At most one stage ends in a cycle
   a_one_stage :
