@@ -23,6 +23,10 @@ RO_GATE = 10
 RO_DEAD_GROUP = 97
 RO_DEAD_PAIR = 13
 
+# Unit status codes of the PUF sequencer
+UNIT_OK = 0b0101
+UNIT_HEALTH = 0b0110
+
 
 def bits_to_int(bits):
     return sum(bit << k for k, bit in enumerate(bits))
@@ -68,7 +72,7 @@ def sram_vectors(args):
     for name, readout in cases:
         passed, ones, stuck = health(readout)
         print(f"gen: {name} readout: ones {ones}, stuck {stuck}, passed {passed}")
-        verdicts.append(0 if passed else 2)
+        verdicts.append(UNIT_OK if passed else UNIT_HEALTH)
 
     write_hex(os.path.join(args.out, "readouts.hex"),
               [w for r in readouts[:READOUTS] for w in r] + [w for _, r in cases for w in r], 8)
@@ -97,8 +101,8 @@ def seq_ro_vectors(args):
         counts.extend(int(b[g][p]) << 16 | int(a[g][p])
                       for g in range(ro.GROUPS) for p in range(ro.PAIRS))
         words.extend(outcome["words"])
-        verdicts.append(0 if outcome["passed"] else 2)
-    if verdicts != [0, 2]:
+        verdicts.append(UNIT_OK if outcome["passed"] else UNIT_HEALTH)
+    if verdicts != [UNIT_OK, UNIT_HEALTH]:
         sys.exit(f"gen: RO readout verdicts {verdicts}, expected one pass and one fail")
 
     write_hex(os.path.join(args.out, "seq_ro_counts.hex"), counts, 8)
