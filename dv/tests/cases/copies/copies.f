@@ -1,0 +1,2 @@
+dv/tests/cases/copies/igp_copy_unit.sv
+dv/tests/cases/copies/igp_copy_pair.sv
