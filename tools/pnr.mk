@@ -28,16 +28,27 @@ PNR_DONT_USE := sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2
 
 .PHONY: pnr pnr-synth pnr-check
 
-# Synthesize for layout, keeping register polarity and the inner stages for eqcheck
+# Synthesize for layout with the decoder copies kept apart and the inner stages for
+# eqcheck, and record the digest of the RTL that synthesis read beside the netlist
+PNR_DIGEST = $(PYTHON) syn/rtl_digest.py
+
 pnr-synth:
 	@rm -rf $(PNR_SYN); mkdir -p $(PNR_SYN)
+	@$(PNR_DIGEST) --name pnr-synth write --flist $(PNR_FLIST) --out $(PNR_SYN)/rtl_before.sha256 > /dev/null
 	@echo "pnr-synth: synthesizing igp_top with the work RAM macro"
-	@$(SYN_TOOL) --top igp_top $(addprefix --lib ,$(PNR_SLOW_LIBS)) $(addprefix --lef ,$(PNR_LEFS)) \
-	  --sdc syn/igp_top.sdc --same-polarity --threads $(PNR_CORES) \
-	  $(addprefix --dont-use ,$(PNR_DONT_USE)) --tie-cells sg13g2_tielo L_LO sg13g2_tiehi L_HI \
-	  --stages $(PNR_SYN)/stages -f $(PNR_FLIST) -o $(PNR_SYN)/igp_top.v \
+	@$(SYN_TOOL) tools/synth.tcl top=igp_top flist=$(PNR_FLIST) sdc=syn/igp_top.sdc out=$(PNR_SYN) \
+	  threads=$(PNR_CORES) $(addprefix lib=,$(PNR_SLOW_LIBS)) $(addprefix lef=,$(PNR_LEFS)) \
+	  $(addprefix dont_use=,$(PNR_DONT_USE)) tie_low=sg13g2_tielo:L_LO tie_high=sg13g2_tiehi:L_HI \
+	  $(addprefix keep=,$(SYN_KEEP)) stages=$(PNR_SYN)/stages \
 	  > $(PNR_SYN)/synth.log 2>&1 || { tail -n 30 $(PNR_SYN)/synth.log; echo "pnr-synth: FAIL"; exit 1; }
+	@mv $(PNR_SYN)/netlist.v $(PNR_SYN)/igp_top.v
 	@grep "FLOW-040" $(PNR_SYN)/synth.log || true
+	@$(PYTHON) tools/copy_report.py --name pnr-synth --netlist $(PNR_SYN)/igp_top.v \
+	  --record $(PNR_SYN)/registers.tsv --log $(PNR_SYN)/synth.log $(addprefix --copy ,$(SYN_COPIES)) \
+	  --own $(SYN_PAIR)
+	@$(PNR_DIGEST) --name pnr-synth write --flist $(PNR_FLIST) --read $(PNR_SYN)/sources.txt \
+	  --netlist $(PNR_SYN)/igp_top.v --out $(PNR_SYN)/rtl.sha256
+	@$(PNR_DIGEST) --name pnr-synth check --flist $(PNR_FLIST) --record $(PNR_SYN)/rtl_before.sha256
 	@echo "pnr-synth: wrote $(PNR_SYN)/igp_top.v"
 
 # Lay the netlist out under the stock flow, then judge the reports
@@ -49,6 +60,7 @@ pnr: pnr-synth
 	  PDK_ROOT=$(PDK_ROOT) IGP_NETLIST=$(CURDIR)/$(PNR_SYN)/igp_top.v \
 	  OPENROAD_EXE=$$(command -v $(PNR_TOOL)) NUM_CORES=$(PNR_CORES) finish \
 	  > $(PNR_WORK)/flow.log 2>&1 || { tail -n 40 $(PNR_WORK)/flow.log; echo "pnr: FAIL (flow)"; exit 1; }
+	@cp $(PNR_SYN)/rtl.sha256 $(PNR_WORK)/rtl.sha256
 	@$(MAKE) --no-print-directory pnr-check
 
 # Read the flow's reports again without a new run
@@ -103,24 +115,37 @@ EQ_OUT = $(BUILD)/eq
 EQ_BUDGET_S ?= 3600
 EQ_ROUTED = $(PNR_RESULTS)/6_final.v
 
-.PHONY: equiv equiv-ref equiv-synth equiv-routed
+.PHONY: equiv equiv-synth equiv-routed
 
 equiv: equiv-synth equiv-routed
 
-equiv-ref:
-	@rm -rf $(EQ_OUT)/ref; mkdir -p $(EQ_OUT)/ref
-	@echo "equiv-ref: writing the reference of igp_top"
+# Write the reference of igp_top from the RTL in the tree: $(1) name, $(2) folder
+define EQ_REF
+	@echo "$(1): writing the reference of igp_top"
+	@mkdir -p $(2)
 	@$(SYN_TOOL) ref --top igp_top $(addprefix --lib ,$(PNR_SLOW_LIBS)) -f $(PNR_FLIST) \
-	  -o $(EQ_OUT)/ref/ref.v --findings $(EQ_OUT)/ref/findings.txt > $(EQ_OUT)/ref/ref.log 2>&1 \
-	  || { tail -n 20 $(EQ_OUT)/ref/ref.log; echo "equiv-ref: FAIL"; exit 1; }
+	  -o $(2)/ref.v --findings $(2)/findings.txt > $(2)/ref.log 2>&1 \
+	  || { tail -n 20 $(2)/ref.log; echo "$(1): FAIL (reference)"; exit 1; }
+endef
 
-# One proof: $(1) name, $(2) netlist. The checker runs in its own folder with every
-# input copied one folder below, because it refuses links and inputs beside it.
+# One proof: $(1) name, $(2) netlist, $(3) RTL digest of that netlist. The RTL in the
+# tree must match the digest before the reference is written and again after the
+# proof, and the synthesis stages must come from the run that made the netlist. The
+# checker runs in its own folder with every input copied one folder below, because it
+# refuses links and inputs beside it.
 define EQ_PROOF
 	@test -f $(2) || { echo "$(1): FAIL (no netlist $(2))"; exit 1; }
 	@test -d $(PNR_SYN)/stages || { echo "$(1): FAIL (no synthesis stages)"; exit 1; }
+	@$(PNR_DIGEST) --name $(1) check --flist $(PNR_FLIST) --record $(3)
+	@grep ' netlist ' $(3) > /dev/null && test "$$(grep ' netlist ' $(3))" = \
+	  "$$(grep ' netlist ' $(PNR_SYN)/rtl.sha256)" || { echo "$(1): FAIL (the synthesis stages \
+	  come from another run than the netlist; run make pnr again)"; exit 1; }
+	@$(PNR_DIGEST) --name $(1) check --flist $(PNR_FLIST) --record $(PNR_SYN)/rtl.sha256 \
+	  --netlist $(PNR_SYN)/igp_top.v > /dev/null || { echo "$(1): FAIL (the synthesized netlist \
+	  changed after synthesis; run make pnr again)"; exit 1; }
 	@rm -rf $(EQ_OUT)/$(1); mkdir -p $(EQ_OUT)/$(1)/net
-	@cp -r $(EQ_OUT)/ref $(EQ_OUT)/$(1)/ref; cp -r $(PNR_SYN)/stages $(EQ_OUT)/$(1)/stages
+	$(call EQ_REF,$(1),$(EQ_OUT)/$(1)/ref)
+	@cp -r $(PNR_SYN)/stages $(EQ_OUT)/$(1)/stages
 	@cp $(2) $(EQ_OUT)/$(1)/net/igp_top.v
 	@{ echo "input_paths:"; \
 	  echo "  - ['ref/ref.v', 'ref/ref.v.boxes']"; \
@@ -140,11 +165,13 @@ define EQ_PROOF
 	@echo "$(1): proving $(2) against the RTL (budget $(EQ_BUDGET_S) s)"
 	@cd $(EQ_OUT)/$(1) && $(EQ_TOOL) --config job.yaml > run.log 2>&1; rc=$$?; \
 	  grep "Verdict" run.log | tail -n 1; \
-	  if [ $$rc -eq 0 ]; then echo "$(1): PASS"; else tail -n 20 run.log; echo "$(1): FAIL (exit $$rc)"; exit 1; fi
+	  if [ $$rc -ne 0 ]; then tail -n 20 run.log; echo "$(1): FAIL (exit $$rc)"; exit 1; fi
+	@$(PNR_DIGEST) --name $(1) check --flist $(PNR_FLIST) --record $(3)
+	@echo "$(1): PASS"
 endef
 
-equiv-synth: equiv-ref
-	$(call EQ_PROOF,equiv-synth,$(PNR_SYN)/igp_top.v)
+equiv-synth:
+	$(call EQ_PROOF,equiv-synth,$(PNR_SYN)/igp_top.v,$(PNR_SYN)/rtl.sha256)
 
-equiv-routed: equiv-ref
-	$(call EQ_PROOF,equiv-routed,$(EQ_ROUTED))
+equiv-routed:
+	$(call EQ_PROOF,equiv-routed,$(EQ_ROUTED),$(PNR_WORK)/rtl.sha256)

@@ -3,6 +3,7 @@
 SYN_TOOL ?= gatesyn
 STA ?= sta
 SYN_THREADS ?= 4
+SYN_EFFORT ?= medium
 
 PDK_ROOT ?= /opt/pdk
 SYN_PDK := $(PDK_ROOT)/ihp-sg13g2/libs.ref
@@ -23,15 +24,31 @@ SYN_OUT = $(BUILD)/syn
 # Clock gates the full design must keep, one per gated unit
 SYN_NUM_CG := $(shell sed -n 's/^ *localparam int unsigned NUM_CG = \([0-9]*\);.*/\1/p' rtl/pkg/igp_pkg.sv)
 
-# One run: $(1) target, $(2) top, $(3) file list, $(4) SDC, $(5) instances to report on, $(6) defines
-SYN_WORDS = top=$(2) sdc=$(4) threads=$(SYN_THREADS) $(addprefix lef=,$(SYN_LEFS)) \
+# Modules kept whole in place, so that the two decoder copies stay apart
+SYN_KEEP := igp_dec_pair igp_rm_dec igp_gmd
+
+# The two copies of the decoder pair, each as NAME=instances, and the pair itself
+SYN_COPIES := A=u_pair.u_rm_a,u_pair.u_gmd_a B=u_pair.u_rm_b,u_pair.u_gmd_b
+SYN_PAIR := u_pair
+
+# Instances whose worst paths in and out are reported: the top-two tracker of copy A
+# and the RO front end
+SYN_REPORT_IN := u_pair.u_rm_a.u_top_two u_puf_seq.u_ro
+
+# Judge the copies in one netlist: $(1) target, $(2) folder of the netlist, $(3) log
+SYN_COPY_CHECK = $(PYTHON) tools/copy_report.py --name $(1) --netlist $(2)/netlist.v \
+  --record $(2)/registers.tsv --log $(3) $(addprefix --copy ,$(SYN_COPIES)) --own $(SYN_PAIR)
+
+# One run: $(1) target, $(2) top, $(3) file list, $(4) SDC, $(5) instances to report on, $(6) defines,
+# $(7) options of the report, $(8) modules to keep
+SYN_WORDS = top=$(2) sdc=$(4) threads=$(SYN_THREADS) effort=$(SYN_EFFORT) $(addprefix lef=,$(SYN_LEFS)) \
             $(addprefix report_in=,$(5)) $(addprefix define=,$(6))
 
 define SYN_FLOW
 	@rm -rf $(SYN_OUT)/$(2); mkdir -p $(SYN_OUT)/$(2)
 	@echo "$(1): synthesizing $(2) at the slow corner ($(SYN_THREADS) threads)"
 	@$(SYN_TOOL) tools/synth.tcl $(SYN_WORDS) flist=$(3) out=$(SYN_OUT)/$(2)/slow \
-	  $(addprefix lib=,$(SYN_SLOW_LIBS)) > $(SYN_OUT)/$(2)/synth.log 2>&1 \
+	  $(addprefix lib=,$(SYN_SLOW_LIBS)) $(addprefix keep=,$(8)) > $(SYN_OUT)/$(2)/synth.log 2>&1 \
 	  || { tail -n 30 $(SYN_OUT)/$(2)/synth.log; echo "$(1): FAIL (synthesis)"; exit 1; }
 	@echo "$(1): timing the netlist at the fast corner"
 	@$(SYN_TOOL) tools/synth.tcl $(SYN_WORDS) netlist=$(SYN_OUT)/$(2)/slow/netlist.v out=$(SYN_OUT)/$(2)/fast \
@@ -42,17 +59,43 @@ define SYN_FLOW
 	  STA_OUT=$(SYN_OUT)/$(2)/hold $(STA) -no_init -no_splash -exit syn/sta_corner.tcl \
 	  > $(SYN_OUT)/$(2)/hold.log 2>&1 \
 	  || { tail -n 30 $(SYN_OUT)/$(2)/hold.log; echo "$(1): FAIL (hold)"; exit 1; }
+	$(if $(8),@$(call SYN_COPY_CHECK,$(1),$(SYN_OUT)/$(2)/slow,$(SYN_OUT)/$(2)/synth.log); \
+	  echo $$? > $(SYN_OUT)/$(2)/copies.rc)
 	@$(PYTHON) tools/synth_report.py --name $(1) --dir $(SYN_OUT)/$(2) $(addprefix --instance ,$(5)) $(7)
+	$(if $(8),@exit $$(cat $(SYN_OUT)/$(2)/copies.rc))
 endef
 
-.PHONY: synth synth-rmdec
+.PHONY: synth synth-rmdec synth-copies
 
 # Full design with the work RAM macro and the library clock gates. Reset alone may reach
 # an output port, and only the APB ready and error.
 synth:
-	$(call SYN_FLOW,synth,igp_top,rtl/igp_sg13g2.f,syn/igp_top.sdc,u_rm_dec.u_top_two u_puf_seq.u_ro,,\
-	  --clock-gates $(SYN_NUM_CG) --port-path i_rst_n:o_pready --port-path i_rst_n:o_pslverr)
+	$(call SYN_FLOW,synth,igp_top,rtl/igp_sg13g2.f,syn/igp_top.sdc,$(SYN_REPORT_IN),,\
+	  --clock-gates $(SYN_NUM_CG) --port-path i_rst_n:o_pready --port-path i_rst_n:o_pslverr,$(SYN_KEEP))
 
 # RM decoder alone, for the top-two tracker
 synth-rmdec:
 	$(call SYN_FLOW,synth-rmdec,igp_rm_dec,rtl/rmdec/rmdec.f,syn/igp_rm_dec.sdc,u_top_two,,--clock-gates 0)
+
+# Show that the copy check catches a merge: two copies of one accumulator on the same
+# inputs must fail it when built flat, and pass when the copy module is kept whole
+SYN_CASE := dv/tests/cases/copies
+
+synth-copies:
+	@rm -rf $(SYN_OUT)/copies; mkdir -p $(SYN_OUT)/copies
+	@for keep in "" igp_copy_unit; do \
+	  mode=$${keep:+kept}; mode=$${mode:-flat}; \
+	  echo "synth-copies: building the case $$mode"; \
+	  $(SYN_TOOL) tools/synth.tcl top=igp_copy_pair flist=$(SYN_CASE)/copies.f sdc=$(SYN_CASE)/copies.sdc \
+	    out=$(SYN_OUT)/copies/$$mode lib=$(SYN_CELL_LIB)_slow_1p08V_125C.lib $${keep:+keep=$$keep} \
+	    > $(SYN_OUT)/copies/$$mode.log 2>&1 || { tail -n 20 $(SYN_OUT)/copies/$$mode.log; \
+	    echo "synth-copies: FAIL (synthesis)"; exit 1; }; \
+	  $(PYTHON) tools/copy_report.py --name synth-copies-$$mode --netlist $(SYN_OUT)/copies/$$mode/netlist.v \
+	    --record $(SYN_OUT)/copies/$$mode/registers.tsv --log $(SYN_OUT)/copies/$$mode.log \
+	    --copy A=u_copy_a --copy B=u_copy_b > $(SYN_OUT)/copies/$$mode.txt; echo $$? > $(SYN_OUT)/copies/$$mode.rc; \
+	  cat $(SYN_OUT)/copies/$$mode.txt | head -n 8; \
+	done
+	@grep -q "of copy B is merged into u_copy_a" $(SYN_OUT)/copies/flat.txt && test $$(cat $(SYN_OUT)/copies/flat.rc) -eq 1 \
+	  || { echo "synth-copies: FAIL (the flat build was not refused for a merge)"; exit 1; }
+	@test $$(cat $(SYN_OUT)/copies/kept.rc) -eq 0 || { echo "synth-copies: FAIL (the kept build was refused)"; exit 1; }
+	@echo "synth-copies: PASS (a merge is refused, kept copies pass)"

@@ -2,8 +2,8 @@
 
 # Collect the key=value words. The first lib sets the time unit, so the cells come first.
 # With netlist= the script times that netlist and builds nothing.
-set settings [dict create top "" flist "" netlist "" sdc "" out "" threads 1 \
-    lib {} lef {} define {} report_in {}]
+set settings [dict create top "" flist "" netlist "" sdc "" out "" threads 1 stages "" effort medium \
+    lib {} lef {} define {} report_in {} keep {} dont_use {} tie_low "" tie_high ""]
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> key value]} {
     error "synth.tcl: expected key=value, got '$word'"
@@ -11,7 +11,7 @@ foreach word $argv {
   if {![dict exists $settings $key]} {
     error "synth.tcl: unknown key '$key'"
   }
-  if {$key in {lib lef define report_in}} {
+  if {$key in {lib lef define report_in keep dont_use}} {
     dict lappend settings $key $value
   } else {
     dict set settings $key $value
@@ -33,8 +33,10 @@ file mkdir $out
 # Read a file list: one source a line, -f for a nested list, +define+NAME for a define,
 # // and # start comments. The defines are added to the global list file_defines.
 set file_defines {}
+set file_lists {}
 proc read_file_list {path} {
-  global file_defines
+  global file_defines file_lists
+  lappend file_lists $path
   set sources {}
   set channel [open $path r]
   set text [read $channel]
@@ -68,14 +70,47 @@ foreach lef [dict get $settings lef] {
   read_lef $lef
 }
 set_thread_count [dict get $settings threads]
+if {[llength [dict get $settings dont_use]] > 0} {
+  set_dont_use [dict get $settings dont_use]
+}
 
 # Keep each register at the polarity the RTL gives it, for the equivalence check
 set_design_rules -same_polarity
+
+# Keep the named modules whole and build each once for all its instances, so that no
+# logic or register crosses their borders and two copies of one module stay alike.
+# Built in place instead, the two decoder copies came out with different flip-flops.
+if {$netlist eq "" && [llength [dict get $settings keep]] > 0} {
+  puts "synth: keeping [dict get $settings keep] whole, each built once"
+  set_keep_hierarchy -ports {*}[dict get $settings keep]
+}
+
+# Name the tie cells, each as cell:pin
+set tie_options {}
+foreach {key option} {tie_low -low tie_high -high} {
+  if {[dict get $settings $key] ne ""} {
+    lappend tie_options $option [split [dict get $settings $key] :]
+  }
+}
+if {[llength $tie_options] > 0} {
+  set_tie_cells {*}$tie_options
+}
 
 # Read the sources, or the netlist as it stands
 if {$netlist eq ""} {
   set sources [read_file_list [dict get $settings flist]]
   puts "synth: [llength $sources] sources from [dict get $settings flist]"
+
+  # List what synthesis reads, for the digest beside the netlist
+  set channel [open $out/sources.txt w]
+  foreach path $file_lists {
+    puts $channel "list $path"
+  }
+  foreach path $sources {
+    puts $channel "source $path"
+  }
+  close $channel
+
   set rtl_options [list -top $top]
   foreach define [concat $file_defines [dict get $settings define]] {
     lappend rtl_options -define $define
@@ -92,7 +127,11 @@ read_sdc [dict get $settings sdc]
 # Build, and estimate the layout
 if {$netlist eq ""} {
   puts "synth: building"
-  synthesize
+  set build_options [list -effort [dict get $settings effort]]
+  if {[dict get $settings stages] ne ""} {
+    lappend build_options -stages [dict get $settings stages]
+  }
+  synthesize {*}$build_options
   report_estimate -path_count 4 > $out/estimate.txt
   report_check_types > $out/limits.txt
 }
@@ -101,6 +140,30 @@ if {$netlist eq ""} {
 report_results > $out/results.txt
 report_cell_usage -flat > $out/cells.txt
 report_checks -path_count 5 > $out/paths.txt
+if {$netlist eq ""} {
+  report_cell_usage > $out/cells_by_module.txt
+  write_register_record -flat $out/registers.tsv
+}
+
+# Find the cells of an instance. After the build the borders of kept modules show as
+# / in the names, and in a netlist read back every level is joined by a dot.
+proc instance_pattern {instance} {
+  set levels [split $instance .]
+  set count [expr {[llength $levels] - 1}]
+  for {set mask 0} {$mask < (1 << $count)} {incr mask} {
+    set name [lindex $levels 0]
+    for {set level 1} {$level <= $count} {incr level} {
+      set separator [expr {($mask >> ($level - 1)) & 1 ? "/" : "."}]
+      append name $separator [lindex $levels $level]
+    }
+    foreach separator {. /} {
+      if {[llength [get_cells -quiet $name$separator*]] > 0} {
+        return $name$separator
+      }
+    }
+  }
+  error "synth.tcl: no cells in $instance"
+}
 
 # Report the worst paths into and out of each named instance
 set section_file $out/instances.txt
@@ -110,15 +173,16 @@ foreach instance [dict get $settings report_in] {
   set channel [open $section_file a]
   puts $channel "=== to $instance"
   close $channel
-  report_checks -to [get_pins $instance.*/D] >> $section_file
+  set prefix [instance_pattern $instance]
+  report_checks -to [get_pins $prefix*/D] >> $section_file
   set channel [open $section_file a]
   puts $channel "=== from $instance"
   close $channel
-  report_checks -from [get_cells $instance.*] >> $section_file
+  report_checks -from [get_cells $prefix*] >> $section_file
 }
 
-# Write the netlist
+# Write the netlist flat, with the path of each kept module in front of its names
 if {$netlist eq ""} {
-  write_netlist $out/netlist.v
+  write_netlist -flat -paths $out/netlist.v
   puts "synth: wrote $out/netlist.v"
 }
