@@ -528,7 +528,8 @@ front end are empty.
        the write-back. Each is zero in every other cycle
    * - ``sum_r`` (``igp_puf_ro``)
      - 32 x 21
-     - The sums S of an RO enroll, one per pair
+     - The sums S of an RO enroll, one per pair, rotated so that ``sum_r[0]`` always
+       holds the pair in the difference register
 
 Reads and writes
 ~~~~~~~~~~~~~~~~
@@ -571,6 +572,19 @@ enroll), the tie word is requested once the word is complete, and the finished w
 waits in ``out_word_r`` until the common part takes it. The measurement that would
 complete the next word does not start its reads while the build registers are still
 full, so a slow consumer stalls the front end and never loses a word.
+
+The 32 sums of an enroll form a shift register. Every measurement reads all 32 pairs
+in pair order, one difference per read, so the pair in the difference register is
+always the pair at the head, ``sum_r[0]``. Each difference is added to the head, and
+the register shifts by one with the new sum entering at ``sum_r[31]``. After the 32
+differences of a measurement the sums are back in pair order. The last measurement of
+a group passes the new sum to ``total_r`` for the class decision and shifts in zero,
+so the sums are zero again when the group ends. A clear or reset zeroes all of them
+and leaves the head at pair 0. The adder therefore reads one fixed register and
+writes one fixed register, with no pair select or write decode. ``a_sum_head``
+checks that the head belongs to the pair in the difference register, and
+``a_sum_aligned`` that the head is at pair 0 in the stop wait and in idle. If you
+change the read order or skip a pair, the sums of the other pairs move with it.
 
 Each count is checked against the window as it arrives, and ``window_fail_r`` stays
 set until the next start. The class 0 count is compared with ``RO_CTRL.class0_max``
