@@ -168,6 +168,8 @@ module igp_top
   logic feed_ready;
   logic [SYM_INDEX_W-1:0] cand_index;
   logic [GF_M-1:0] cand_symbol;
+  logic [SYM_INDEX_W-1:0] feed_index;
+  logic cand_read;
   logic enc_lane_valid;
   logic [LANE_W-1:0] enc_lane_a;
   logic [LANE_W-1:0] enc_lane_b;
@@ -178,23 +180,24 @@ module igp_top
   helper_op_e hlp_op;
   logic hlp_done;
   unit_status_e hlp_status;
-  logic hlp_tag_match;
+  code_e hlp_tag_code;
   logic hlp_busy;
   logic hlp_lane_valid;
   logic [LANE_W-1:0] hlp_lane;
   logic hlp_lane_last;
   logic recov_bus;
 
-  // RM decoder and GMD
+  // Decoder pair
   logic rm_busy;
-  logic sym_valid;
-  logic [GF_M-1:0] sym;
-  logic [MARGIN_W-1:0] margin;
+  logic rm_clk_req;
+  logic gmd_clk_req;
   logic gmd_start;
   logic gmd_done;
   logic gmd_fail;
   logic gmd_busy;
   logic [GMD_TRIALS-1:0] gmd_trial_pass;
+  logic lockstep_err;
+  logic lockstep_defer;
 
   // Keccak unit
   logic kc_start;
@@ -290,13 +293,15 @@ module igp_top
       .o_hlp_op           (hlp_op),
       .i_hlp_done         (hlp_done),
       .i_hlp_status       (hlp_status),
-      .i_hlp_tag_match    (hlp_tag_match),
+      .i_hlp_tag_code     (hlp_tag_code),
       .i_hlp_busy         (hlp_busy),
       .o_gmd_start        (gmd_start),
       .i_gmd_done         (gmd_done),
       .i_gmd_fail         (gmd_fail),
       .i_gmd_busy         (gmd_busy),
       .i_rm_busy          (rm_busy),
+      .i_lockstep_err     (lockstep_err),
+      .o_lockstep_defer   (lockstep_defer),
       .o_kc_start         (kc_start),
       .o_kc_mode          (kc_mode),
       .o_kc_client        (kc_client),
@@ -330,6 +335,8 @@ module igp_top
       .i_fsm_err       (fsm_err),
       .i_fsm_mismatch  (fsm_mismatch),
       .i_fault_posted  (fault_posted),
+      .i_lockstep_err  (lockstep_err),
+      .i_lockstep_defer(lockstep_defer),
       .i_zeroize_req   (zeroize_req),
       .i_wipe_busy     (wram_wipe_busy),
       .i_dispatch_idle (dispatch_idle),
@@ -495,9 +502,11 @@ module igp_top
       .o_feed_valid   (feed_valid),
       .o_feed_y       (feed_y),
       .o_feed_cls     (feed_cls),
+      .o_feed_index   (feed_index),
       .i_feed_ready   (feed_ready),
       .o_cand_index   (cand_index),
       .i_cand_symbol  (cand_symbol),
+      .o_cand_read    (cand_read),
       .o_lane_valid   (enc_lane_valid),
       .o_lane_a       (enc_lane_a),
       .o_lane_b       (enc_lane_b),
@@ -517,7 +526,7 @@ module igp_top
       .o_busy        (hlp_busy),
       .o_done        (hlp_done),
       .o_status      (hlp_status),
-      .o_tag_match   (hlp_tag_match),
+      .o_tag_code    (hlp_tag_code),
       .i_tag         (tag),
       .o_ram_req     (wram_req[WC_HELPER]),
       .o_ram_we      (wram_we[WC_HELPER]),
@@ -545,38 +554,32 @@ module igp_top
       .o_fsm_err     (fsm_err[FS_HELPER])
   );
 
-  // RM soft decoder
-  igp_rm_dec u_rm_dec (
-      .i_clk        (unit_clk[CG_RM]),
-      .i_rst_n      (i_rst_n),
-      .i_clear      (datapath_clear),
-      .o_busy       (rm_busy),
-      .i_feed_valid (feed_valid),
-      .i_feed_y     (feed_y),
-      .i_feed_cls   (feed_cls),
-      .o_feed_ready (feed_ready),
-      .o_sym_valid  (sym_valid),
-      .o_sym        (sym),
-      .o_margin     (margin),
-      .o_fsm_err    (fsm_err[FS_RM])
-  );
-
-  // GMD sequencer with the RS decoder
-  igp_gmd u_gmd (
-      .i_clk         (unit_clk[CG_GMD]),
+  // RM decoder and GMD sequencer, each in two copies in delayed lockstep
+  igp_dec_pair u_pair (
+      .i_rm_clk      (unit_clk[CG_RM]),
+      .i_gmd_clk     (unit_clk[CG_GMD]),
+      .i_flag_clk    (i_clk),
       .i_rst_n       (i_rst_n),
       .i_clear       (datapath_clear),
-      .i_start       (gmd_start),
-      .o_busy        (gmd_busy),
-      .i_sym_valid   (sym_valid),
-      .i_sym         (sym),
-      .i_margin      (margin),
-      .o_done        (gmd_done),
-      .o_fail        (gmd_fail),
-      .o_trial_pass  (gmd_trial_pass),
+      .i_feed_valid  (feed_valid),
+      .i_feed_y      (feed_y),
+      .i_feed_cls    (feed_cls),
+      .i_feed_index  (feed_index),
+      .o_feed_ready  (feed_ready),
+      .i_gmd_start   (gmd_start),
       .i_cand_index  (cand_index),
+      .i_cand_read   (cand_read),
       .o_cand_symbol (cand_symbol),
-      .o_fsm_err     (fsm_err[FS_GMD])
+      .o_rm_busy     (rm_busy),
+      .o_gmd_busy    (gmd_busy),
+      .o_gmd_done    (gmd_done),
+      .o_gmd_fail    (gmd_fail),
+      .o_trial_pass  (gmd_trial_pass),
+      .o_rm_clk_req  (rm_clk_req),
+      .o_gmd_clk_req (gmd_clk_req),
+      .o_lockstep_err(lockstep_err),
+      .o_rm_fsm_err  (fsm_err[FS_RM]),
+      .o_gmd_fsm_err (fsm_err[FS_GMD])
   );
 
   // Keccak lane source
@@ -699,11 +702,11 @@ module igp_top
     unit_busy[CG_HELPER] = hlp_busy;
     unit_wake[CG_HELPER] = hlp_start | unit_clear;
 
-    unit_busy[CG_RM] = rm_busy;
+    unit_busy[CG_RM] = rm_clk_req;
     unit_wake[CG_RM] = feed_valid | datapath_clear;
 
-    unit_busy[CG_GMD] = gmd_busy;
-    unit_wake[CG_GMD] = gmd_start | sym_valid | datapath_clear;
+    unit_busy[CG_GMD] = gmd_clk_req;
+    unit_wake[CG_GMD] = gmd_start | cand_read | datapath_clear;
 
     unit_busy[CG_KECCAK] = kc_busy;
     unit_wake[CG_KECCAK] = kc_start | unit_clear;
@@ -790,6 +793,27 @@ module igp_top
   a_store_after_wipe :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_hwrite && (o_htrans != 2'b00) |-> !wram_range_busy);
+
+  // Both copies see every use of a copy A output, so each decoder clock runs in the cycle
+  // of the use and for the pair's delay after it
+  logic feed_take;
+
+  assign feed_take = feed_valid && feed_ready;
+
+  a_rm_clock_at_feed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && feed_take |-> cg_en[CG_RM] ##1 cg_en[CG_RM] [* PAIR_DELAY]);
+  a_gmd_clock_at_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && gmd_done |-> cg_en[CG_GMD] ##1 cg_en[CG_GMD] [* PAIR_DELAY]);
+  a_gmd_clock_at_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && cand_read |-> cg_en[CG_GMD] ##1 cg_en[CG_GMD] [* PAIR_DELAY]);
+
+  // The response clear never cuts off copy B before it repeats a candidate read
+  a_clear_after_reads :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && cand_read |-> ##1 !secret_clear [* PAIR_DELAY]);
 `endif
 
 endmodule
