@@ -15,6 +15,7 @@ from igp_model.health import health  # noqa: E402
 
 import gen_age  # noqa: E402
 import gen_age_abort  # noqa: E402
+import gen_reset_mid  # noqa: E402
 import gen_ro  # noqa: E402
 import gen_ro_cover  # noqa: E402
 import gen_ro_top  # noqa: E402
@@ -699,6 +700,7 @@ CASES.update(gen_ro.CASES)
 CASES.update(gen_status_fault.CASES)
 CASES.update(gen_ro_top.CASES)
 CASES.update(gen_ro_cover.CASES)
+CASES.update(gen_reset_mid.CASES)
 ENTROPY_WORDS.update(gen_ro_top.ENTROPY_WORDS)
 
 

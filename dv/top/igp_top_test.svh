@@ -79,6 +79,8 @@ class igp_top_test;
       "ro_health": test_ro_health();
       "ro_abort": test_ro_abort();
       "ro_cover": test_ro_cover();
+      "reset_mid": test_reset_mid();
+      "ro_reset_mid": test_ro_reset_mid();
       default: $fatal(1, "unknown test %s", name);
     endcase
     $display("sideload: %0d acknowledges checked, %0d of them lone, longest wait %0d others",
@@ -1738,4 +1740,7 @@ class igp_top_test;
 
   // RO abort points and readout failures
   `include "igp_ro_cover_test.svh"
+
+  // One-cycle resets in mid-readout
+  `include "igp_reset_mid_test.svh"
 endclass

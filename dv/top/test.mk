@@ -50,6 +50,11 @@ $(eval $(call top_test,ro_abort,2500000))
 # followed by one that passes, in about 2,076,000 cycles
 $(eval $(call top_test,ro_cover,3500000))
 
+# One-cycle resets in the reads, writes and dwell of SRAM readouts (about 44,000
+# cycles) and in a gate and the count reads of RO reconstructs (about 803,000)
+$(eval $(call top_test,reset_mid,400000))
+$(eval $(call top_test,ro_reset_mid,1500000))
+
 # RO agreement: one device at each noise level in CI, the other 28 with make ro-agree
 $(eval $(call top_test,ro_agree,15000000))
 top_ro_agree_rest_TOP    := tb_igp_top
