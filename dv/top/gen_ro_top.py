@@ -15,17 +15,28 @@ AGREE_GATE = ro.GATE_MIN
 # enroll at the reset limit of 563 would fail. The limit is raised to 20%.
 STRESSED_CLASS0_MAX = 1126
 
-# Agreement devices: noise sigma in MHz, then the seed and the number of
-# reconstructs of every device. CI runs the first device of each noise level and
-# make ro-agree the rest, 500 responses at the stressed noise and 100 at the
-# nominal noise in all.
-STRESSED = ("stressed", ro.STRESSED_SIGMA_NOISE_MHZ)
-NOMINAL = ("nominal", ro.SIGMA_NOISE_MHZ)
+# Reconstruct noise of the noisy devices, enrolled at the nominal noise with the
+# reset thresholds. sweep_ro_noise.py over eight devices of 25 reconstructs gave 12%
+# failed decodes at lambda 1.65, 22% at 1.70 and 38% at 1.75, with first passes at
+# trials 1 to 3 at each, so 1.70 is used.
+NOISY_LAMBDA = 1.70
+NOISY_SIGMA_NOISE_MHZ = NOISY_LAMBDA * ro.SIGMA_PV_MHZ
+
+# Agreement devices: a noise level (name, enroll noise sigma in MHz, reconstruct
+# noise sigma in MHz), then the seed and the number of reconstructs of every device.
+# CI runs the first devices of each level and make ro-agree the rest, 500 responses
+# at the stressed noise, 100 at the nominal noise and 100 noisy ones in all.
+NOMINAL = ("nominal", ro.SIGMA_NOISE_MHZ, ro.SIGMA_NOISE_MHZ)
+STRESSED = ("stressed", ro.STRESSED_SIGMA_NOISE_MHZ, ro.STRESSED_SIGMA_NOISE_MHZ)
+NOISY = ("noisy", ro.SIGMA_NOISE_MHZ, NOISY_SIGMA_NOISE_MHZ)
+LEVELS = ("nominal", "stressed", "noisy")
 AGREE_CI = (
     (STRESSED, ((301, 10),)),
     (NOMINAL, ((401, 10),)),
+    (NOISY, ((501, 8),)),
 )
 AGREE_REST = (
+    (NOISY, tuple((seed, 20) for seed in range(502, 506)) + ((506, 12),)),
     (STRESSED, tuple((seed, 20) for seed in range(302, 326)) + ((326, 10),)),
     (NOMINAL, tuple((seed, 20) for seed in range(402, 406)) + ((406, 10),)),
 )
@@ -101,20 +112,27 @@ def agree(case, groups):
     words = []
     device = 0
     responses = 0
-    for (label, sigma_mhz), seeds in groups:
+    tallies = {}
+    for (label, enroll_mhz, reconstruct_mhz), seeds in groups:
         class0_max = STRESSED_CLASS0_MAX if label == "stressed" else ro.DEFAULTS["class0_max"]
-        config = ro_config(sigma_mhz, class0_max)
+        config = ro_config(enroll_mhz, class0_max)
         tally = dict.fromkeys(AGREE_OUTCOMES, 0)
         statuses = {}
         for seed, count in seeds:
             name = f"d{device}"
             case.vault.ro_config = dict(config)
-            gen_ro.ro_device(case, device, seed, sigma_mhz=sigma_mhz)
+            gen_ro.ro_device(case, device, seed, sigma_mhz=enroll_mhz)
             gen_ro.ro_registers(case, name)
-            case.set(f"{name}.stressed", label == "stressed")
+            case.set(f"{name}.level", LEVELS.index(label))
             enrolled = gen_ro.ro_enroll(case, f"{name}.enroll")
             assert enrolled["status"] == "OK", (name, enrolled["status"])
             case.set(f"{name}.responses", count)
+
+            # Reconstruct at the level's own noise
+            f_fix, _ = case.ro_devices[device]
+            sigma = ro.sigma_fixed(reconstruct_mhz)
+            case.ro_devices[device] = (f_fix, sigma)
+            case.set(f"{name}.sigma", sigma)
             for index in range(count):
                 run = f"{name}.r{index}"
                 result = gen_ro.ro_reconstruct(case, run)
@@ -131,11 +149,21 @@ def agree(case, groups):
             responses += count
         print(f"gen: ro_agree {label}: {len(seeds)} devices, {sum(tally.values())} "
               f"responses, statuses {statuses}, outcomes {tally}")
+        tallies[label] = tally
     case.set("devices", device)
     case.set("responses", responses)
     with open(os.path.join(case.out, "rowords.hex"), "w") as handle:
         handle.writelines(f"{w:08x}\n" for w in words)
     print(f"gen: {len(words)} reconstruct words for the bit check")
+    return tallies
+
+
+def case_ro_agree(case, args):
+    noisy = agree(case, AGREE_CI)["noisy"]
+
+    # The noisy device must fail a decode and pass one at a later trial
+    later = noisy["trial1"] + noisy["trial2"] + noisy["trial3"]
+    assert noisy["failed"] > 0 and later > 0, noisy
 
 
 def case_ro_agree(case, args):

@@ -97,6 +97,13 @@
     if (fault.secret_watch === 1'b1) fault.secret_rows_set = secret_rows_set();
   end
 
+  // Note the first passing trial of copy A of the GMD sequencer
+  always @(negedge clk) begin
+    if (u_dut.u_gmd.state_q[u_dut.u_gmd.ST_RUN] === 1'b1 && u_dut.u_gmd.dec_done === 1'b1 &&
+        u_dut.u_gmd.dec_pass === 1'b1 && u_dut.u_gmd.pass_r === '0)
+      fault.first_trial = int'(u_dut.u_gmd.trial_r);
+  end
+
   // Force one state register for one cycle, falling edge to falling edge. The
   // dispatcher checks its own two copies every cycle, so that assertion is held
   // off for a few cycles around a forced dispatcher fault. Verilator ignores the

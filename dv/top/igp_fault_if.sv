@@ -35,6 +35,9 @@ interface igp_fault_if (
   // Set while the fatal alert is expected
   logic        fatal_allowed;
 
+  // First passing GMD trial of the last decode, -1 until the test's next decode passes
+  int          first_trial;
+
   initial begin
     action = 0;
     requests = 0;
@@ -52,5 +55,6 @@ interface igp_fault_if (
     keccak_lane = 1'b0;
     raw_word = '0;
     fatal_allowed = 1'b0;
+    first_trial = -1;
   end
 endinterface

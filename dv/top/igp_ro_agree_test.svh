@@ -6,6 +6,12 @@
   localparam int unsigned AGREE_HEALTH = GMD_TRIALS + 1;
   localparam int unsigned AGREE_OUTCOMES = GMD_TRIALS + 2;
   localparam int unsigned AGREE_SHOWN = 8;
+  localparam int unsigned AGREE_LEVELS = 3;
+  localparam string AGREE_LEVEL_NAME[AGREE_LEVELS] = '{
+      "lambda 0.0378",
+      "lambda 0.8273",
+      "lambda 0.0378 enrolled, 1.70 reconstructed"
+  };
 
   // Words of the raw capture register, collected while raw_collect is set
   bit raw_collect = 1'b0;
@@ -60,8 +66,10 @@
     int unsigned responses = exp.get_int("responses");
     logic [31:0] expected_words[$];
     int unsigned lengths[$];
-    int unsigned outcomes[2][AGREE_OUTCOMES];
-    int unsigned counted[2];
+    int unsigned outcomes[AGREE_LEVELS][AGREE_OUTCOMES];
+    int unsigned device_outcomes[AGREE_OUTCOMES];
+    int unsigned counted[AGREE_LEVELS];
+    int unsigned trials_checked = 0;
     int unsigned words_checked = 0;
     int unsigned words_wrong = 0;
     int unsigned start_cycle;
@@ -82,11 +90,13 @@
 
     for (int unsigned d = 0; d < devices; d++) begin
       string name = $sformatf("d%0d", d);
-      int unsigned stressed = exp.get_int({name, ".stressed"});
+      int unsigned level = exp.get_int({name, ".level"});
       start_cycle = ctl.cycle;
       use_ro_device(d);
       write_ro_registers(name);
       ro_command({name, ".enroll"}, OP_ENROLL);
+      env.ro.sigma = 48'(exp.get({name, ".sigma"}));
+      foreach (device_outcomes[o]) device_outcomes[o] = 0;
 
       for (int unsigned r = 0; r < exp.get_int({name, ".responses"}); r++) begin
         string run = $sformatf("%s.r%0d", name, r);
@@ -96,12 +106,18 @@
         int unsigned outcome;
         raw_words.delete();
         raw_collect = 1'b1;
+        fault.first_trial = -1;
         ro_command(run, OP_RECONSTRUCT);
         raw_collect = 1'b0;
         check_raw_words(run, expected_words, exp.get_int({run, ".words_at"}), wrong);
         words_checked += RO_GROUPS;
         words_wrong += wrong;
-        if (exp.has({run, ".trial"})) lengths.push_back(window_length(run, first));
+        if (exp.has({run, ".trial"})) begin
+          lengths.push_back(window_length(run, first));
+          igp_check::equal({run, ": first passing GMD trial"}, fault.first_trial,
+                           exp.get_int({run, ".trial"}));
+          trials_checked++;
+        end
         do_derive({run, ".derive"});
         do_sideload({run, ".sideload"});
 
@@ -109,22 +125,26 @@
         if (status == ST_OK) outcome = exp.get_int({run, ".trial"});
         else if (status == ST_ERR_HEALTH) outcome = AGREE_HEALTH;
         else outcome = AGREE_FAILED;
-        outcomes[stressed][outcome]++;
-        counted[stressed]++;
+        outcomes[level][outcome]++;
+        device_outcomes[outcome]++;
+        counted[level]++;
       end
       $display("[%0d] ro_agree: device %0d of %0d (%s) done in %0d cycles, %0d windows so far",
-               ctl.cycle, d + 1, devices, stressed ? "stressed" : "nominal",
-               ctl.cycle - start_cycle, lengths.size());
+               ctl.cycle, d + 1, devices, AGREE_LEVEL_NAME[level], ctl.cycle - start_cycle,
+               lengths.size());
+      $display("ro_agree: device %0d: passed at trial 0 to 3: %0d %0d %0d %0d, tag failed: %0d, health failed: %0d",
+               d, device_outcomes[0], device_outcomes[1], device_outcomes[2], device_outcomes[3],
+               device_outcomes[AGREE_FAILED], device_outcomes[AGREE_HEALTH]);
     end
 
     // Counts of the run
-    $display("ro_agree: %0d devices enrolled, %0d responses, %0d words compared, %0d differ",
-             devices, counted[0] + counted[1], words_checked, words_wrong);
-    igp_check::equal("ro_agree: responses run", counted[0] + counted[1], responses);
-    for (int unsigned s = 0; s < 2; s++)
+    $display("ro_agree: %0d devices enrolled, %0d responses, %0d words compared, %0d differ, %0d first passing trials compared",
+             devices, counted[0] + counted[1] + counted[2], words_checked, words_wrong,
+             trials_checked);
+    igp_check::equal("ro_agree: responses run", counted[0] + counted[1] + counted[2], responses);
+    for (int unsigned s = 0; s < AGREE_LEVELS; s++)
       $display("ro_agree: %s: %0d responses, passed at trial 0 to 3: %0d %0d %0d %0d, tag failed: %0d, health failed: %0d",
-               s ? "lambda 0.8273" : "lambda 0.0378", counted[s], outcomes[s][0], outcomes[s][1],
-               outcomes[s][2], outcomes[s][3], outcomes[s][AGREE_FAILED],
-               outcomes[s][AGREE_HEALTH]);
+               AGREE_LEVEL_NAME[s], counted[s], outcomes[s][0], outcomes[s][1], outcomes[s][2],
+               outcomes[s][3], outcomes[s][AGREE_FAILED], outcomes[s][AGREE_HEALTH]);
     check_windows("ro_agree", lengths);
   endtask

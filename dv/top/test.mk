@@ -55,8 +55,9 @@ $(eval $(call top_test,ro_cover,3500000))
 $(eval $(call top_test,reset_mid,400000))
 $(eval $(call top_test,ro_reset_mid,1500000))
 
-# RO agreement: one device at each noise level in CI, the other 28 with make ro-agree
-$(eval $(call top_test,ro_agree,15000000))
+# RO agreement: one device at each noise level in CI (about 14,400,000 cycles), the
+# other 35 with make ro-agree
+$(eval $(call top_test,ro_agree,20000000))
 top_ro_agree_rest_TOP    := tb_igp_top
 top_ro_agree_rest_FLIST  := $(TOP_FLIST)
 top_ro_agree_rest_GEN    := $(PYTHON) dv/top/gen_case.py --test ro_agree_rest --seed 1 --out $(BUILD)/top_ro_agree_rest
