@@ -147,4 +147,13 @@
                AGREE_LEVEL_NAME[s], counted[s], outcomes[s][0], outcomes[s][1], outcomes[s][2],
                outcomes[s][3], outcomes[s][AGREE_FAILED], outcomes[s][AGREE_HEALTH]);
     check_windows("ro_agree", lengths);
+
+    // The noisy level must fail a tag and pass after trial 0
+    if (counted[AGREE_LEVELS-1] > 0) begin
+      igp_check::require("ro_agree: noisy responses failing their tag",
+                         outcomes[AGREE_LEVELS-1][AGREE_FAILED] > 0);
+      igp_check::require("ro_agree: noisy responses passing after trial 0",
+                         outcomes[AGREE_LEVELS-1][1] + outcomes[AGREE_LEVELS-1][2] +
+                         outcomes[AGREE_LEVELS-1][3] > 0);
+    end
   endtask
