@@ -55,6 +55,13 @@
     mid_loud += loud;
   endtask
 
+  // The reconstruct pushed after reset waits alone in the queue for the wipe
+  task automatic check_queued(string what);
+    logic [31:0] data;
+    apb.read(REG_STATUS, data);
+    igp_check::equal({what, ": STATUS after the push"}, data, STATUS_RESET | (32'h1 << 1));
+  endtask
+
   // Wait for the cycle of a readout in which the reset edge must fall
   task automatic wait_puf_phase(string what, int unsigned powerup, mid_phase_e phase,
                                 int unsigned word);
@@ -128,6 +135,7 @@
     entropy_before = env.ent.delivered;
     retained = env.puf.retained_powerups;
     push_check({after, ": push after the PWR_OFF write"}, OP_RECONSTRUCT, 3'd0, 4'd0, 4'd0, 1'b0);
+    check_queued(after);
     $display("[%0d] %s: one-cycle reset in cycle %0d, PWR_OFF %0d written and reconstruct pushed",
              ctl.cycle, run, ctl.reset_cycle, MID_OFF);
     igp_check::equal({run, ": reset edges"}, puf_reset_end_cycle - ctl.reset_cycle, 1);
@@ -232,6 +240,7 @@
     rises = ro_rises;
     entropy_index = ro_entropy_cycle.size();
     ro_start(after, OP_RECONSTRUCT);
+    check_queued(after);
     $display("[%0d] %s: one-cycle reset in cycle %0d, RO_CTRL %08h and PWR_OFF %0d written, reconstruct pushed",
              ctl.cycle, run, ctl.reset_cycle, ctrl, RO_LONG_OFF);
     igp_check::equal({run, ": reset edges"}, ro_reset_end_cycle - ro_reset_start_cycle, 1);
