@@ -117,6 +117,14 @@
     if (fault.secret_watch === 1'b1) fault.secret_rows_set = secret_rows_set();
   end
 
+  // Note the first passing trial of copy A of the GMD sequencer
+  always @(negedge clk) begin
+    if (u_dut.u_pair.u_gmd_a.state_q[u_dut.u_pair.u_gmd_a.ST_RUN] === 1'b1 &&
+        u_dut.u_pair.u_gmd_a.dec_done === 1'b1 && u_dut.u_pair.u_gmd_a.dec_pass === 1'b1 &&
+        u_dut.u_pair.u_gmd_a.pass_r === '0)
+      fault.first_trial = int'(u_dut.u_pair.u_gmd_a.trial_r);
+  end
+
   // Force one state register for one cycle, falling edge to falling edge. The
   // dispatcher checks its own two copies every cycle, so that assertion is held
   // off for a few cycles around a forced dispatcher fault. Verilator ignores the

@@ -61,6 +61,8 @@ interface igp_fault_if (
   logic        cand_read;
   logic        datapath_clear;
   logic [1:0]  flag_state;
+  // First passing GMD trial of the last decode, -1 until the test's next decode passes
+  int          first_trial;
 
   initial begin
     action = 0;
@@ -99,5 +101,6 @@ interface igp_fault_if (
     cand_read = 1'b0;
     datapath_clear = 1'b0;
     flag_state = '0;
+    first_trial = -1;
   end
 endinterface

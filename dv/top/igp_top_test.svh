@@ -84,6 +84,8 @@ class igp_top_test;
       "window_code": test_window_code();
       "window_done": test_window_done();
       "status_flip": test_status_flip();
+      "reset_mid": test_reset_mid();
+      "ro_reset_mid": test_ro_reset_mid();
       default: $fatal(1, "unknown test %s", name);
     endcase
     $display("sideload: %0d acknowledges checked, %0d of them lone, longest wait %0d others",
@@ -1746,4 +1748,6 @@ class igp_top_test;
 
   // Decoder pair, window check and unit status flips
   `include "igp_pair_test.svh"
+  // One-cycle resets in mid-readout
+  `include "igp_reset_mid_test.svh"
 endclass
