@@ -8,7 +8,8 @@ repository that covers it. Rows DR-8 to DR-12 come from the second review, and
 rows from DR-13 on from a review of the landed RTL. Rows AA-1 to AA-4 come from the
 review of the anti-aging plan before its design work, and R-5 from a review of the
 landed dispatcher. Rows RO-1 to RO-4 and R-6 come from the review of the
-ring-oscillator plan before its design work. A
+ring-oscillator plan before its design work, and rows DD-1 to DD-5 from the review
+of the duplicated decoder plan before its design work. A
 covering run marked *planned* does not exist yet, and the known-issues list carries
 it.
 
@@ -300,3 +301,76 @@ it.
      - A posted ``ERR_FAULT`` sets the fatal cause ``fault``, which zeroizes the
        vault and refuses commands until reset.
      - Same as RO-4.
+   * - DD-1
+     - The re-encode reads the 44 candidate symbols in window stage 2, after the
+       GMD sequencer's done, when its busy flag is low. With the decoder gates open
+       only two cycles past copy A's busy, copy B and the comparator would get no
+       clock edge for those reads, so a flip of copy A's decoded word after done
+       would give ``ERR_TAG`` with no lockstep error, repeatable at will. A fault
+       campaign that ended each run at done would miss it too.
+     - high
+     - Each candidate read is a wake term of the GMD gate, and the pair holds its
+       clock request for two cycles after the last read. An assertion in
+       ``igp_top`` checks that both decoder clocks run whenever a copy A output is
+       used and for two cycles after. Campaign runs include the 44 reads, with flips
+       after done.
+     - ``top_pair_fault`` flips copy A's decoded word after candidate read 10 and
+       expects ``ERR_FAULT`` with the ``lockstep`` cause. The clocking assertions in
+       ``igp_top`` run in every top-level test. The ``pair`` campaign flips bits in
+       the candidate reads after done, and ``make pair-campaign`` does so for every
+       bit of the decoded word.
+   * - DD-2
+     - Copy A's input registers and copy B's first delay stage take the same feed
+       nets at the same clock edge. A glitch that makes that edge miss a new feed
+       row leaves both copies on the stale row two cycles apart, every compared
+       output agrees, and the result is an ordinary ``OK`` or ``ERR_TAG`` that can
+       be repeated.
+     - medium
+     - Each feed transfer carries its symbol index from the encoder, and each copy
+       checks it against its own count of accepted transfers. A difference sets
+       the lockstep error.
+     - ``top_pair_fault`` sets the encoder's symbol counter back after transfer 12
+       and forward after transfer 25, and each reconstruct posts ``ERR_FAULT`` with
+       the ``lockstep`` cause. ``top_pair_idle`` flips copy A's transfer count while
+       idle and the next reconstruct is caught.
+   * - DD-3
+     - A campaign of 2,000 uniform single-bit draws over the pair's flip-flop bits
+       leaves most bits unflipped, and random cycles rarely land while a value is in
+       use, so "no silent run" could pass with DD-1 in place. A check of the bit
+       count only shows that the target list is complete.
+     - medium
+     - The campaign in CI flips every register at least once. A separate target
+       flips every bit at least once, at a cycle at which its register's value is
+       still used in the fault-free run, in at least 20,000 runs. Both fail if a
+       register or bit has no run.
+     - The ``pair`` test in CI (2,000 runs, every register) and ``make
+       pair-campaign`` (at least 20,000 runs, every bit in a cycle in which its
+       value is still used). Both check the target list against the pair's
+       flip-flop bit count and fail on a register or bit without a run.
+   * - DD-4
+     - With the decoder duplicated, the weakest point is the final decision. One
+       upset of a single tag-match flop before stage 4, on a record that fails its
+       tag, would promote a root key built from a wrong response and post ``OK``.
+       The one-bit window fault record could be erased the same way.
+     - high
+     - The tag match, the window fault record and the schedule check are each two
+       complementary bits in the flop wrapper. The match comes from two separate
+       224-bit compares. The root is promoted only when every code holds its good
+       value, and any other value posts ``ERR_FAULT``.
+     - ``top_window_code`` forces each code to ``2'b00`` and ``2'b11`` on a record
+       that fails its tag and on a good one, and all twelve post ``ERR_FAULT``.
+       ``top_status_flip`` flips every bit of both unit status registers at their
+       handoff.
+   * - DD-5
+     - In idle the decoder clocks are stopped. With the comparator and the flag
+       behind that gate, a flip while idle could not be found at once without a
+       clock running in idle, which the idle power target forbids.
+     - low
+     - The compare is between registers and needs no clock, and the lockstep flag
+       sits on the ungated clock. A flip of an internal register of a frozen copy is
+       found at the next decode or overwritten first, as the specification states.
+     - ``top_pair_idle`` flips copy B's output registers, the compare registers and
+       each bit of the lockstep flag while idle (fatal by the third cycle), copy B's
+       received word (overwritten by the next reconstruct, which passes) and copy
+       A's transfer count (caught in the next window). ``make py-idle_power``
+       counts the toggles with both copies idle.
