@@ -162,6 +162,9 @@ module igp_alert_pwr
   assign o_cg_en          = i_unit_busy | i_unit_wake | {NUM_CG{zeroize_r}} | {NUM_CG{!i_rst_n}};
 
 `ifndef SYNTHESIS
+  // Antecedents that span an edge also check the reset, because a reset held low for one
+  // edge only has risen again before the assertions run at that edge
+
   // The start pulse marks the first cycle of the flag
   a_start_on_rise :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -181,16 +184,17 @@ module igp_alert_pwr
 
   // Fatal alert and causes are sticky
   a_fatal_sticky :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alert_fatal |=> o_alert_fatal);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && o_alert_fatal |=> o_alert_fatal);
   for (genvar cause = 0; cause < NUM_FATAL; cause++) begin : g_fatal_sticky
     a_fatal_cause_sticky :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_fatal_cause[cause] |=> o_fatal_cause[cause]);
+        i_rst_n && o_fatal_cause[cause] |=> o_fatal_cause[cause]);
   end
   // A posted fault sets its cause at the next edge
   a_fault_cause :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_fault_posted |=> o_fatal_cause[FATAL_FAULT]);
+      i_rst_n && i_fault_posted |=> o_fatal_cause[FATAL_FAULT]);
 
   // A lockstep error sets its cause at the next edge unless the window defers it
   a_lockstep_cause :

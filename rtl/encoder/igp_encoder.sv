@@ -418,6 +418,9 @@ module igp_encoder
   assign o_fsm_err = (fsm_r == '0) || ((fsm_r & (fsm_r - 1'b1)) != '0);
 
 `ifndef SYNTHESIS
+  // Antecedents that span an edge also check the reset, because a reset held low for one
+  // edge only has risen again before the assertions run at that edge
+
   // A clear leaves no codeword, masked word, decoded symbol or lane behind
   a_clear_zeroes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -426,14 +429,14 @@ module igp_encoder
   // Feed and lane handshakes hold while stalled
   a_feed_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      o_feed_valid && !i_feed_ready && !i_clear |=> o_feed_valid && $stable(
+      i_rst_n && o_feed_valid && !i_feed_ready && !i_clear |=> o_feed_valid && $stable(
       o_feed_y
   ) && $stable(
       o_feed_cls
   ));
   a_lane_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      o_lane_valid && !i_lane_ready && !i_clear |=> o_lane_valid && $stable(
+      i_rst_n && o_lane_valid && !i_lane_ready && !i_clear |=> o_lane_valid && $stable(
       o_lane_a
   ) && $stable(
       o_lane_b
@@ -454,7 +457,7 @@ module igp_encoder
   // Work RAM requests are reads, held until granted
   a_ram_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      o_ram_req && !i_ram_gnt && !i_clear |=> o_ram_req && $stable(
+      i_rst_n && o_ram_req && !i_ram_gnt && !i_clear |=> o_ram_req && $stable(
       o_ram_addr
   ));
   a_ram_read_only :

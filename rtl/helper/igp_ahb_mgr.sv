@@ -281,10 +281,13 @@ module igp_ahb_mgr
   assign o_fsm_err = (fsm_r == '0) || ((fsm_r & (fsm_r - 1'b1)) != '0);
 
 `ifndef SYNTHESIS
+  // Antecedents that span an edge also check the reset, because a reset held low for one
+  // edge only has risen again before the assertions run at that edge
+
   // Address and control hold while HREADY is low, except for the cancel after ERROR
   a_addr_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_htrans != HTRANS_IDLE) && !i_hready && !i_hresp |=>
+      i_rst_n && (o_htrans != HTRANS_IDLE) && !i_hready && !i_hresp |=>
       $stable(
       o_htrans
   ) && $stable(
@@ -302,7 +305,8 @@ module igp_ahb_mgr
 
   // Write data holds through wait states
   a_wdata_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) data_phase_r && !i_hready |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && data_phase_r && !i_hready |=> $stable(
       o_hwdata
   ));
 
@@ -325,7 +329,8 @@ module igp_ahb_mgr
 
   // IDLE follows the first cycle of an ERROR response
   a_idle_after_error :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) error_first |=> (o_htrans == HTRANS_IDLE));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && error_first |=> (o_htrans == HTRANS_IDLE));
 
   a_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_fsm_err);
@@ -345,7 +350,8 @@ module igp_ahb_mgr
 
   // Beats accepted during a clear carry zero write data
   a_drain_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) addr_accept && draining |=> (o_hwdata == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && addr_accept && draining |=> (o_hwdata == '0));
 
   // Write data only in the data phase of a write
   a_wdata_in_write :

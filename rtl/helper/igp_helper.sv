@@ -514,10 +514,13 @@ module igp_helper
   assign o_fsm_err = (fsm_r == '0) || ((fsm_r & (fsm_r - 1'b1)) != '0) || mgr_fsm_err;
 
 `ifndef SYNTHESIS
+  // Antecedents that span an edge also check the reset, because a reset held low for one
+  // edge only has risen again before the assertions run at that edge
+
   // Work RAM requests hold until granted
   a_ram_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      o_ram_req && !i_ram_gnt && !i_clear |=> o_ram_req && $stable(
+      i_rst_n && o_ram_req && !i_ram_gnt && !i_clear |=> o_ram_req && $stable(
       o_ram_addr
   ) && $stable(
       o_ram_we
@@ -548,7 +551,7 @@ module igp_helper
   // Digest lanes hold while the Keccak unit is busy
   a_lane_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      o_lane_valid && !i_lane_ready && !i_clear |=> o_lane_valid && $stable(
+      i_rst_n && o_lane_valid && !i_lane_ready && !i_clear |=> o_lane_valid && $stable(
       o_lane
   ) && $stable(
       o_lane_last
@@ -557,7 +560,7 @@ module igp_helper
   // The source holds through an operation, so the header written and the one checked agree
   a_source_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !fsm_r[H_IDLE] && !fsm_r[H_DONE] |=> $stable(
+      i_rst_n && !fsm_r[H_IDLE] && !fsm_r[H_DONE] |=> $stable(
       i_cfg.ro_source
   ));
 

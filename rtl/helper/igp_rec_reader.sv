@@ -176,11 +176,14 @@ module igp_rec_reader
   assign o_busy = hold_r || inflight_r || rewind_r;
 
 `ifndef SYNTHESIS
+  // Antecedents that span an edge also check the reset, because a reset held low for one
+  // edge only has risen again before the assertions run at that edge
+
   // Requests hold until granted, the buffer never overflows or underflows. A clear
   // drops the request in the next cycle, so a clear cycle starts no hold check.
   a_req_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      o_ram_req && !i_ram_gnt && !i_clear |=> o_ram_req && $stable(
+      i_rst_n && o_ram_req && !i_ram_gnt && !i_clear |=> o_ram_req && $stable(
       o_ram_addr
   ));
   a_no_overflow :

@@ -401,6 +401,9 @@ module igp_dispatch
   );
 
 `ifndef SYNTHESIS
+  // Antecedents that span an edge also check the reset, because a reset held low for one
+  // edge only has risen again before the assertions run at that edge
+
   // One-hot state in both copies
   a_state_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) is_onehot(state_r) && !o_fsm_mismatch);
@@ -447,7 +450,7 @@ module igp_dispatch
       state_r[S_R_CHECK] && !i_zeroize_start && !state_nxt[S_R_CHECK] |-> state_nxt[S_POST]);
   a_window_post :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_lockstep_defer && !i_zeroize_start && state_nxt[S_POST] |=>
+      i_rst_n && o_lockstep_defer && !i_zeroize_start && state_nxt[S_POST] |=>
       i_zeroize_active || (o_root_clear != o_root_promote));
 
   // The response clear and its ranged wipe follow the KDF client's done

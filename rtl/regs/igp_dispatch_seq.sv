@@ -591,6 +591,9 @@ module igp_dispatch_seq
   assign o_lockstep_defer  = in_window;
 
 `ifndef SYNTHESIS
+  // Antecedents that span an edge also check the reset, because a reset held low for one
+  // edge only has risen again before the assertions run at that edge
+
   // Context requests and steps never meet in one cycle
   a_request_outside_steps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

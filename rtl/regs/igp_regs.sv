@@ -305,6 +305,9 @@ module igp_regs
   assign o_busy = active || !cmd_empty || i_zeroize_active || zeroize_settling;
 
 `ifndef SYNTHESIS
+  // Antecedents that span an edge also check the reset, because a reset held low for one
+  // edge only has risen again before the assertions run at that edge
+
   // Nothing waits for a clock edge while the clock may be stopped
   a_quiet_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -313,7 +316,7 @@ module igp_regs
 
   // A posted ERR_FAULT is fatal from the next cycle on
   a_fault_fatal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fault_posted |=> i_fatal);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && o_fault_posted |=> i_fatal);
 `endif
 
 endmodule

@@ -130,6 +130,9 @@ module igp_window_check
   assign o_fault_code = code_e'(fault_q);
 
 `ifndef SYNTHESIS
+  // Antecedents that span an edge also check the reset, because a reset held low for one
+  // edge only has risen again before the assertions run at that edge
+
   // The stage ends are in order and inside the window
   initial begin
     assert (DECODE_END > 0 && DECODE_END < KDF_END && KDF_END < HMAC_END && HMAC_END < CHECK_END);

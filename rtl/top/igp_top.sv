@@ -726,6 +726,9 @@ module igp_top
   assign unused_trial_pass = gmd_trial_pass;
 
 `ifndef SYNTHESIS
+  // Antecedents that span an edge also check the reset, because a reset held low for one
+  // edge only has risen again before the assertions run at that edge
+
   // Checks start after the first clock edge, before which no register has been reset
   logic check_armed;
   initial check_armed = 1'b0;
