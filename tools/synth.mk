@@ -31,18 +31,22 @@ SYN_KEEP := igp_dec_pair igp_rm_dec igp_gmd
 SYN_COPIES := A=u_pair.u_rm_a,u_pair.u_gmd_a B=u_pair.u_rm_b,u_pair.u_gmd_b
 SYN_PAIR := u_pair
 
-# Instances whose worst paths in and out are reported: the top-two tracker of copy A
-# and the RO front end
-SYN_REPORT_IN := u_pair.u_rm_a.u_top_two u_puf_seq.u_ro
+# Instances whose worst paths in and out are reported: the top-two tracker of each
+# decoder copy and the RO front end
+SYN_REPORT_IN := u_pair.u_rm_a.u_top_two u_pair.u_rm_b.u_top_two u_puf_seq.u_ro
+
+# Register paths reported as FROM:TO,TO: the RO pair sum adder, from the head of the
+# sums into the sums and the total
+SYN_REPORT_PATH := u_puf_seq.u_ro.sum_r:u_puf_seq.u_ro.sum_r,u_puf_seq.u_ro.total_r
 
 # Judge the copies in one netlist: $(1) target, $(2) folder of the netlist, $(3) log
 SYN_COPY_CHECK = $(PYTHON) tools/copy_report.py --name $(1) --netlist $(2)/netlist.v \
   --record $(2)/registers.tsv --log $(3) $(addprefix --copy ,$(SYN_COPIES)) --own $(SYN_PAIR)
 
 # One run: $(1) target, $(2) top, $(3) file list, $(4) SDC, $(5) instances to report on, $(6) defines,
-# $(7) options of the report, $(8) modules to keep
+# $(7) options of the report, $(8) modules to keep, $(9) register paths to report on
 SYN_WORDS = top=$(2) sdc=$(4) threads=$(SYN_THREADS) effort=$(SYN_EFFORT) $(addprefix lef=,$(SYN_LEFS)) \
-            $(addprefix report_in=,$(5)) $(addprefix define=,$(6))
+            $(addprefix report_in=,$(5)) $(addprefix define=,$(6)) $(addprefix report_path=,$(9))
 
 define SYN_FLOW
 	@rm -rf $(SYN_OUT)/$(2); mkdir -p $(SYN_OUT)/$(2)
@@ -61,7 +65,8 @@ define SYN_FLOW
 	  || { tail -n 30 $(SYN_OUT)/$(2)/hold.log; echo "$(1): FAIL (hold)"; exit 1; }
 	$(if $(8),@$(call SYN_COPY_CHECK,$(1),$(SYN_OUT)/$(2)/slow,$(SYN_OUT)/$(2)/synth.log); \
 	  echo $$? > $(SYN_OUT)/$(2)/copies.rc)
-	@$(PYTHON) tools/synth_report.py --name $(1) --dir $(SYN_OUT)/$(2) $(addprefix --instance ,$(5)) $(7)
+	@$(PYTHON) tools/synth_report.py --name $(1) --dir $(SYN_OUT)/$(2) $(addprefix --instance ,$(5)) \
+	  $(addprefix --path ,$(9)) $(7)
 	$(if $(8),@exit $$(cat $(SYN_OUT)/$(2)/copies.rc))
 endef
 
@@ -71,7 +76,8 @@ endef
 # an output port, and only the APB ready and error.
 synth:
 	$(call SYN_FLOW,synth,igp_top,rtl/igp_sg13g2.f,syn/igp_top.sdc,$(SYN_REPORT_IN),,\
-	  --clock-gates $(SYN_NUM_CG) --port-path i_rst_n:o_pready --port-path i_rst_n:o_pslverr,$(SYN_KEEP))
+	  --clock-gates $(SYN_NUM_CG) --port-path i_rst_n:o_pready --port-path i_rst_n:o_pslverr,$(SYN_KEEP),\
+	  $(SYN_REPORT_PATH))
 
 # RM decoder alone, for the top-two tracker
 synth-rmdec:

@@ -3,7 +3,7 @@
 # Collect the key=value words. The first lib sets the time unit, so the cells come first.
 # With netlist= the script times that netlist and builds nothing.
 set settings [dict create top "" flist "" netlist "" sdc "" out "" threads 1 stages "" effort medium \
-    lib {} lef {} define {} report_in {} keep {} dont_use {} tie_low "" tie_high ""]
+    lib {} lef {} define {} report_in {} report_path {} keep {} dont_use {} tie_low "" tie_high ""]
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> key value]} {
     error "synth.tcl: expected key=value, got '$word'"
@@ -11,7 +11,7 @@ foreach word $argv {
   if {![dict exists $settings $key]} {
     error "synth.tcl: unknown key '$key'"
   }
-  if {$key in {lib lef define report_in keep dont_use}} {
+  if {$key in {lib lef define report_in report_path keep dont_use}} {
     dict lappend settings $key $value
   } else {
     dict set settings $key $value
@@ -179,6 +179,23 @@ foreach instance [dict get $settings report_in] {
   puts $channel "=== from $instance"
   close $channel
   report_checks -from [get_cells $prefix*] >> $section_file
+}
+
+# Report the worst path from one register into others, each given as FROM:TO,TO..
+foreach path [dict get $settings report_path] {
+  lassign [split $path :] from to
+  set from_cells [get_cells -quiet $from*]
+  set to_pins {}
+  foreach register [split $to ,] {
+    lappend to_pins {*}[get_pins -quiet $register*/D]
+  }
+  if {[llength $from_cells] == 0 || [llength $to_pins] == 0} {
+    error "synth.tcl: no registers on the path $path"
+  }
+  set channel [open $section_file a]
+  puts $channel "=== path $path"
+  close $channel
+  report_checks -from $from_cells -to $to_pins >> $section_file
 }
 
 # Write the netlist flat, with the path of each kept module in front of its names

@@ -166,11 +166,24 @@ def parse_instance(text, instance):
     return paths
 
 
+def parse_path(text, path):
+    """Worst path of one register path section."""
+    section = find(
+        rf"^=== path {re.escape(path)}\n(.*?)(?=^=== |\Z)", text, f"the section of the path {path}", re.DOTALL
+    ).group(1)
+    end = find(r"^Endpoint (\S+), slack (-?[\d.]+)", section, f"the endpoint of the path {path}")
+    start = find(r"^Startpoint (\S+?),? ", section, f"the startpoint of the path {path}")
+    arrival = find(r"^\s+([\d.]+)\s+arrival at", section, f"the arrival of the path {path}")
+    return {"start": start.group(1), "end": end.group(1), "slack": float(end.group(2)),
+            "arrival": float(arrival.group(1))}
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--name", required=True)
     parser.add_argument("--dir", required=True, type=Path)
     parser.add_argument("--instance", action="append", default=[])
+    parser.add_argument("--path", action="append", default=[], help="FROM:TO,TO.. as given to the script")
     parser.add_argument("--clock-gates", type=int, required=True, help="integrated clock gates expected")
     parser.add_argument(
         "--port-path", action="append", default=[], help="allowed input:output pair with no register between"
@@ -183,11 +196,13 @@ def main():
         cells = parse_cells(read(args.dir / "slow" / "cells.txt"))
         results = {}
         instances = {}
+        register_paths = {}
         for corner in CORNERS:
             results[corner] = parse_results(read(args.dir / corner / "results.txt"))
             results[corner]["paths"] = parse_paths(read(args.dir / corner / "paths.txt"), corner)
             text = read(args.dir / corner / "instances.txt")
             instances[corner] = {instance: parse_instance(text, instance) for instance in args.instance}
+            register_paths[corner] = {path: parse_path(text, path) for path in args.path}
         hold_text = read(args.dir / "hold" / "figures.txt")
         hold = parse_hold(hold_text)
         gates = parse_gate_figures(hold_text)
@@ -240,6 +255,12 @@ def main():
                     f"{name}:   worst path {direction} {instance}: {path['start']} -> {path['end']}, "
                     f"arrives {path['arrival']:.2f} ns, slack {path['slack']:.3f} ns"
                 )
+        for label, path in register_paths[corner].items():
+            source, targets = label.split(":")
+            print(
+                f"{name}:   worst path from {source} into {' and '.join(targets.split(','))}: "
+                f"{path['start']} -> {path['end']}, arrives {path['arrival']:.2f} ns, slack {path['slack']:.3f} ns"
+            )
     print(
         f"{name}: fast corner hold slack, ideal clock: worst {hold['hold_wns']:.3f} ns, "
         f"total {hold['hold_tns']:.1f} ns, {int(hold['hold_failing_endpoints'])} of "
@@ -281,6 +302,9 @@ def main():
             for direction in ("to", "from"):
                 if paths[direction]["slack"] < 0:
                     problems.append(f"the worst path {direction} {instance} fails at the {corner} corner")
+        for label, path in register_paths[corner].items():
+            if path["slack"] < 0:
+                problems.append(f"the path {label} fails at the {corner} corner")
 
     if problems:
         for problem in problems:
