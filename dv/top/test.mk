@@ -38,6 +38,15 @@ $(eval $(call top_test,fault,400000))
 $(eval $(call top_test,age,900000))
 $(eval $(call top_test,age_abort,900000))
 $(eval $(call top_test,status_fault,400000))
+
+# Decoder pair, window check and unit status flips. Each fault is followed by a
+# reset and a reconstruct that loads the root. The runs end near 69,000, 135,000,
+# 161,000, 205,000 and 366,000 cycles, the last with five enrolls.
+$(eval $(call top_test,pair_fault,200000))
+$(eval $(call top_test,pair_idle,300000))
+$(eval $(call top_test,window_code,400000))
+$(eval $(call top_test,window_done,450000))
+$(eval $(call top_test,status_flip,800000))
 # An RO enroll at gate exponent 10 measures 2,816 gates of 1,024 cycles, about
 # 3,000,000 cycles. top_ro runs one with ten reconstructs (two of them at gates 11
 # and 12) in 5,274,000 cycles, top_ro_health four failing enrolls in about 12,000,000 and
@@ -50,8 +59,14 @@ $(eval $(call top_test,ro_abort,2500000))
 # followed by one that passes, in about 2,076,000 cycles
 $(eval $(call top_test,ro_cover,3500000))
 
-# RO agreement: one device at each noise level in CI, the other 28 with make ro-agree
-$(eval $(call top_test,ro_agree,15000000))
+# One-cycle resets in the reads, writes and dwell of SRAM readouts (about 44,000
+# cycles) and in a gate and the count reads of RO reconstructs (about 803,000)
+$(eval $(call top_test,reset_mid,400000))
+$(eval $(call top_test,ro_reset_mid,1500000))
+
+# RO agreement: one device at each noise level in CI (about 14,400,000 cycles), the
+# other 35 with make ro-agree
+$(eval $(call top_test,ro_agree,20000000))
 top_ro_agree_rest_TOP    := tb_igp_top
 top_ro_agree_rest_FLIST  := $(TOP_FLIST)
 top_ro_agree_rest_GEN    := $(PYTHON) dv/top/gen_case.py --test ro_agree_rest --seed 1 --out $(BUILD)/top_ro_agree_rest
