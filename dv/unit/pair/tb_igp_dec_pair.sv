@@ -1,0 +1,831 @@
+// Decoder pair testbench
+
+`define FLIP_DUT u_dut
+
+module tb_igp_dec_pair;
+
+  import igp_pkg::*;
+
+  localparam int unsigned N = 44;
+  localparam int unsigned M = 7;
+  localparam int unsigned POINTS = 1 << M;
+  localparam int unsigned SYMBOL_W = 8;
+  localparam int unsigned MARGIN_BITS = 10;
+  localparam int unsigned TRIALS = 4;
+  localparam int unsigned INDEX_W = 6;
+  localparam int unsigned MAX_WORDS = 256;
+  localparam int unsigned MAX_CYCLES = 4096;
+  localparam int unsigned SNAPSHOT_STEP = 16;
+  localparam int unsigned MAX_SNAPSHOTS = MAX_CYCLES / SNAPSHOT_STEP;
+  localparam int unsigned MAX_RUNS = 65536;
+  localparam int unsigned RESET_CYCLES = 3;
+  localparam int unsigned TAIL_CYCLES = 6;
+  localparam int unsigned CLEAR_CYCLES = 4;
+  localparam int unsigned HANG_CYCLES = 600;
+  localparam int SILENT_WINDOW = 4;
+  localparam int unsigned TRACE_W = 1 + 1 + 1 + SYMBOL_W + MARGIN_BITS + 1 + 1 + 1 + TRIALS + SYMBOL_W;
+  localparam int unsigned SHOWN_CASES = 20;
+
+  `include "flip_targets.svh"
+
+  // Clocks and pair ports
+  logic                      clk;
+  logic                      rst_n;
+  logic                      rm_clk;
+  logic                      gmd_clk;
+  logic                      rm_enable;
+  logic                      gmd_enable;
+  logic                      clear;
+  logic                      feed_valid;
+  logic [        POINTS-1:0] feed_y;
+  logic [      2*POINTS-1:0] feed_cls;
+  logic [       INDEX_W-1:0] feed_index;
+  logic                      feed_ready;
+  logic                      gmd_start;
+  logic [       INDEX_W-1:0] cand_index;
+  logic                      cand_read;
+  logic [      SYMBOL_W-1:0] cand_symbol;
+  logic                      rm_busy;
+  logic                      gmd_busy;
+  logic                      gmd_done;
+  logic                      gmd_fail;
+  logic [        TRIALS-1:0] trial_pass;
+  logic                      rm_clk_req;
+  logic                      gmd_clk_req;
+  logic                      lockstep_err;
+  logic                      rm_fsm_err;
+  logic                      gmd_fsm_err;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Gate the decoder clocks as the top level does
+  assign rm_enable  = rm_clk_req | feed_valid | clear | !rst_n;
+  assign gmd_enable = gmd_clk_req | gmd_start | cand_read | clear | !rst_n;
+
+  igp_cg u_rm_cg (
+      .i_clk    (clk),
+      .i_en     (rm_enable),
+      .i_test_en(1'b0),
+      .o_clk    (rm_clk)
+  );
+
+  igp_cg u_gmd_cg (
+      .i_clk    (clk),
+      .i_en     (gmd_enable),
+      .i_test_en(1'b0),
+      .o_clk    (gmd_clk)
+  );
+
+  igp_dec_pair u_dut (
+      .i_rm_clk      (rm_clk),
+      .i_gmd_clk     (gmd_clk),
+      .i_flag_clk    (clk),
+      .i_rst_n       (rst_n),
+      .i_clear       (clear),
+      .i_feed_valid  (feed_valid),
+      .i_feed_y      (feed_y),
+      .i_feed_cls    (feed_cls),
+      .i_feed_index  (feed_index),
+      .o_feed_ready  (feed_ready),
+      .i_gmd_start   (gmd_start),
+      .i_cand_index  (cand_index),
+      .i_cand_read   (cand_read),
+      .o_cand_symbol (cand_symbol),
+      .o_rm_busy     (rm_busy),
+      .o_gmd_busy    (gmd_busy),
+      .o_gmd_done    (gmd_done),
+      .o_gmd_fail    (gmd_fail),
+      .o_trial_pass  (trial_pass),
+      .o_rm_clk_req  (rm_clk_req),
+      .o_gmd_clk_req (gmd_clk_req),
+      .o_lockstep_err(lockstep_err),
+      .o_rm_fsm_err  (rm_fsm_err),
+      .o_gmd_fsm_err (gmd_fsm_err)
+  );
+
+  // Words and the model's decode of each
+  int unsigned           num_words;
+  logic [  POINTS-1:0]   word_y       [MAX_WORDS][N];
+  logic [2*POINTS-1:0]   word_cls     [MAX_WORDS][N];
+  logic [SYMBOL_W-1:0]   word_symbol  [MAX_WORDS][N];
+  logic [MARGIN_BITS-1:0] word_margin [MAX_WORDS][N];
+  logic [  TRIALS-1:0]   word_pass    [MAX_WORDS];
+  logic                  word_fail    [MAX_WORDS];
+  logic [SYMBOL_W-1:0]   word_decoded [MAX_WORDS][N];
+  int unsigned           word_gap     [MAX_WORDS][N];
+  int unsigned           word_spacing [MAX_WORDS][N];
+  int unsigned           word_rate    [MAX_WORDS];
+
+  // Fault-free trace of the current word
+  logic [TRACE_W-1:0] trace[MAX_CYCLES];
+  int ref_length;
+  int ref_first_feed;
+  int ref_done;
+  int ref_last_read;
+  int first_change[FLIP_ELEMENTS];
+  logic [FLIP_ELEMENT_MAX-1:0] previous[FLIP_ELEMENTS];
+
+  // Fault-free state at every SNAPSHOT_STEP-th falling edge. A faulted run starts from the
+  // snapshot before its flip instead of replaying the decode from reset.
+  logic [FLIP_ELEMENT_MAX-1:0] snapshot[MAX_SNAPSHOTS][FLIP_ELEMENTS];
+  int snapshots;
+  int snap_drive[MAX_SNAPSHOTS];
+  int snap_count[MAX_SNAPSHOTS];
+  int snap_symbol[MAX_SNAPSHOTS];
+  bit snap_taken[MAX_SNAPSHOTS];
+  logic [3 + INDEX_W + 1 + INDEX_W + 1 + 3*POINTS-1:0] snap_inputs[MAX_SNAPSHOTS];
+
+  // Run state, shared by the driver, the monitor and the flip process
+  bit run_active;
+  bit recording;
+  bit track_use;
+  bit stop_run;
+  bit hung;
+  bit fault_armed;
+  bit faulted;
+  int current_word;
+  int sample;
+  int flip_cycle;
+  int flip_register;
+  int flip_bit_index;
+  int flip_partner_register;
+  int first_diff;
+  int error_at;
+  int converged_at;
+  int rm_outputs_seen;
+  int done_seen;
+  logic [TRACE_W-1:0] diff_expected;
+  logic [TRACE_W-1:0] diff_seen;
+
+  // Results
+  int errors;
+  int checks;
+  int runs;
+  int detected;
+  int masked;
+  int silent;
+  int double_runs;
+  int double_detected;
+  int converged;
+  int after_done;
+  int latency_flip_max;
+  int latency_diff_max;
+  int shown;
+  int register_runs[FLIP_REGISTERS];
+  int bit_base[FLIP_REGISTERS];
+  bit bit_hit[FLIP_BITS];
+  int silent_fd;
+
+  task automatic fail(string text);
+    errors++;
+    $error("pair: %s", text);
+  endtask
+
+  task automatic check(string what, int got, int expected);
+    checks++;
+    if (got !== expected) begin
+      fail($sformatf("word %0d %s: got %0h, expected %0h", current_word, what, got, expected));
+    end
+  endtask
+
+  // Copy A outputs in the cycles in which the block uses them
+  function automatic logic [TRACE_W-1:0] used_outputs();
+    logic sym_valid;
+    sym_valid = u_dut.u_rm_a.o_sym_valid;
+    return {
+      feed_ready,
+      rm_busy,
+      sym_valid,
+      sym_valid ? {u_dut.u_rm_a.o_sym, u_dut.u_rm_a.o_margin} : {(SYMBOL_W + MARGIN_BITS) {1'b0}},
+      gmd_busy,
+      gmd_done,
+      gmd_done ? {gmd_fail, trial_pass} : {(1 + TRIALS) {1'b0}},
+      cand_read ? cand_symbol : {SYMBOL_W{1'b0}}
+    };
+  endfunction
+
+  // A fault-free run never sets the lockstep error, and only reset clears it
+  a_no_error_without_fault :
+  assert property (@(posedge clk) disable iff (!rst_n) !fault_armed |-> !lockstep_err);
+
+  a_cleared_by_reset_only :
+  assert property (@(posedge clk) $fell(lockstep_err) |-> !$past(rst_n));
+
+  a_no_fsm_error_without_fault :
+  assert property (@(posedge clk) disable iff (!rst_n) !fault_armed |-> !(rm_fsm_err || gmd_fsm_err));
+
+  // Driver steps of one decode: the encoder and the dispatcher
+  typedef enum int {
+    D_RESET,
+    D_CLEAR,
+    D_SETTLE,
+    D_START,
+    D_GAP,
+    D_FEED,
+    D_WAIT_DONE,
+    D_INDEX,
+    D_READ,
+    D_TAIL,
+    D_CLEAR_END,
+    D_END
+  } drive_e;
+
+  drive_e drive;
+  int     count;
+  int     symbol;
+  bit     taken;
+  bit     restore_check;
+  int     restore_from;
+  bit     lockstep_seen;
+  bit     rst_n_seen;
+  bit     run_request;
+  bit     run_finished;
+
+  task automatic idle_inputs();
+    clear = 1'b0;
+    feed_valid = 1'b0;
+    feed_y = '0;
+    feed_cls = '0;
+    feed_index = '0;
+    gmd_start = 1'b0;
+    cand_index = '0;
+    cand_read = 1'b0;
+  endtask
+
+  function automatic logic [3 + INDEX_W + 1 + INDEX_W + 1 + 3*POINTS-1:0] inputs_now();
+    return {clear, feed_valid, gmd_start, feed_index, cand_read, cand_index, feed_y, feed_cls, 1'b0};
+  endfunction
+
+  task automatic take_snapshot(int k);
+    for (int r = 0; r < FLIP_REGISTERS; r++) begin
+      for (int e = 0; e < flip_bits[r] / flip_width[r]; e++) begin
+        snapshot[k][flip_first[r] + e] = element_value(r, e);
+      end
+    end
+    snap_drive[k] = int'(drive);
+    snap_count[k] = count;
+    snap_symbol[k] = symbol;
+    snap_taken[k] = taken;
+    snap_inputs[k] = inputs_now();
+  endtask
+
+  task automatic restore_snapshot(int k);
+    logic dummy;
+    for (int r = 0; r < FLIP_REGISTERS; r++) begin
+      for (int e = 0; e < flip_bits[r] / flip_width[r]; e++) begin
+        element_write(r, e, snapshot[k][flip_first[r] + e]);
+      end
+    end
+    drive = drive_e'(snap_drive[k]);
+    count = snap_count[k];
+    symbol = snap_symbol[k];
+    taken = snap_taken[k];
+    {clear, feed_valid, gmd_start, feed_index, cand_read, cand_index, feed_y, feed_cls, dummy} = snap_inputs[k];
+  endtask
+
+  function automatic bit matches_snapshot(int k);
+    if (snap_drive[k] != int'(drive) || snap_count[k] != count || snap_symbol[k] != symbol ||
+        snap_taken[k] != taken || snap_inputs[k] != inputs_now()) begin
+      return 1'b0;
+    end
+    for (int r = 0; r < FLIP_REGISTERS; r++) begin
+      for (int e = 0; e < flip_bits[r] / flip_width[r]; e++) begin
+        if (snapshot[k][flip_first[r] + e] != element_value(r, e)) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Every falling edge: the flip, the sample of copy A's outputs, then the next inputs.
+  // One process without delays does all three, so the order is fixed in every simulator,
+  // and Verilator keeps its speed with the deposits.
+  always @(negedge clk) begin
+    logic [TRACE_W-1:0] outputs;
+    logic [FLIP_ELEMENT_MAX-1:0] value;
+    int limit;
+
+    if (run_request && !run_active) begin
+      run_active = 1'b1;
+      rst_n = 1'b0;
+      idle_inputs();
+      drive = D_RESET;
+      count = RESET_CYCLES;
+      sample = -RESET_CYCLES;
+      taken = 1'b0;
+      fault_armed = 1'b0;
+    end
+
+    if (run_active) begin
+
+      // Flip the target in its cycle
+      if (faulted && !fault_armed && sample == flip_cycle) begin
+        flip_bit(flip_register, flip_bit_index);
+        if (flip_partner_register >= 0) flip_bit(flip_partner_register, flip_bit_index);
+        fault_armed = 1'b1;
+      end
+
+      // The flag falls only in reset
+      if (lockstep_seen && !lockstep_err && rst_n_seen) begin
+        fail($sformatf("lockstep error cleared without reset in cycle %0d", sample));
+      end
+      lockstep_seen = lockstep_err;
+      rst_n_seen = rst_n;
+
+      // The units' own assertions run again once a fault-free run is out of reset
+      if (recording && sample == 0) $asserton(0, u_dut);
+
+      // Sample and compare copy A's outputs
+      if (sample >= 0) begin
+        outputs = used_outputs();
+        if (drive == D_FEED && taken && ref_first_feed < 0 && recording) ref_first_feed = sample;
+        if (recording) begin
+          if (sample < MAX_CYCLES) trace[sample] = outputs;
+          if (gmd_done) ref_done = sample;
+          if (cand_read) ref_last_read = sample;
+          if (u_dut.u_rm_a.o_sym_valid) begin
+            if (rm_outputs_seen < N) begin
+              check($sformatf("RM symbol %0d", rm_outputs_seen), u_dut.u_rm_a.o_sym,
+                    word_symbol[current_word][rm_outputs_seen]);
+              check($sformatf("RM margin %0d", rm_outputs_seen), u_dut.u_rm_a.o_margin,
+                    word_margin[current_word][rm_outputs_seen]);
+            end
+            rm_outputs_seen++;
+          end
+          if (gmd_done) begin
+            done_seen++;
+            check("trial pass flags", trial_pass, word_pass[current_word]);
+            check("decode failure", gmd_fail, word_fail[current_word]);
+          end
+          if (cand_read) begin
+            check($sformatf("decoded symbol %0d", cand_index), cand_symbol,
+                  word_decoded[current_word][cand_index]);
+          end
+          if (lockstep_err) fail($sformatf("lockstep error in the fault-free run at cycle %0d", sample));
+
+          // Note the first cycle in which each element holds data of this run
+          if (track_use) begin
+            for (int r = 0; r < FLIP_REGISTERS; r++) begin
+              for (int e = 0; e < flip_bits[r] / flip_width[r]; e++) begin
+                value = element_value(r, e);
+                if (sample > 0 && first_change[flip_first[r] + e] < 0 &&
+                    value != previous[flip_first[r] + e]) begin
+                  first_change[flip_first[r] + e] = sample;
+                end
+                previous[flip_first[r] + e] = value;
+              end
+            end
+          end
+        end else if (faulted) begin
+          if (first_diff < 0 && (sample >= ref_length || outputs != trace[sample])) begin
+            first_diff = sample;
+            diff_expected = sample < ref_length ? trace[sample] : '0;
+            diff_seen = outputs;
+          end
+          if (lockstep_err && error_at < 0) error_at = sample;
+          if (error_at >= 0 || (first_diff >= 0 && sample >= first_diff + SILENT_WINDOW)) begin
+            stop_run = 1'b1;
+          end
+        end
+      end
+
+      // Next inputs. A symbol moves at the next rising edge when ready is high now.
+      limit = recording ? MAX_CYCLES - 400 : ref_done + HANG_CYCLES;
+      case (drive)
+        D_RESET: begin
+          count--;
+          if (count == 0) begin
+            rst_n = 1'b1;
+            clear = 1'b1;
+            drive = D_CLEAR;
+          end
+        end
+        D_CLEAR: begin
+          clear = 1'b0;
+          count = 2;
+          drive = D_SETTLE;
+        end
+        D_SETTLE: begin
+          count--;
+          if (count == 0) begin
+            gmd_start = 1'b1;
+            drive = D_START;
+          end
+        end
+        D_START: begin
+          gmd_start = 1'b0;
+          symbol = 0;
+          count = word_gap[current_word][0];
+          drive = D_GAP;
+        end
+        D_GAP, D_FEED: begin
+          if (drive == D_FEED && taken) begin
+            feed_valid = 1'b0;
+            feed_y = '0;
+            feed_cls = '0;
+            symbol++;
+            count = symbol < N ? word_gap[current_word][symbol] : 0;
+            drive = symbol < N ? D_GAP : D_WAIT_DONE;
+          end
+          if (drive == D_GAP) begin
+            if (count == 0) begin
+              feed_valid = 1'b1;
+              feed_y = word_y[current_word][symbol];
+              feed_cls = word_cls[current_word][symbol];
+              feed_index = INDEX_W'(symbol);
+              drive = D_FEED;
+            end else begin
+              count--;
+            end
+          end
+          taken = drive == D_FEED && feed_ready;
+        end
+        D_WAIT_DONE: begin
+          if (gmd_done) begin
+            symbol = 0;
+            cand_index = '0;
+            count = word_spacing[current_word][0] - 1;
+            drive = D_INDEX;
+          end else if (sample > limit) begin
+            hung = 1'b1;
+            stop_run = 1'b1;
+          end
+        end
+        D_INDEX: begin
+          if (count <= 1) begin
+            cand_read = 1'b1;
+            drive = D_READ;
+          end else begin
+            count--;
+          end
+        end
+        D_READ: begin
+          cand_read = 1'b0;
+          symbol++;
+          if (symbol < N) begin
+            cand_index = INDEX_W'(symbol);
+            count = word_spacing[current_word][symbol] - 1;
+            drive = D_INDEX;
+          end else begin
+            cand_index = '0;
+            count = TAIL_CYCLES;
+            drive = D_TAIL;
+          end
+        end
+        D_TAIL: begin
+          count--;
+          if (count == 0) begin
+            clear = 1'b1;
+            drive = D_CLEAR_END;
+            count = CLEAR_CYCLES;
+          end
+        end
+        D_CLEAR_END: begin
+          clear = 1'b0;
+          count--;
+          if (count == 0) drive = D_END;
+        end
+        default: begin
+          stop_run = 1'b1;
+        end
+      endcase
+
+      // Jump from reset to the snapshot before the flip
+      if (drive == D_CLEAR && sample == -1 && restore_from > 0) begin
+        restore_snapshot(restore_from);
+        sample = restore_from * SNAPSHOT_STEP - 1;
+      end
+
+      // Keep the fault-free state, or stop a faulted run whose state is back on the fault-free path
+      if ((sample + 1) % SNAPSHOT_STEP == 0 && sample >= 0) begin
+        if (recording && (sample + 1) / SNAPSHOT_STEP < MAX_SNAPSHOTS) begin
+          take_snapshot((sample + 1) / SNAPSHOT_STEP);
+          snapshots = (sample + 1) / SNAPSHOT_STEP + 1;
+        end else if (faulted && fault_armed && !restore_check && first_diff < 0 && error_at < 0 &&
+                     (sample + 1) / SNAPSHOT_STEP < snapshots && !stop_run) begin
+          if (matches_snapshot((sample + 1) / SNAPSHOT_STEP)) begin
+            converged_at = sample + 1;
+            stop_run = 1'b1;
+          end
+        end
+      end
+
+      if (stop_run) begin
+        idle_inputs();
+        run_active = 1'b0;
+        run_request = 1'b0;
+        run_finished = 1'b1;
+      end
+      sample++;
+    end
+  end
+
+  // One decode from reset, fault-free or with the flip set up by the caller
+  task automatic run_word(int w);
+    stop_run = 1'b0;
+    hung = 1'b0;
+    first_diff = -1;
+    error_at = -1;
+    converged_at = -1;
+    current_word = w;
+    run_finished = 1'b0;
+    run_request = 1'b1;
+    wait (run_finished);
+  endtask
+
+  task automatic fault_free(int w, bit track);
+    recording = 1'b1;
+    faulted = 1'b0;
+    track_use = track;
+    ref_first_feed = -1;
+    ref_done = -1;
+    ref_last_read = -1;
+    rm_outputs_seen = 0;
+    done_seen = 0;
+    snapshots = 0;
+    restore_from = 0;
+    for (int e = 0; e < FLIP_ELEMENTS; e++) begin
+      first_change[e] = -1;
+      previous[e] = '0;
+    end
+    run_word(w);
+    ref_length = sample;
+    recording = 1'b0;
+    check("RM symbols", rm_outputs_seen, N);
+    check("done pulses", done_seen, 1);
+    if (hung || ref_first_feed < 0 || ref_last_read < 0) fail("fault-free run did not finish");
+  endtask
+
+  // Draw the flip cycle, from the target's still-used cycles when asked
+  function automatic int draw_cycle(int target, int position, bit used);
+    int low;
+    int element;
+    low = ref_first_feed;
+    if (used) begin
+      element = flip_first[target] + position / flip_width[target];
+      if (first_change[element] > low && first_change[element] <= ref_last_read) begin
+        low = first_change[element];
+      end
+    end else if ($urandom_range(4) == 0) begin
+      low = ref_done;
+    end
+    return $urandom_range(ref_last_read, low);
+  endfunction
+
+  task automatic faulted_run(int w, int target, int position, int cycle, int partner);
+    int latency;
+    string text;
+
+    // The units' own assertions would stop the simulation on the injected fault
+    $assertoff(0, u_dut);
+    restore_from = cycle / SNAPSHOT_STEP;
+    if (restore_from >= snapshots) restore_from = snapshots - 1;
+    faulted = 1'b1;
+    flip_register = target;
+    flip_bit_index = position;
+    flip_cycle = cycle;
+    flip_partner_register = partner;
+    run_word(w);
+    faulted = 1'b0;
+
+    if (partner >= 0) begin
+      double_runs++;
+      if (error_at >= 0) double_detected++;
+      return;
+    end
+    runs++;
+    register_runs[target]++;
+    bit_hit[bit_base[target] + position] = 1'b1;
+    if (cycle > ref_done) after_done++;
+
+    if (error_at >= 0 && (first_diff < 0 || error_at <= first_diff + SILENT_WINDOW)) begin
+      detected++;
+      latency = error_at - cycle;
+      if (latency > latency_flip_max) latency_flip_max = latency;
+      if (first_diff >= 0 && error_at - first_diff > latency_diff_max) begin
+        latency_diff_max = error_at - first_diff;
+      end
+    end else if (first_diff < 0) begin
+      masked++;
+      if (converged_at >= 0) converged++;
+    end else begin
+      silent++;
+      text = $sformatf(
+          "silent: word %0d, flip of %s bit %0d in cycle %0d, first difference in cycle %0d, expected %h, seen %h, lockstep error %0d",
+          w, flip_name[target], position, cycle, first_diff, diff_expected, diff_seen, error_at);
+      $fdisplay(silent_fd, "%s", text);
+      if (shown < SHOWN_CASES) begin
+        $display("pair: %s", text);
+        shown++;
+      end
+    end
+  endtask
+
+  // A run restored from a snapshot without a flip must follow the fault-free run to its end
+  task automatic restore_run(int w);
+    $assertoff(0, u_dut);
+    restore_from = $urandom_range(snapshots - 1, 1);
+    flip_cycle = -SNAPSHOT_STEP;
+    flip_partner_register = -1;
+    restore_check = 1'b1;
+    faulted = 1'b1;
+    run_word(w);
+    faulted = 1'b0;
+    restore_check = 1'b0;
+    checks++;
+    if (first_diff >= 0 || error_at >= 0 || hung) begin
+      fail($sformatf("run restored from cycle %0d differs from the fault-free run in cycle %0d (error %0d)",
+                     restore_from * SNAPSHOT_STEP, first_diff, error_at));
+    end
+  endtask
+
+  task automatic load_words(string path);
+    int fd;
+    int count;
+    int value;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "pair: cannot open %s", path);
+    count = $fscanf(fd, "%h %h", value, num_words);
+    if (count != 2 || value != N) $fatal(1, "pair: %s was written for another word length", path);
+    if (num_words == 0 || num_words > MAX_WORDS) $fatal(1, "pair: %0d words in %s", num_words, path);
+    for (int w = 0; w < num_words; w++) begin
+      for (int j = 0; j < N; j++) if ($fscanf(fd, "%h", word_y[w][j]) != 1) $fatal(1, "pair: short file");
+      for (int j = 0; j < N; j++) if ($fscanf(fd, "%h", word_cls[w][j]) != 1) $fatal(1, "pair: short file");
+      for (int j = 0; j < N; j++) if ($fscanf(fd, "%h", word_symbol[w][j]) != 1) $fatal(1, "pair: short file");
+      for (int j = 0; j < N; j++) if ($fscanf(fd, "%h", word_margin[w][j]) != 1) $fatal(1, "pair: short file");
+      for (int t = 0; t < TRIALS; t++) begin
+        if ($fscanf(fd, "%h", value) != 1) $fatal(1, "pair: short file");
+        word_pass[w][t] = value[0];
+      end
+      if ($fscanf(fd, "%h", value) != 1) $fatal(1, "pair: short file");
+      word_fail[w] = value[0];
+      for (int j = 0; j < N; j++) if ($fscanf(fd, "%h", word_decoded[w][j]) != 1) $fatal(1, "pair: short file");
+      for (int j = 0; j < N; j++) if ($fscanf(fd, "%h", word_gap[w][j]) != 1) $fatal(1, "pair: short file");
+      for (int j = 0; j < N; j++) if ($fscanf(fd, "%h", word_spacing[w][j]) != 1) $fatal(1, "pair: short file");
+      if ($fscanf(fd, "%h", word_rate[w]) != 1) $fatal(1, "pair: short file");
+    end
+    $fclose(fd);
+  endtask
+
+  // Targets: every register (or every bit) once in random order, then random bits
+  int target_register[MAX_RUNS];
+  int target_bit[MAX_RUNS];
+
+  task automatic plan_targets(int total, bit every_bit);
+    int count;
+    int pick;
+    int target;
+    int swap;
+    count = 0;
+    if (every_bit) begin
+      for (int r = 0; r < FLIP_REGISTERS; r++) begin
+        for (int b = 0; b < flip_bits[r]; b++) begin
+          target_register[count] = r;
+          target_bit[count] = b;
+          count++;
+        end
+      end
+    end else begin
+      for (int r = 0; r < FLIP_REGISTERS; r++) begin
+        target_register[count] = r;
+        target_bit[count] = $urandom_range(flip_bits[r] - 1);
+        count++;
+      end
+    end
+    while (count < total) begin
+      pick = $urandom_range(FLIP_BITS - 1);
+      target = 0;
+      while (target + 1 < FLIP_REGISTERS && bit_base[target + 1] <= pick) target++;
+      target_register[count] = target;
+      target_bit[count] = pick - bit_base[target];
+      count++;
+    end
+    for (int i = count - 1; i > 0; i--) begin
+      pick = $urandom_range(i);
+      swap = target_register[i];
+      target_register[i] = target_register[pick];
+      target_register[pick] = swap;
+      swap = target_bit[i];
+      target_bit[i] = target_bit[pick];
+      target_bit[pick] = swap;
+    end
+  endtask
+
+  initial begin
+    string path;
+    string mode;
+    int total;
+    int doubles;
+    int planned;
+    int next;
+    int per_word;
+    int extra;
+    int pick;
+    int registers_covered;
+    int bits_covered;
+    int paired[$];
+    bit every_bit;
+
+    errors = 0;
+    checks = 0;
+    runs = 0;
+    detected = 0;
+    masked = 0;
+    silent = 0;
+    double_runs = 0;
+    double_detected = 0;
+    converged = 0;
+    after_done = 0;
+    latency_flip_max = 0;
+    latency_diff_max = 0;
+    shown = 0;
+    run_active = 1'b0;
+    recording = 1'b0;
+    faulted = 1'b0;
+    fault_armed = 1'b0;
+    rst_n = 1'b0;
+    idle_inputs();
+
+    if (!$value$plusargs("words=%s", path)) path = "words.hex";
+    if (!$value$plusargs("runs=%d", total)) total = 0;
+    if (!$value$plusargs("doubles=%d", doubles)) doubles = 0;
+    every_bit = $test$plusargs("every_bit");
+    load_words(path);
+    silent_fd = $fopen("silent.txt", "w");
+
+    // Check the flip list against the elaborated widths
+    for (int r = 0; r < FLIP_REGISTERS; r++) begin
+      bit_base[r] = (r == 0) ? 0 : bit_base[r - 1] + flip_bits[r - 1];
+      register_runs[r] = 0;
+      check($sformatf("width of %s", flip_name[r]), declared_bits(r), flip_bits[r]);
+      if (flip_partner[r] >= 0) paired.push_back(r);
+    end
+    for (int b = 0; b < FLIP_BITS; b++) bit_hit[b] = 1'b0;
+    if (every_bit && total < FLIP_BITS) total = FLIP_BITS;
+    if (total > 0 && total < FLIP_REGISTERS) total = FLIP_REGISTERS;
+    if (total > MAX_RUNS) $fatal(1, "pair: at most %0d runs", MAX_RUNS);
+    mode = every_bit ? " over every bit in its still-used cycles" : "";
+    $display("pair: %0d words, %0d flip targets in %0d registers (%0d bits), %0d runs%s, %0d double flips",
+             num_words, FLIP_ELEMENTS, FLIP_REGISTERS, FLIP_BITS, total, mode, doubles);
+    if (total > 0) plan_targets(total, every_bit);
+
+    // Each word: the fault-free run against the model, then its share of the flips
+    next = 0;
+    planned = 0;
+    for (int w = 0; w < num_words; w++) begin
+      fault_free(w, every_bit);
+      restore_run(w);
+      per_word = (total - next) / (num_words - w);
+      extra = (doubles - planned) / (num_words - w);
+      for (int i = 0; i < per_word; i++) begin
+        faulted_run(w, target_register[next], target_bit[next],
+                    draw_cycle(target_register[next], target_bit[next], every_bit), -1);
+        next++;
+        if (next % 500 == 0) begin
+          $display("pair: %0d of %0d runs, detected %0d, masked %0d, silent %0d", next, total, detected,
+                   masked, silent);
+        end
+      end
+      for (int i = 0; i < extra && paired.size() > 0; i++) begin
+        pick = paired[$urandom_range(paired.size() - 1)];
+        faulted_run(w, pick, $urandom_range(flip_bits[pick] - 1),
+                    draw_cycle(pick, 0, 1'b0), flip_partner[pick]);
+        planned++;
+      end
+      $display("pair: word %0d of %0d (p_b 0.%0d) decoded as the model, %0d cycles, done at %0d, %0d errors so far",
+               w + 1, num_words, word_rate[w], ref_length, ref_done, errors);
+    end
+    $fclose(silent_fd);
+
+    // Coverage of the targets
+    registers_covered = 0;
+    bits_covered = 0;
+    for (int r = 0; r < FLIP_REGISTERS; r++) begin
+      if (register_runs[r] > 0) registers_covered++;
+      else if (total > 0) fail($sformatf("no run flipped %s", flip_name[r]));
+    end
+    for (int b = 0; b < FLIP_BITS; b++) if (bit_hit[b]) bits_covered++;
+    if (every_bit && bits_covered != FLIP_BITS) fail($sformatf("%0d bits were never flipped", FLIP_BITS - bits_covered));
+    if (total > 0 && after_done == 0) fail("no flip landed after the decode's done");
+    if (silent != 0) fail($sformatf("%0d silent runs", silent));
+
+    if (total > 0) begin
+      $display("pair: runs %0d, detected %0d, masked %0d (%0d back on the fault-free state before the end), silent %0d",
+               runs, detected, masked, converged, silent);
+      $display("pair: registers covered %0d of %0d, bits covered %0d of %0d, flips after done %0d",
+               registers_covered, FLIP_REGISTERS, bits_covered, FLIP_BITS, after_done);
+      $display("pair: largest detection latency %0d cycles from the flip, %0d from the first output difference",
+               latency_flip_max, latency_diff_max);
+    end
+    if (double_runs > 0) begin
+      $display("pair: same bit in both copies in the same cycle: %0d runs, %0d detected (%0d%%)", double_runs,
+               double_detected, 100 * double_detected / double_runs);
+    end
+    if (errors != 0) $fatal(1, "TEST FAILED: %0d of %0d checks", errors, checks);
+    $display("TEST PASSED: %0d checks, %0d runs", checks, runs + double_runs);
+    $finish;
+  end
+
+endmodule
