@@ -300,16 +300,22 @@ def write_include(path, entries, macro):
         handle.write("\n".join(lines))
 
 
-def synth_count(path, top):
-    """Flip-flop count of the unit from a synthesis report, None when it has none."""
-    if not path or not os.path.exists(path):
-        return None
-    pattern = re.compile(r"^\s*" + re.escape(top) + r"\b.*?flip-flops?\s*[:=]?\s*(\d+)", re.I)
+def synth_copies(path):
+    """Register bits and flip-flops of each decoder copy from a synthesis log."""
+    copies = {}
+    instances = {}
     for line in open(path):
-        match = pattern.search(line)
+        match = re.search(r"copy (\w+) \(([^)]*)\): [\d,]+ cells, ([\d,]+) flip-flops", line)
         if match:
-            return int(match.group(1))
-    sys.exit(f"list_flops: FAIL, {path} has no flip-flop count for {top}")
+            instances[match.group(1)] = match.group(2).split()
+            copies.setdefault(match.group(1), {})["flops"] = int(match.group(3).replace(",", ""))
+        match = re.search(r"register bits of copy (\w+): (.*)$", line)
+        if match:
+            counts = re.findall(r"(\d[\d,]*) [a-z]+", match.group(2))
+            copies.setdefault(match.group(1), {})["bits"] = sum(int(c.replace(",", "")) for c in counts)
+    if not copies or any("bits" not in c or "flops" not in c for c in copies.values()):
+        sys.exit(f"list_flops: FAIL, {path} has no complete copy report")
+    return copies, instances
 
 
 def main():
@@ -318,7 +324,7 @@ def main():
     parser.add_argument("--flist", nargs="+", required=True)
     parser.add_argument("--out", required=True)
     parser.add_argument("--macro", default="FLIP_DUT", help="macro that names the instance in the testbench")
-    parser.add_argument("--synth-report", help="synthesis report with the unit's flip-flop count")
+    parser.add_argument("--synth-report", help="synthesis log with the register bits of each decoder copy")
     parser.add_argument("--yosys", default="yosys")
     parser.add_argument("--slang", default="slang")
     args = parser.parse_args()
@@ -371,9 +377,20 @@ def main():
     listed = sum(e["bits"] for e in entries)
     if listed != total:
         problems.append(f"the list holds {listed} bits, elaboration counts {total}")
-    report = synth_count(args.synth_report, args.top)
-    if report is not None and report != total:
-        problems.append(f"synthesis counts {report} flip-flops, elaboration {total}")
+    # Each copy's register bits in synthesis, whatever their fate, are the bits listed here
+    compared = False
+    if args.synth_report:
+        if not os.path.exists(args.synth_report):
+            sys.exit(f"list_flops: FAIL, no synthesis report {args.synth_report}")
+        copies, instances = synth_copies(args.synth_report)
+        for copy, counts in sorted(copies.items()):
+            prefixes = [name.split(".", 1)[1] + "." if "." in name else name + "." for name in instances[copy]]
+            listed_copy = sum(e["bits"] for e in entries if e["name"].startswith(tuple(prefixes)))
+            print(f"list_flops: copy {copy}: {listed_copy} bits listed, synthesis records {counts['bits']} "
+                  f"register bits and keeps {counts['flops']} flip-flops")
+            if listed_copy != counts["bits"]:
+                problems.append(f"copy {copy}: {listed_copy} bits listed, synthesis records {counts['bits']}")
+        compared = True
 
     with open(os.path.join(args.out, "flops.txt"), "w") as handle:
         for e in entries:
@@ -389,7 +406,7 @@ def main():
         f"{g} {sum(e['bits'] for e in entries if (e['name'].split('.')[0] if '.' in e['name'] else '(own)') == g)}"
         for g in sorted(groups)))
     print(f"list_flops: PASS, {len(entries)} registers, {listed} bits"
-          + (f", synthesis agrees" if report is not None else ", no synthesis report to compare"))
+          + (", synthesis agrees" if compared else ", no synthesis report given"))
 
 
 if __name__ == "__main__":
