@@ -384,9 +384,16 @@ module tb_igp_dec_pair;
             diff_expected = sample < ref_length ? trace[sample] : '0;
             diff_seen = outputs;
           end
-          if (lockstep_err && error_at < 0) error_at = sample;
-          if (error_at >= 0 || (first_diff >= 0 && sample >= first_diff + SILENT_WINDOW)) begin
+          if (first_diff >= 0 && error_at < 0 && sample >= first_diff + SILENT_WINDOW && !lockstep_err) begin
             stop_run = 1'b1;
+          end
+
+          // Close a detected run with a clear, which must leave the error set
+          if (lockstep_err && error_at < 0) begin
+            error_at = sample;
+            idle_inputs();
+            drive = D_TAIL;
+            count = 1;
           end
         end
       end
@@ -589,6 +596,8 @@ module tb_igp_dec_pair;
     flip_partner_register = partner;
     run_word(w);
     faulted = 1'b0;
+
+    if (error_at >= 0 && !lockstep_err) fail($sformatf("lockstep error of word %0d gone after the clear", w));
 
     if (partner >= 0) begin
       double_runs++;
