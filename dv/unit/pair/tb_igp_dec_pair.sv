@@ -4,8 +4,6 @@
 
 module tb_igp_dec_pair;
 
-  import igp_pkg::*;
-
   localparam int unsigned N = 44;
   localparam int unsigned M = 7;
   localparam int unsigned POINTS = 1 << M;
@@ -24,6 +22,7 @@ module tb_igp_dec_pair;
   localparam int unsigned HANG_CYCLES = 600;
   localparam int SILENT_WINDOW = 4;
   localparam int unsigned TRACE_W = 1 + 1 + 1 + SYMBOL_W + MARGIN_BITS + 1 + 1 + 1 + TRIALS + SYMBOL_W;
+  localparam int unsigned INPUTS_W = 3 + 2 * INDEX_W + 1 + 3 * POINTS;
   localparam int unsigned SHOWN_CASES = 20;
 
   `include "flip_targets.svh"
@@ -136,7 +135,7 @@ module tb_igp_dec_pair;
   int snap_count[MAX_SNAPSHOTS];
   int snap_symbol[MAX_SNAPSHOTS];
   bit snap_taken[MAX_SNAPSHOTS];
-  logic [3 + INDEX_W + 1 + INDEX_W + 1 + 3*POINTS-1:0] snap_inputs[MAX_SNAPSHOTS];
+  logic [INPUTS_W-1:0] snap_inputs[MAX_SNAPSHOTS];
 
   // Run state, shared by the driver, the monitor and the flip process
   bit run_active;
@@ -169,6 +168,7 @@ module tb_igp_dec_pair;
   int silent;
   int double_runs;
   int double_detected;
+  int double_silent;
   int converged;
   int after_done;
   int latency_flip_max;
@@ -255,8 +255,8 @@ module tb_igp_dec_pair;
     cand_read = 1'b0;
   endtask
 
-  function automatic logic [3 + INDEX_W + 1 + INDEX_W + 1 + 3*POINTS-1:0] inputs_now();
-    return {clear, feed_valid, gmd_start, feed_index, cand_read, cand_index, feed_y, feed_cls, 1'b0};
+  function automatic logic [INPUTS_W-1:0] inputs_now();
+    return {clear, feed_valid, gmd_start, feed_index, cand_read, cand_index, feed_y, feed_cls};
   endfunction
 
   task automatic take_snapshot(int k);
@@ -273,7 +273,6 @@ module tb_igp_dec_pair;
   endtask
 
   task automatic restore_snapshot(int k);
-    logic dummy;
     for (int r = 0; r < FLIP_REGISTERS; r++) begin
       for (int e = 0; e < flip_bits[r] / flip_width[r]; e++) begin
         element_write(r, e, snapshot[k][flip_first[r] + e]);
@@ -283,7 +282,7 @@ module tb_igp_dec_pair;
     count = snap_count[k];
     symbol = snap_symbol[k];
     taken = snap_taken[k];
-    {clear, feed_valid, gmd_start, feed_index, cand_read, cand_index, feed_y, feed_cls, dummy} = snap_inputs[k];
+    {clear, feed_valid, gmd_start, feed_index, cand_read, cand_index, feed_y, feed_cls} = snap_inputs[k];
   endtask
 
   function automatic bit matches_snapshot(int k);
@@ -299,9 +298,9 @@ module tb_igp_dec_pair;
     return 1'b1;
   endfunction
 
-  // Every falling edge: the flip, the sample of copy A's outputs, then the next inputs.
-  // One process without delays does all three, so the order is fixed in every simulator,
-  // and Verilator keeps its speed with the deposits.
+  // Flip, sample and drive in one process at every falling edge, so that their order is
+  // the same in both simulators. Verilator runs several times slower when a process with
+  // delays writes the design's registers.
   always @(negedge clk) begin
     logic [TRACE_W-1:0] outputs;
     logic [FLIP_ELEMENT_MAX-1:0] value;
@@ -507,7 +506,7 @@ module tb_igp_dec_pair;
 
       // Keep the fault-free state, or stop a faulted run whose state is back on the fault-free path
       if ((sample + 1) % SNAPSHOT_STEP == 0 && sample >= 0) begin
-        if (recording && (sample + 1) / SNAPSHOT_STEP < MAX_SNAPSHOTS) begin
+        if (recording && !stop_run && (sample + 1) / SNAPSHOT_STEP < MAX_SNAPSHOTS) begin
           take_snapshot((sample + 1) / SNAPSHOT_STEP);
           snapshots = (sample + 1) / SNAPSHOT_STEP + 1;
         end else if (faulted && fault_armed && !restore_check && first_diff < 0 && error_at < 0 &&
@@ -601,7 +600,11 @@ module tb_igp_dec_pair;
 
     if (partner >= 0) begin
       double_runs++;
-      if (error_at >= 0) double_detected++;
+      if (error_at >= 0 && (first_diff < 0 || error_at <= first_diff + SILENT_WINDOW)) begin
+        double_detected++;
+      end else if (first_diff >= 0) begin
+        double_silent++;
+      end
       return;
     end
     runs++;
@@ -745,6 +748,7 @@ module tb_igp_dec_pair;
     silent = 0;
     double_runs = 0;
     double_detected = 0;
+    double_silent = 0;
     converged = 0;
     after_done = 0;
     latency_flip_max = 0;
@@ -829,8 +833,8 @@ module tb_igp_dec_pair;
                latency_flip_max, latency_diff_max);
     end
     if (double_runs > 0) begin
-      $display("pair: same bit in both copies in the same cycle: %0d runs, %0d detected (%0d%%)", double_runs,
-               double_detected, 100 * double_detected / double_runs);
+      $display("pair: same bit in both copies in the same cycle: %0d runs, %0d detected (%0d%%), %0d with a copy A output changed and no lockstep error",
+               double_runs, double_detected, 100 * double_detected / double_runs, double_silent);
     end
     if (errors != 0) $fatal(1, "TEST FAILED: %0d of %0d checks", errors, checks);
     $display("TEST PASSED: %0d checks, %0d runs", checks, runs + double_runs);
