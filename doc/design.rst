@@ -719,7 +719,10 @@ then repeats no more of the abandoned work.
 The clock requests keep each side's gate open while either copy is busy, while a
 delay register still carries a feed transfer or a start, and for two cycles after
 every candidate read, so copy B always repeats the work and every read is
-compared. The top level adds the feed, the start, the symbol valid of both copies,
+compared. They depend on control state only. Copy A's data never reaches a clock
+enable, so the gated clocks reveal nothing of the decoded word. The compare stays
+consistent however many edges a side gets, because the last compare stage and copy
+B's delayed inputs advance on the same edges. The top level adds the feed, the start, the symbol valid of both copies,
 the candidate read and the clear as wake terms. A concurrent assertion in
 ``igp_top`` checks that both decoder clocks run in every cycle in which a copy A
 output is used (a feed transfer, a done, a candidate read) and in the two cycles

@@ -970,13 +970,15 @@ codeword, so it reveals nothing of the response or the key beyond the fact that 
 fault was detected.
 
 While the decoder is idle its clock is stopped and both copies hold their last
-state. A fault that changes a register on the compared side (an output register of
-copy B or a delay register of the comparator) is seen at once, with the timing of
-the first case above. A fault in any other register of a copy changes no compared
-value while the clock is stopped. The next reconstruct either overwrites the
-register before it is used, or uses it and sets the lockstep error in its window.
-The clear at the end of every command also overwrites it. The decoder never keeps
-such a register's value into a command without comparing it.
+state. A fault that changes a register on either side of the compare (an output
+register of copy B, or the last of the two delay registers that hold copy A's
+outputs for the compare) is seen at once, with the timing of the first case above.
+A fault in any other register, copy A's output registers and the first delay
+register included, changes no compared value while the clock is stopped. The next
+reconstruct either overwrites the register before it is used, or uses it and sets
+the lockstep error in its window. The clear at the end of every command also
+overwrites it. The decoder never keeps such a register's value into a command
+without comparing it.
 
 The decision codes of the timed window are held as two complementary bits each:
 the tag match (formed by two separate comparisons of the 224 tag bits), the record
