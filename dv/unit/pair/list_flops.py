@@ -304,6 +304,7 @@ def synth_copies(path):
     """Register bits and flip-flops of each decoder copy from a synthesis log."""
     copies = {}
     instances = {}
+    outside = None
     for line in open(path):
         match = re.search(r"copy (\w+) \(([^)]*)\): [\d,]+ cells, ([\d,]+) flip-flops", line)
         if match:
@@ -313,9 +314,12 @@ def synth_copies(path):
         if match:
             counts = re.findall(r"(\d[\d,]*) [a-z]+", match.group(2))
             copies.setdefault(match.group(1), {})["bits"] = sum(int(c.replace(",", "")) for c in counts)
+        match = re.search(r"outside the copies: [\d,]+ cells, ([\d,]+) flip-flops", line)
+        if match:
+            outside = int(match.group(1).replace(",", ""))
     if not copies or any("bits" not in c or "flops" not in c for c in copies.values()):
         sys.exit(f"list_flops: FAIL, {path} has no complete copy report")
-    return copies, instances
+    return copies, instances, outside
 
 
 def main():
@@ -382,14 +386,24 @@ def main():
     if args.synth_report:
         if not os.path.exists(args.synth_report):
             sys.exit(f"list_flops: FAIL, no synthesis report {args.synth_report}")
-        copies, instances = synth_copies(args.synth_report)
+        copies, instances, outside = synth_copies(args.synth_report)
+        inside = 0
         for copy, counts in sorted(copies.items()):
             prefixes = [name.split(".", 1)[1] + "." if "." in name else name + "." for name in instances[copy]]
             listed_copy = sum(e["bits"] for e in entries if e["name"].startswith(tuple(prefixes)))
+            inside += listed_copy
             print(f"list_flops: copy {copy}: {listed_copy} bits listed, synthesis records {counts['bits']} "
                   f"register bits and keeps {counts['flops']} flip-flops")
             if listed_copy != counts["bits"]:
                 problems.append(f"copy {copy}: {listed_copy} bits listed, synthesis records {counts['bits']}")
+
+        # Synthesis may drop a constant flop outside the copies, but never add one
+        if outside is not None:
+            print(f"list_flops: outside the copies: {listed - inside} bits listed, synthesis keeps {outside} "
+                  f"flip-flops")
+            if outside > listed - inside:
+                problems.append(f"synthesis keeps {outside} flip-flops outside the copies, "
+                                f"the list holds {listed - inside} bits")
         compared = True
 
     with open(os.path.join(args.out, "flops.txt"), "w") as handle:
