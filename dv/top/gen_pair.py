@@ -165,11 +165,12 @@ def case_pair_idle(case, args):
     flip_fields(case, "rx", TARGET_RX_B, mask=0x1)
     checked_root(case, "rx.after", port=2)
 
-    # A feed count flipped in idle is used by the next decode
-    flip_fields(case, "count", TARGET_COUNT_A, mask=0x1)
-    case.derive(0, ROOT, EXPORTABLE, name="count.slot")
-    fatal_run(case, "count.run")
-    checked_root(case, "count.after", port=3)
+    # A feed count of either copy flipped in idle is used by the next decode
+    for name, target in (("count_a", TARGET_COUNT_A), ("count_b", TARGET_COUNT_B)):
+        flip_fields(case, name, target, mask=0x1)
+        case.derive(0, ROOT, EXPORTABLE, name=f"{name}.slot")
+        fatal_run(case, f"{name}.run")
+        checked_root(case, f"{name}.after", port=3)
 
     # Zeroize in mid-decode and with its clear in the cycles after copy A's done
     for index in range(4):

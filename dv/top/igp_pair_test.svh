@@ -46,6 +46,7 @@
   localparam int unsigned IDLE_ALERT_DELAY = 3;
   localparam int unsigned FEED_WAIT_LIMIT = 200000;
   localparam int unsigned ZEROIZE_FEED_TRANSFER = 20;
+  localparam string COUNT_FLIPS[2] = '{"count_a", "count_b"};
 
   // Per-cycle log of the running command, as the design sees it
   int unsigned enc_pulses[$];
@@ -296,12 +297,17 @@
     pair_flip("rx");
     pair_checked_root("rx.after", lengths);
 
-    // An internal register that the next decode uses
-    do_derive("count.slot");
-    env.wait_idle();
-    pair_flip("count");
-    fatal_command("count.run", OP_RECONSTRUCT, 1'b1, CAUSE_FAULT | CAUSE_LOCKSTEP, lengths);
-    pair_checked_root("count.after", lengths);
+    // An internal register that the next decode uses, in each copy
+    foreach (COUNT_FLIPS[i]) begin
+      string name = COUNT_FLIPS[i];
+      do_derive({name, ".slot"});
+      env.wait_idle();
+      clear_log();
+      pair_flip(name);
+      fatal_command({name, ".run"}, OP_RECONSTRUCT, 1'b1, CAUSE_FAULT | CAUSE_LOCKSTEP, lengths);
+      igp_check::require({name, ": lockstep flag set"}, flag_bad_cycle != 0);
+      pair_checked_root({name, ".after"}, lengths);
+    end
 
     // Zeroize in mid-decode, then with its clear in the cycle of copy A's GMD done and
     // in each of the two cycles after it
