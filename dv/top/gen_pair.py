@@ -161,6 +161,15 @@ def case_pair_idle(case, args):
         case.vault.reset()
     case.set("idle_fatal", len(IDLE_FATAL_FLIPS))
 
+    # Copy B's failure flag flipped in a reconstruct's readout, before its window:
+    # fatal at once, and the command ends without a result
+    checked_root(case, "bf.before", port=1)
+    case.reconstruct("bf.run")
+    case.vault.zeroize()
+    case.vault.reset()
+    flip_fields(case, "bf", TARGET_FAIL_B, mask=0x1)
+    checked_root(case, "bf.after", port=1)
+
     # A received word flipped in idle is overwritten by the next decode
     flip_fields(case, "rx", TARGET_RX_B, mask=0x1)
     checked_root(case, "rx.after", port=2)

@@ -47,6 +47,7 @@
   localparam int unsigned FEED_WAIT_LIMIT = 200000;
   localparam int unsigned ZEROIZE_FEED_TRANSFER = 20;
   localparam string COUNT_FLIPS[2] = '{"count_a", "count_b"};
+  localparam int unsigned READOUT_FLIP_DELAY = 100;
 
   // Per-cycle log of the running command, as the design sees it
   int unsigned enc_pulses[$];
@@ -292,6 +293,9 @@
     for (int unsigned i = 0; i < exp.get_int("idle_fatal"); i++)
       idle_fatal($sformatf("if%0d", i));
 
+    // A flip on the compared side while a reconstruct reads the SRAM
+    readout_fatal("bf", lengths);
+
     // An internal register that the next decode overwrites
     env.wait_idle();
     pair_flip("rx");
@@ -446,6 +450,66 @@
     apb.read_check({name, ": ALERT_CAUSE after reset"}, REG_ALERT_CAUSE, 32'h0);
     env.wait_wipe();
     env.configure(ABORT_SETTLE, PWR_OFF_RESET);
+  endtask
+
+  // Flip a compared register of the pair in the readout of a reconstruct, before its
+  // window. The alert comes by the third cycle, and the command ends without a result.
+  task automatic readout_fatal(string name, ref int unsigned lengths[$]);
+    string run = {name, ".run"};
+    logic [31:0] data;
+    int unsigned flip_cycle;
+    int unsigned start;
+    pair_checked_root({name, ".before"}, lengths);
+    clear_log();
+    env.use_readout(run);
+    fault.fatal_allowed = 1'b1;
+    fatal_rise_cycle = 0;
+    push_check(run, OP_RECONSTRUCT, 3'd0, 4'd0, 4'd0, 1'b0);
+    start = ctl.cycle;
+    while (env.puf.vif.pwr_req !== 1'b1) begin
+      @(posedge ctl.clk);
+      if (ctl.cycle - start > FEED_WAIT_LIMIT) $fatal(1, "%s: no readout", run);
+    end
+    env.cycles(READOUT_FLIP_DELAY);
+    env.puf.note_abort();
+    ctl.zeroize_window <= 1'b1;
+    fault.target = exp.get_int({name, ".target"});
+    fault.trigger = TRIGGER_NOW;
+    fault.mask = exp.get({name, ".mask"});
+    request(FAULT_PAIR_FLIP);
+    flip_cycle = fault.fault_cycle;
+    while (ctl.alert_fatal !== 1'b1) begin
+      @(posedge ctl.clk);
+      if (ctl.cycle - flip_cycle > ZEROIZE_CLEAR_LIMIT) $fatal(1, "%s: no fatal alert", run);
+    end
+    $display("[%0d] %s: register flipped in cycle %0d of the readout, alert in cycle %0d",
+             ctl.cycle, run, flip_cycle, fatal_rise_cycle);
+    igp_check::require($sformatf("%s: o_alert_fatal rose %0d cycles after the flip", run,
+                                 fatal_rise_cycle - flip_cycle),
+                       fatal_rise_cycle > flip_cycle &&
+                       fatal_rise_cycle <= flip_cycle + IDLE_ALERT_DELAY);
+
+    // The zeroize discards the running command and posts nothing
+    wait_zeroize(run);
+    apb.read_check({run, ": ALERT_CAUSE fatal causes"}, REG_ALERT_CAUSE, CAUSE_LOCKSTEP,
+                   CAUSE_FATAL_ALL);
+    apb.read_check({run, ": DISCARDED"}, REG_DISCARDED, 32'd1);
+    apb.read(REG_STATUS, data);
+    igp_check::equal({run, ": STATUS.res_count"}, igp_regs::res_count(data), 0);
+    igp_check::equal({run, ": STATUS.fatal"}, data[STATUS_FATAL], 1'b1);
+    apb.read(REG_RESULT, data);
+    igp_check::equal({run, ": RESULT valid"}, data[31], 1'b0);
+    env.check_vault(run, 32'h0);
+    igp_check::equal({run, ": PUF power request"}, env.puf.vif.pwr_req, 1'b0);
+    push_check({run, ": push after the flip"}, OP_RECONSTRUCT, 3'd0, 4'd0, 4'd0, 1'b1);
+    env.check_no_keys(run);
+
+    env.reset();
+    fault.fatal_allowed = 1'b0;
+    apb.read_check({run, ": ALERT_CAUSE after reset"}, REG_ALERT_CAUSE, 32'h0);
+    env.wait_wipe();
+    env.configure(ABORT_SETTLE, PWR_OFF_RESET);
+    pair_checked_root({name, ".after"}, lengths);
   endtask
 
   // 5. Decision codes forced to a value that is neither good nor bad from stage 3,
