@@ -63,9 +63,9 @@ WINDOW_DONES = (
     ("s4_hlp", 4, DONE_HLP, 2),
 )
 
-# A delayed done comes this many cycles after the last done of its stage in the
-# reference run, so the stage always ends late
-DONE_LATE = 5
+# A delayed done comes one or five cycles after the last done of its stage in the
+# reference run, so the stage always ends late. Zero stops the done.
+DONE_LATE = (0, 1, 5)
 
 # Decision codes forced from stage 3 to the result, each to both values that are
 # neither good nor bad
@@ -223,19 +223,18 @@ def case_window_done(case, args):
     case.enroll_offline("nvm")
     checked_root(case, "start")
     index = 0
-    for delayed in (False, True):
+    for late in DONE_LATE:
         for what, stage, net, pulse in WINDOW_DONES:
             name = f"wd{index}"
             case.set(f"{name}.stage", stage)
             case.set(f"{name}.net", net)
             case.set(f"{name}.pulse", pulse)
-            case.set(f"{name}.delayed", delayed)
-            print(f"gen: {name}: {what} {'delayed' if delayed else 'stopped'}")
+            case.set(f"{name}.late", late)
+            print(f"gen: {name}: {what} {f'late by {late}' if late else 'stopped'}")
             fatal_run(case, f"{name}.run")
             checked_root(case, f"{name}.after", port=index % vault.PORTS)
             index += 1
     case.set("dones", index)
-    case.set("late", DONE_LATE)
 
 
 def case_status_flip(case, args):

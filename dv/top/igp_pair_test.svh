@@ -556,7 +556,8 @@
       int unsigned pulse = exp.get_int({name, ".pulse"});
       int unsigned due = scheduled_done(net, pulse);
       int unsigned delay = 0;
-      if (exp.get({name, ".delayed"}) != 0) delay = stage_end[stage] - due + exp.get_int("late");
+      int unsigned late = exp.get_int({name, ".late"});
+      if (late != 0) delay = stage_end[stage] - due + late;
       clear_log();
       fault.target = net;
       fault.trigger_at = pulse;

@@ -41,11 +41,11 @@ $(eval $(call top_test,status_fault,400000))
 
 # Decoder pair, window check and unit status flips. Each fault is followed by a
 # reset and a reconstruct that loads the root. The runs end near 69,000, 161,000,
-# 161,000, 205,000 and 366,000 cycles, the last with five enrolls.
+# 161,000, 304,000 and 366,000 cycles, the last with five enrolls.
 $(eval $(call top_test,pair_fault,200000))
 $(eval $(call top_test,pair_idle,300000))
 $(eval $(call top_test,window_code,400000))
-$(eval $(call top_test,window_done,450000))
+$(eval $(call top_test,window_done,600000))
 $(eval $(call top_test,status_flip,800000))
 # An RO enroll at gate exponent 10 measures 2,816 gates of 1,024 cycles, about
 # 3,000,000 cycles. top_ro runs one with ten reconstructs (two of them at gates 11
