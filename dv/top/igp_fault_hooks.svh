@@ -210,7 +210,8 @@
 
   // Decoder pair, window and unit status faults
 
-  // Flip bits of one pair register. A flip of a chosen word hits symbol fault.symbol.
+  // Flip bits of one pair register. A flip of a decoded word hits symbol fault.symbol,
+  // the highest symbol not read yet in copy A and the lowest in copy B.
   task automatic flip_pair(int unsigned target, logic [31:0] mask);
     case (target)
       igp_top_test::TARGET_CHOSEN_A:
@@ -391,8 +392,13 @@
           if (fault.target == igp_top_test::TARGET_SYMBOL) begin
             symbol_pending = 1'b1;
           end else begin
-            fault.symbol = RS_N - 1;
-            while (fault.symbol > 0 && symbols_read[fault.symbol]) fault.symbol--;
+            if (fault.target == igp_top_test::TARGET_CHOSEN_B) begin
+              fault.symbol = 0;
+              while (fault.symbol < RS_N - 1 && symbols_read[fault.symbol]) fault.symbol++;
+            end else begin
+              fault.symbol = RS_N - 1;
+              while (fault.symbol > 0 && symbols_read[fault.symbol]) fault.symbol--;
+            end
             flip_pair(fault.target, fault.mask);
             fault.fired = 1'b1;
           end
