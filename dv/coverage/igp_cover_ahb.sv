@@ -26,12 +26,29 @@ module igp_cover_ahb (
     end
   end
 
+  // Take every point into flops of its own, which read the bound signals before the
+  // edge updates them. Nothing is counted at the first edge, before the flops hold
+  // defined values.
+  logic armed_r = 1'b0;
+  logic [1:0] event_code_r;
+  logic write_r;
+  logic clear_read_r;
+  logic clear_write_r;
+
+  always_ff @(posedge i_clk) begin
+    armed_r <= 1'b1;
+    event_code_r <= i_rst_n ? event_code : 2'd0;
+    write_r <= i_write;
+    clear_read_r <= i_rst_n && i_clear && i_in_burst && !i_write;
+    clear_write_r <= i_rst_n && i_clear && i_in_burst && i_write;
+  end
+
   covergroup ahb_event_cg @(posedge i_clk);
-    direction: coverpoint i_write iff (i_rst_n && (event_code != 2'd0)) {
+    direction: coverpoint write_r iff (armed_r && (event_code_r != 2'd0)) {
       bins read = {1'b0};
       bins write = {1'b1};
     }
-    bus_event: coverpoint event_code iff (i_rst_n && (event_code != 2'd0)) {
+    bus_event: coverpoint event_code_r iff (armed_r && (event_code_r != 2'd0)) {
       bins error = {2'd1};
       bins retry_ok = {2'd2};
       bins retry_limit = {2'd3};
@@ -43,9 +60,9 @@ module igp_cover_ahb (
 
   // A zeroize clears the manager in the middle of a burst
   c_clear_in_read_burst :
-  cover property (@(posedge i_clk) i_rst_n && i_clear && i_in_burst && !i_write);
+  cover property (@(posedge i_clk) armed_r && clear_read_r);
 
   c_clear_in_write_burst :
-  cover property (@(posedge i_clk) i_rst_n && i_clear && i_in_burst && i_write);
+  cover property (@(posedge i_clk) armed_r && clear_write_r);
 
 endmodule

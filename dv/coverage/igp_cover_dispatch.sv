@@ -13,10 +13,19 @@ module igp_cover_dispatch
     input logic           i_ro_enroll_read_end
 );
 
+  typedef enum int unsigned {
+    K_ENROLL      = 0,
+    K_RECONSTRUCT = 1,
+    K_DERIVE      = 2,
+    K_LOCK        = 3
+  } kind_e;
+  localparam int unsigned NUM_K = 4;
+
   // Step flags in port order: idle, enroll draw, seed, read, KDF, header, digest,
   // HMAC, tag, store, reconstruct draw, seed, read, fetch, decode, KDF, HMAC,
   // check, derive check, derive run
   logic [4:0] step;
+  logic [NUM_K-1:0] running;
 
   always_comb begin
     step = 5'd31;
@@ -27,8 +36,36 @@ module igp_cover_dispatch
     end
   end
 
+  assign running = {4{i_rst_n && i_cmd_active}} & {
+    i_opcode == OP_LOCK,
+    i_opcode == OP_DERIVE,
+    i_opcode == OP_RECONSTRUCT,
+    i_opcode == OP_ENROLL
+  };
+
+  // Take every point into flops of its own, which read the bound signals before the
+  // edge updates them. Nothing is counted at the first edge, before the flops hold
+  // defined values.
+  logic armed_r = 1'b0;
+  logic zeroize_r;
+  logic [4:0] step_r;
+  logic mid_decode_r;
+  logic ro_enroll_read_end_r;
+  logic [NUM_K-1:0] running_r;
+  logic [NUM_K-1:0] reset_in_r;
+
+  always_ff @(posedge i_clk) begin
+    armed_r <= 1'b1;
+    zeroize_r <= i_rst_n && i_zeroize_start;
+    step_r <= step;
+    mid_decode_r <= i_rst_n && i_zeroize_start && i_step[14] && i_gmd_busy;
+    ro_enroll_read_end_r <= i_rst_n && i_ro_enroll_read_end;
+    running_r <= running;
+    reset_in_r <= i_rst_n ? '0 : running_r;
+  end
+
   covergroup zeroize_cg @(posedge i_clk);
-    step: coverpoint step iff (i_rst_n && i_zeroize_start) {
+    step: coverpoint step_r iff (armed_r && zeroize_r) {
       bins idle = {5'd0};
       bins enroll_draw = {5'd1};
       bins enroll_seed = {5'd2};
@@ -56,33 +93,23 @@ module igp_cover_dispatch
 
   // Zeroize while the GMD trials run
   c_zeroize_mid_decode :
-  cover property (@(posedge i_clk) i_rst_n && i_zeroize_start && i_step[14] && i_gmd_busy);
+  cover property (@(posedge i_clk) armed_r && mid_decode_r);
 
-  // An RO enroll goes to the majority pass after its one readout. Flops of its own read
-  // the bound signals before the edge updates them, and count nothing at the first edge.
-  logic ro_armed_r = 1'b0;
-  logic ro_enroll_read_end_r;
-
-  always_ff @(posedge i_clk) begin
-    ro_armed_r <= 1'b1;
-    ro_enroll_read_end_r <= i_rst_n && i_ro_enroll_read_end;
-  end
-
+  // An RO enroll goes to the majority pass after its one readout
   c_ro_enroll_dispatch :
-  cover property (@(posedge i_clk) ro_armed_r && ro_enroll_read_end_r);
+  cover property (@(posedge i_clk) armed_r && ro_enroll_read_end_r);
 
   // A reset that ends each command before its result
   c_reset_in_enroll :
-  cover property (@(posedge i_clk) i_rst_n && i_cmd_active && (i_opcode == OP_ENROLL) ##1 !i_rst_n);
+  cover property (@(posedge i_clk) armed_r && reset_in_r[K_ENROLL]);
 
   c_reset_in_reconstruct :
-  cover property (@(posedge i_clk)
-      i_rst_n && i_cmd_active && (i_opcode == OP_RECONSTRUCT) ##1 !i_rst_n);
+  cover property (@(posedge i_clk) armed_r && reset_in_r[K_RECONSTRUCT]);
 
   c_reset_in_derive :
-  cover property (@(posedge i_clk) i_rst_n && i_cmd_active && (i_opcode == OP_DERIVE) ##1 !i_rst_n);
+  cover property (@(posedge i_clk) armed_r && reset_in_r[K_DERIVE]);
 
   c_reset_in_lock :
-  cover property (@(posedge i_clk) i_rst_n && i_cmd_active && (i_opcode == OP_LOCK) ##1 !i_rst_n);
+  cover property (@(posedge i_clk) armed_r && reset_in_r[K_LOCK]);
 
 endmodule

@@ -22,17 +22,34 @@ module igp_cover_gmd #(
   // The decoder's own degree L equals tau + delta on a correct decode
   assign at_limit = ({i_length, 1'b0} - {1'b0, i_erasures}) == 9'(2 * T);
 
+  // Take every point into flops of its own, which read the bound signals before the
+  // edge updates them. Nothing is counted at the first edge, before the flops hold
+  // defined values.
+  logic armed_r = 1'b0;
+  logic first_pass_r;
+  logic pass_r;
+  logic [1:0] trial_r;
+  logic at_limit_r;
+
+  always_ff @(posedge i_clk) begin
+    armed_r <= 1'b1;
+    first_pass_r <= SHIPPED && i_rst_n && i_trial_done && i_first_pass;
+    pass_r <= SHIPPED && i_rst_n && i_trial_done && i_trial_pass;
+    trial_r <= i_trial;
+    at_limit_r <= at_limit;
+  end
+
   covergroup gmd_first_pass_cg @(posedge i_clk);
-    first_pass: coverpoint i_trial iff (SHIPPED && i_rst_n && i_trial_done && i_first_pass) {
+    first_pass: coverpoint trial_r iff (armed_r && first_pass_r) {
       bins trial[] = {[0 : 3]};
     }
   endgroup
 
   covergroup gmd_limit_cg @(posedge i_clk);
-    trial: coverpoint i_trial iff (SHIPPED && i_rst_n && i_trial_done && i_trial_pass) {
+    trial: coverpoint trial_r iff (armed_r && pass_r) {
       bins trial[] = {[0 : 3]};
     }
-    limit: coverpoint at_limit iff (SHIPPED && i_rst_n && i_trial_done && i_trial_pass) {
+    limit: coverpoint at_limit_r iff (armed_r && pass_r) {
       bins exactly_12 = {1'b1};
     }
     trial_at_limit: cross trial, limit;

@@ -47,51 +47,93 @@ module igp_cover_puf (
     end
   end
 
+  // Take every point into flops of its own, which read the bound signals before the
+  // edge updates them. Nothing is counted at the first edge, before the flops hold
+  // defined values.
+  logic armed_r = 1'b0;
+  logic never_rises_r;
+  logic never_falls_r;
+  logic health_end;
+  logic bias_r;
+  logic stuck_r;
+  logic both_r;
+  logic write_r;
+  logic dwell_zero_r;
+  logic dwell_nonzero_r;
+  logic off_start;
+  logic off_end_r;
+  logic off_rise_timeout_r;
+  logic off_fall_timeout_r;
+  logic off_clear_r;
+  logic off_reset_r;
+  logic rise_held_r;
+
+  assign health_end = i_rst_n && i_done && !i_power_fail;
+  assign off_start  = i_rst_n && i_off_start;
+
+  always_ff @(posedge i_clk) begin
+    armed_r <= 1'b1;
+    never_rises_r <= i_rst_n && i_wait_rise && i_timed_out && !i_ack;
+    never_falls_r <= i_rst_n && i_wait_fall && i_timed_out && i_ack;
+    bias_r <= health_end && i_bias_fail && !i_stuck_fail;
+    stuck_r <= health_end && i_stuck_fail && !i_bias_fail;
+    both_r <= health_end && i_stuck_fail && i_bias_fail;
+    write_r <= i_rst_n && i_write;
+    dwell_zero_r <= i_rst_n && i_dwell_start && i_dwell_zero;
+    dwell_nonzero_r <= i_rst_n && i_dwell_start && !i_dwell_zero;
+    off_end_r <= off_start && (fall_kind_r == FALL_END);
+    off_rise_timeout_r <= off_start && (fall_kind_r == FALL_RISE_TIMEOUT);
+    off_fall_timeout_r <= off_start && (fall_kind_r == FALL_FALL_TIMEOUT);
+    off_clear_r <= off_start && (fall_kind_r == FALL_CLEAR);
+    off_reset_r <= off_start && (fall_kind_r == FALL_RESET);
+    rise_held_r <= i_rst_n && i_rise_held;
+  end
+
   // Acknowledge timeouts
   c_ack_never_rises :
-  cover property (@(posedge i_clk) i_rst_n && i_wait_rise && i_timed_out && !i_ack);
+  cover property (@(posedge i_clk) armed_r && never_rises_r);
 
   c_ack_never_falls :
-  cover property (@(posedge i_clk) i_rst_n && i_wait_fall && i_timed_out && i_ack);
+  cover property (@(posedge i_clk) armed_r && never_falls_r);
 
   // Health failures, each test on its own
   c_health_bias :
-  cover property (@(posedge i_clk) i_rst_n && i_done && !i_power_fail && i_bias_fail && !i_stuck_fail);
+  cover property (@(posedge i_clk) armed_r && bias_r);
 
   c_health_stuck :
-  cover property (@(posedge i_clk) i_rst_n && i_done && !i_power_fail && i_stuck_fail && !i_bias_fail);
+  cover property (@(posedge i_clk) armed_r && stuck_r);
 
   c_health_both :
-  cover property (@(posedge i_clk) i_rst_n && i_done && !i_power_fail && i_stuck_fail && i_bias_fail);
+  cover property (@(posedge i_clk) armed_r && both_r);
 
   // Complement writes, and the dwell after the last one with and without extra cycles
   c_write_phase :
-  cover property (@(posedge i_clk) i_rst_n && i_write);
+  cover property (@(posedge i_clk) armed_r && write_r);
 
   c_dwell_zero :
-  cover property (@(posedge i_clk) i_rst_n && i_dwell_start && i_dwell_zero);
+  cover property (@(posedge i_clk) armed_r && dwell_zero_r);
 
   c_dwell_nonzero :
-  cover property (@(posedge i_clk) i_rst_n && i_dwell_start && !i_dwell_zero);
+  cover property (@(posedge i_clk) armed_r && dwell_nonzero_r);
 
   // The off-time starts after each kind of power-down
   c_off_after_end :
-  cover property (@(posedge i_clk) i_rst_n && i_off_start && (fall_kind_r == FALL_END));
+  cover property (@(posedge i_clk) armed_r && off_end_r);
 
   c_off_after_rise_timeout :
-  cover property (@(posedge i_clk) i_rst_n && i_off_start && (fall_kind_r == FALL_RISE_TIMEOUT));
+  cover property (@(posedge i_clk) armed_r && off_rise_timeout_r);
 
   c_off_after_fall_timeout :
-  cover property (@(posedge i_clk) i_rst_n && i_off_start && (fall_kind_r == FALL_FALL_TIMEOUT));
+  cover property (@(posedge i_clk) armed_r && off_fall_timeout_r);
 
   c_off_after_clear :
-  cover property (@(posedge i_clk) i_rst_n && i_off_start && (fall_kind_r == FALL_CLEAR));
+  cover property (@(posedge i_clk) armed_r && off_clear_r);
 
   c_off_after_reset :
-  cover property (@(posedge i_clk) i_rst_n && i_off_start && (fall_kind_r == FALL_RESET));
+  cover property (@(posedge i_clk) armed_r && off_reset_r);
 
   // A power-up waits for the off-time
   c_rise_held :
-  cover property (@(posedge i_clk) i_rst_n && i_rise_held);
+  cover property (@(posedge i_clk) armed_r && rise_held_r);
 
 endmodule

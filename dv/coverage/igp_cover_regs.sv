@@ -13,8 +13,25 @@ module igp_cover_regs
     input logic    i_push_refused_full
 );
 
+  // Take every point into flops of its own, which read the bound signals before the
+  // edge updates them. Nothing is counted at the first edge, before the flops hold
+  // defined values.
+  logic armed_r = 1'b0;
+  logic push_r;
+  result_t result_r;
+  logic refused_full_r;
+  logic held_r;
+
+  always_ff @(posedge i_clk) begin
+    armed_r <= 1'b1;
+    push_r <= i_rst_n && i_res_push;
+    result_r <= i_result;
+    refused_full_r <= i_rst_n && i_push_refused_full;
+    held_r <= i_rst_n && i_res_full && !i_cmd_empty && !i_active;
+  end
+
   covergroup status_cg @(posedge i_clk);
-    status: coverpoint i_result.status iff (i_rst_n && i_res_push) {
+    status: coverpoint result_r.status iff (armed_r && push_r) {
       bins ok = {ST_OK};
       bins err_power = {ST_ERR_POWER};
       bins err_health = {ST_ERR_HEALTH};
@@ -30,8 +47,8 @@ module igp_cover_regs
   endgroup
 
   covergroup locked_cg @(posedge i_clk);
-    refused: coverpoint i_result.opcode iff (
-        i_rst_n && i_res_push && (i_result.status == ST_ERR_LOCKED)) {
+    refused: coverpoint result_r.opcode iff (
+        armed_r && push_r && (result_r.status == ST_ERR_LOCKED)) {
       bins enroll = {OP_ENROLL};
       bins reconstruct = {OP_RECONSTRUCT};
       bins derive = {OP_DERIVE};
@@ -43,9 +60,9 @@ module igp_cover_regs
 
   // Queue limits
   c_cmd_full_refuses_push :
-  cover property (@(posedge i_clk) i_rst_n && i_push_refused_full);
+  cover property (@(posedge i_clk) armed_r && refused_full_r);
 
   c_res_full_holds_dispatch :
-  cover property (@(posedge i_clk) i_rst_n && i_res_full && !i_cmd_empty && !i_active);
+  cover property (@(posedge i_clk) armed_r && held_r);
 
 endmodule

@@ -29,11 +29,28 @@ module igp_cover_sideload (
     end
   end
 
+  // Take every point into flops of its own, which read the bound signals before the
+  // edge updates them. Nothing is counted at the first edge, before the flops hold
+  // defined values.
+  logic armed_r = 1'b0;
+  logic ack_r;
+  logic [1:0] port_r;
+  logic [2:0] outcome_r;
+  logic four_requests_r;
+
+  always_ff @(posedge i_clk) begin
+    armed_r <= 1'b1;
+    ack_r <= i_rst_n && i_ack;
+    port_r <= i_port;
+    outcome_r <= outcome;
+    four_requests_r <= i_rst_n && (i_req == 4'hf);
+  end
+
   covergroup sideload_cg @(posedge i_clk);
-    port: coverpoint i_port iff (i_rst_n && i_ack) {
+    port: coverpoint port_r iff (armed_r && ack_r) {
       bins port[] = {[0 : 3]};
     }
-    outcome: coverpoint outcome iff (i_rst_n && i_ack) {
+    outcome: coverpoint outcome_r iff (armed_r && ack_r) {
       bins key = {3'd0};
       bins empty_slot = {3'd1};
       bins not_exportable = {3'd2};
@@ -46,6 +63,6 @@ module igp_cover_sideload (
   sideload_cg outcome_cg = new();
 
   c_four_requests :
-  cover property (@(posedge i_clk) i_rst_n && (i_req == 4'hf));
+  cover property (@(posedge i_clk) armed_r && four_requests_r);
 
 endmodule
