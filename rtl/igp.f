@@ -14,6 +14,7 @@ rtl/common/igp_entropy.sv
 rtl/regs/igp_cmd_queue.sv
 rtl/regs/igp_result_queue.sv
 rtl/regs/igp_apb_regs.sv
+rtl/regs/igp_window_check.sv
 rtl/regs/igp_dispatch_seq.sv
 rtl/regs/igp_dispatch.sv
 rtl/regs/igp_regs.sv
@@ -39,6 +40,8 @@ rtl/rsdec/igp_rs_forney.sv
 rtl/rsdec/igp_rs_dec.sv
 rtl/gmd/igp_gmd_rank.sv
 rtl/gmd/igp_gmd.sv
+rtl/pair/igp_feed_check.sv
+rtl/pair/igp_dec_pair.sv
 rtl/keccak/igp_keccak_round.sv
 rtl/keccak/igp_keccak.sv
 rtl/vault/igp_vault_sideload.sv
