@@ -31,6 +31,8 @@ UNIT_TESTS = {
     "keccak": "keccak",
     "vault": "top_policy",
     "common": "top_reconstruct",
+    "pair": "pair",
+    "top": "top_reconstruct",
 }
 
 # Fixed operator list, tried in this order on a drawn line
@@ -60,6 +62,8 @@ CONTROL = re.compile(r"\b(if|case)\b|==|!=|\b\w*(state|fsm|count|cnt|index|done|
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|logic|localparam|parameter|typedef|"
                   r"assert|assume|cover|property|endproperty|a_\w+\s*:|function|endfunction|task|"
                   r"endtask|end|begin|else\s*$|default|for\s*\()")
+PROPERTY = re.compile(r"^\s*(a_\w+\s*:|(assert|assume|cover)\s+property\b)")
+ELABORATION = re.compile(r"^\s*\$(error|fatal)\s*\(")
 
 
 def mutate(text):
@@ -113,13 +117,24 @@ def candidates(places=None, changed=None):
             if places is not None and not inside(path, places):
                 continue
             in_assert = False
-            for number, text in enumerate(open(os.path.join(ROOT, path)), start=1):
-                text = text.rstrip("\n")
+            in_property = False
+            lines = [text.rstrip("\n") for text in open(os.path.join(ROOT, path))]
+            for number, text in enumerate(lines, start=1):
                 if "ifndef SYNTHESIS" in text:
                     in_assert = True
                 if in_assert:
                     if "endif" in text:
                         in_assert = False
+                    continue
+
+                # Skip every line of an assertion outside the SYNTHESIS guard, up to its semicolon
+                if in_property or PROPERTY.match(text):
+                    in_property = not text.split("//")[0].rstrip().endswith(";")
+                    continue
+
+                # Skip an elaboration check, whose fault would only stop the build
+                following = next((later for later in lines[number:] if later.strip()), "")
+                if ELABORATION.search(following):
                     continue
                 if changed is not None and number not in changed.get(path, ()):
                     continue
