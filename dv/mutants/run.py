@@ -102,7 +102,8 @@ def main():
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--all", action="store_true", help="run every row, not only enabled units")
-    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--jobs", type=int, default=int(os.environ.get("JOBS", "4")),
+                        help="rows run at once, JOBS from the environment or make if not given")
     parser.add_argument("--check", action="store_true", help="only find each row's line in the committed tree")
     parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
