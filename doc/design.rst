@@ -226,40 +226,106 @@ constant.
 Window check
 ~~~~~~~~~~~~
 
-The dispatcher counts the cycles of the window in ``igp_window_check``, from the
-cycle in which it leaves ``S_R_FETCH`` for ``S_R_DECODE``. Each of the four stages
-has its scheduled end count, the count at which a working block leaves that stage,
-and stage 4 posts at the last of them, which puts the result on ``RESULT`` at the
-window length of the specification. The counter closes the window by itself.
+The dispatcher counts the cycles of the window in ``igp_window_check`` (instance
+``u_regs.u_dispatch.u_seq.u_window``). The count is 0 in the cycle in which the
+dispatcher leaves ``S_R_FETCH`` for ``S_R_DECODE`` and 1 in the first cycle of stage 1.
+That cycle comes three cycles after the record's last beat on the AHB port, and
+``RESULT`` shows the result two cycles after the end count (one cycle in ``S_POST``,
+one in the result queue). The end count is therefore ``WINDOW_CYCLES`` - 5.
 
-* A stage that ends at a count other than its own sets the schedule code
-  ``schedule_r`` to ``CODE_BAD``.
-* When the count reaches the end count, the dispatcher posts from whatever window
-  state it is in. If that is not stage 4 at its count, the schedule code is bad.
-* A stage that ends early moves the next stages forward, and stage 4 then waits
-  for the end count before it posts.
+Each stage ends at a fixed count in a working block. The counts are derived from
+``WINDOW_CYCLES`` backwards, by the stage lengths that the working units take.
 
-The result posted at the end count is ``OK`` only when the tag match code from the
-helper manager, the window fault code ``window_fault_r``, the schedule code and the
-pair's lockstep flag all hold ``CODE_GOOD`` and no GMD failure was recorded. Any
-code that holds a value other than ``CODE_GOOD`` or ``CODE_BAD``, a bad window fault
-or schedule code, or a lockstep error posts ``ERR_FAULT`` and clears the root.
-Otherwise a GMD failure posts ``ERR_DECODE`` and a bad tag match ``ERR_TAG``. A
-forced post also returns the key destination to none. The clean step that follows
-clears every unit and wipes the work RAM as after any reconstruct, so a unit whose
-done never came is returned to idle there.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 20 25
 
-Each code is two complementary bits in an ``igp_flop``, so synthesis keeps both bits.
-``CODE_GOOD`` is ``2'b01`` and ``CODE_BAD`` is ``2'b10``. The window fault and
-schedule codes are set good when the window opens. The helper manager forms the tag
-match from two compares of the 224 tag bits, one that sets a bit when every bit is
-equal and one that sets the other bit when any bit differs, each kept apart from the
-other so that synthesis does not share them.
+   * - Stage
+     - Ends when
+     - End count
+     - Length from the previous end
+   * - 1, decode and digest
+     - GMD done, the last of four
+     - 2,890
+     - 2,890
+   * - 2, KDF and rebuild
+     - Keccak done
+     - 3,131
+     - 241
+   * - 3, HMAC
+     - Keccak done
+     - 3,274
+     - 143
+   * - 4, tag check
+     - Helper done
+     - 3,287 (end count)
+     - 13
 
-While a reconstruct is between the opening of its window and its posted result,
-the dispatcher raises ``o_lockstep_defer``. The alert controller sets the fatal cause
-``lockstep`` from the pair's flag only while the deferral is low, so inside the
-window the error waits for the post and follows it like any ``ERR_FAULT``.
+A stage ends in the cycle in which its last done arrives. If that count is not the
+stage's own, the schedule code is set to ``CODE_BAD``. A stage that ends early or late
+moves the later stages with it, so they end off their counts as well. Stage 4 never
+posts by itself: the dispatcher posts in the cycle in which the count reaches the end
+count, from whatever window state it is in. The schedule code is also set bad in that
+cycle unless the helper's tag check done arrives in it. A unit whose done never comes
+therefore holds its stage until the end count, and the clear of the clean step that
+follows the post returns it to idle.
+
+At the end count the result is decided as follows, in this order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Condition
+     - Result
+     - Root key
+   * - The schedule code or the window fault code, as updated in this cycle, is not
+       ``CODE_GOOD``, the tag code holds neither ``CODE_GOOD`` nor ``CODE_BAD``, or the
+       lockstep error is high
+     - ``ERR_FAULT``
+     - Cleared
+   * - A GMD failure was recorded
+     - ``ERR_DECODE``
+     - Cleared
+   * - The tag code is ``CODE_BAD``
+     - ``ERR_TAG``
+     - Cleared
+   * - Otherwise
+     - ``OK``
+     - Promoted
+
+Every post at the end count starts no further unit and sets the key destination to
+none in the same cycle, so a Keccak unit that is still in the KDF loads no key.
+
+.. list-table:: Window check registers
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Register
+     - Content
+   * - ``u_window.count_r``
+     - Window count, 0 outside the window
+   * - ``u_window.u_schedule_code.state_r``
+     - Schedule code, ``CODE_GOOD`` from the opening, ``CODE_BAD`` once a stage ends off
+       its count
+   * - ``u_window.u_fault_code.state_r``
+     - Window fault code, ``CODE_GOOD`` from the opening, ``CODE_BAD`` once the helper
+       reports a status other than ``UNIT_OK`` inside the window
+   * - ``u_helper.u_match.state_r``
+     - Tag code, ``{differ, equal}``. ``CODE_BAD`` from reset, clear and every helper
+       start until the last tag row has been compared
+   * - ``u_helper.tag_equal_r``, ``u_helper.tag_differ_r``
+     - The two tag compares, accumulated row by row
+
+``o_lockstep_defer`` is high while the dispatcher is in ``S_R_DECODE``, ``S_R_KDF``,
+``S_R_HMAC`` or ``S_R_CHECK``. It is low in the cycle that leaves ``S_R_FETCH`` and in
+``S_POST``. A lockstep error that is still high in ``S_POST`` sets
+``ALERT_CAUSE.lockstep`` one cycle after the post, together with
+``ALERT_CAUSE.fault``.
+
+The PUF sequencer loads its status flop (``u_puf_seq.u_status.state_r``) in the cycle
+in which it enters ``C_DONE``. A failed power-up sets the power failure flag only in
+that cycle, so the status is taken from the failure event itself.
 
 Derive: the dispatcher checks the request against the vault (``o_derive_check``),
 then starts Keccak ``KM_DERIVE`` with the vault as client and key destination slot,
@@ -323,9 +389,8 @@ flag, so ``DISCARDED`` counts only the queued commands.
 Any status other than ``UNIT_OK`` fails the step, so a failed readout or fetch of a
 reconstruct clears the root and loads no key, whatever the code. Inside the timed
 window the digest and the tag check report ``UNIT_OK`` in a working block. Any other
-status is kept in ``window_fault_r`` until stage 4, which then clears the root and
-posts ``ERR_FAULT`` in the cycle in which it would otherwise post, so the window
-keeps its length. A derive whose check is outside the vault's set starts neither the
+status sets the window fault code, and the post at the end count then clears the
+root and posts ``ERR_FAULT``, so the window keeps its length. A derive whose check is outside the vault's set starts neither the
 Keccak unit nor the vault.
 
 ``AGE_CTRL`` and the five ``RO_`` registers are configuration registers like

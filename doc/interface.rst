@@ -953,7 +953,8 @@ lockstep error, which only reset clears.
 A lockstep error is a fatal event with the cause ``ALERT_CAUSE.lockstep``. Where it
 is seen decides when the alert rises:
 
-* Outside a timed window (the decoder idle, or a command before its window),
+* Outside a timed window (the decoder idle, a command before its window, or the
+  first three cycles of a window, before its decode starts),
   ``ALERT_CAUSE.lockstep`` and ``o_alert_fatal`` are set at the latest in the third
   cycle after the first cycle in which the copies differ, and a zeroize starts as
   for any fatal alert. A command that is running then ends without a result.
