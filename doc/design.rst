@@ -223,6 +223,11 @@ Reconstruct:
 Every stage takes a fixed number of cycles whatever the data, so the window is
 constant.
 
+Derive: the dispatcher checks the request against the vault (``o_derive_check``),
+then starts Keccak ``KM_DERIVE`` with the vault as client and key destination slot,
+and starts the vault, which streams the parent key, the label and the policy lane.
+The vault writes the slot when the key arrives.
+
 Window check
 ~~~~~~~~~~~~
 
@@ -326,11 +331,6 @@ none in the same cycle, so a Keccak unit that is still in the KDF loads no key.
 The PUF sequencer loads its status flop (``u_puf_seq.u_status.state_r``) in the cycle
 in which it enters ``C_DONE``. A failed power-up sets the power failure flag only in
 that cycle, so the status is taken from the failure event itself.
-
-Derive: the dispatcher checks the request against the vault (``o_derive_check``),
-then starts Keccak ``KM_DERIVE`` with the vault as client and key destination slot,
-and starts the vault, which streams the parent key, the label and the policy lane.
-The vault writes the slot when the key arrives.
 
 Result codes
 ~~~~~~~~~~~~
