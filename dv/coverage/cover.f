@@ -10,4 +10,6 @@ dv/coverage/igp_cover_source.sv
 dv/coverage/igp_cover_ahb.sv
 dv/coverage/igp_cover_sideload.sv
 dv/coverage/igp_cover_gmd.sv
+dv/coverage/igp_cover_pair.sv
+dv/coverage/igp_cover_window.sv
 dv/coverage/igp_cover_bind.sv

@@ -7,7 +7,8 @@ module igp_cover_alert (
     input logic       i_fsm_err,
     input logic       i_fsm_mismatch,
     input logic       i_fault_posted,
-    input logic       i_fault_cause
+    input logic       i_fault_cause,
+    input logic       i_lockstep_cause
 );
 
   // Take every point into flops of its own, which read the bound signals before the
@@ -19,6 +20,8 @@ module igp_cover_alert (
   logic mismatch_r;
   logic fault_new_r;
   logic fault_set_r;
+  logic lockstep_cause_r;
+  logic lockstep_set_r;
 
   always_ff @(posedge i_clk) begin
     armed_r <= 1'b1;
@@ -27,6 +30,8 @@ module igp_cover_alert (
     mismatch_r <= i_rst_n && i_fsm_mismatch;
     fault_new_r <= i_rst_n && i_fault_posted && !i_fault_cause;
     fault_set_r <= i_rst_n && fault_new_r && i_fault_cause;
+    lockstep_cause_r <= i_rst_n && i_lockstep_cause;
+    lockstep_set_r <= i_rst_n && i_lockstep_cause && !lockstep_cause_r;
   end
 
   // Recoverable causes
@@ -57,5 +62,12 @@ module igp_cover_alert (
   endgroup
 
   fault_cg fault_points = new();
+
+  // ALERT_CAUSE.lockstep rises, for the same reason a covergroup
+  covergroup lockstep_cause_cg @(posedge i_clk);
+    cause: coverpoint lockstep_set_r iff (armed_r) {bins set = {1'b1};}
+  endgroup
+
+  lockstep_cause_cg lockstep_cause_points = new();
 
 endmodule

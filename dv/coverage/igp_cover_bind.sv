@@ -46,13 +46,14 @@ bind igp_dispatch igp_cover_dispatch u_cover_dispatch (
 );
 
 bind igp_alert_pwr igp_cover_alert u_cover_alert (
-    .i_clk         (i_clk),
-    .i_rst_n       (i_rst_n),
-    .i_recov_event (i_recov_event),
-    .i_fsm_err     (|i_fsm_err),
-    .i_fsm_mismatch(|i_fsm_mismatch),
-    .i_fault_posted(i_fault_posted),
-    .i_fault_cause (fatal_cause_r[FATAL_FAULT])
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_recov_event   (i_recov_event),
+    .i_fsm_err       (|i_fsm_err),
+    .i_fsm_mismatch  (|i_fsm_mismatch),
+    .i_fault_posted  (i_fault_posted),
+    .i_fault_cause   (fatal_cause_r[FATAL_FAULT]),
+    .i_lockstep_cause(fatal_cause_r[FATAL_LOCKSTEP])
 );
 
 bind igp_puf_seq igp_cover_puf u_cover_puf (
@@ -165,4 +166,24 @@ bind igp_gmd igp_cover_gmd #(
     .i_trial     (2'(trial_r)),
     .i_length    (8'(u_dec.len_r)),
     .i_erasures  (8'(erase_count_r))
+);
+
+bind igp_dec_pair igp_cover_pair u_cover_pair (
+    .i_clk          (i_flag_clk),
+    .i_rst_n        (i_rst_n),
+    .i_index_error  (index_error_a || index_error_b),
+    .i_held_by_reads((|cand_read_d_r) && !gmd_busy_a && !gmd_busy_b && !sym_valid_a &&
+                     !sym_valid_b && !(|start_d_r) && !gmd_stages_differ)
+);
+
+bind igp_dispatch_seq igp_cover_window u_cover_window (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_lockstep_err (i_lockstep_err),
+    .i_in_window    (in_window),
+    .i_window_end   (window_end),
+    .i_stage4       (state_r[S_R_CHECK]),
+    .i_tag_code     (i_hlp_tag_code),
+    .i_schedule_code(u_window.schedule_nxt),
+    .i_fault_code   (u_window.fault_nxt)
 );
