@@ -175,6 +175,8 @@ module tb_igp_dec_pair;
   int latency_diff_max;
   int shown;
   int register_runs[FLIP_REGISTERS];
+  int register_detected[FLIP_REGISTERS];
+  int register_silent[FLIP_REGISTERS];
   int bit_base[FLIP_REGISTERS];
   bit bit_hit[FLIP_BITS];
   int silent_fd;
@@ -614,6 +616,7 @@ module tb_igp_dec_pair;
 
     if (error_at >= 0 && (first_diff < 0 || error_at <= first_diff + SILENT_WINDOW)) begin
       detected++;
+      register_detected[target]++;
       latency = error_at - cycle;
       if (latency > latency_flip_max) latency_flip_max = latency;
       if (first_diff >= 0 && error_at - first_diff > latency_diff_max) begin
@@ -624,6 +627,7 @@ module tb_igp_dec_pair;
       if (converged_at >= 0) converged++;
     end else begin
       silent++;
+      register_silent[target]++;
       text = $sformatf(
           "silent: word %0d, flip of %s bit %0d in cycle %0d, first difference in cycle %0d, expected %h, seen %h, lockstep error %0d",
           w, flip_name[target], position, cycle, first_diff, diff_expected, diff_seen, error_at);
@@ -736,6 +740,7 @@ module tb_igp_dec_pair;
     int extra;
     int pick;
     int registers_covered;
+    int registers_fd;
     int bits_covered;
     int paired[$];
     bit every_bit;
@@ -772,6 +777,8 @@ module tb_igp_dec_pair;
     for (int r = 0; r < FLIP_REGISTERS; r++) begin
       bit_base[r] = (r == 0) ? 0 : bit_base[r - 1] + flip_bits[r - 1];
       register_runs[r] = 0;
+      register_detected[r] = 0;
+      register_silent[r] = 0;
       check($sformatf("width of %s", flip_name[r]), declared_bits(r), flip_bits[r]);
       if (flip_partner[r] >= 0) paired.push_back(r);
     end
@@ -820,6 +827,15 @@ module tb_igp_dec_pair;
       else if (total > 0) fail($sformatf("no run flipped %s", flip_name[r]));
     end
     for (int b = 0; b < FLIP_BITS; b++) if (bit_hit[b]) bits_covered++;
+
+    // Write the runs of each register
+    registers_fd = $fopen("registers.txt", "w");
+    $fdisplay(registers_fd, "register bits runs detected silent");
+    for (int r = 0; r < FLIP_REGISTERS; r++) begin
+      $fdisplay(registers_fd, "%s %0d %0d %0d %0d", flip_name[r], flip_bits[r], register_runs[r],
+                register_detected[r], register_silent[r]);
+    end
+    $fclose(registers_fd);
     if (every_bit && bits_covered != FLIP_BITS) fail($sformatf("%0d bits were never flipped", FLIP_BITS - bits_covered));
     if (total > 0 && after_done == 0) fail("no flip landed after the decode's done");
     if (silent != 0) fail($sformatf("%0d silent runs", silent));
