@@ -63,9 +63,9 @@ WINDOW_DONES = (
     ("s4_hlp", 4, DONE_HLP, 2),
 )
 
-# A delayed done comes this many cycles after the last done of its stage in the
-# reference run, so the stage always ends late
-DONE_LATE = 5
+# A delayed done comes one or five cycles after the last done of its stage in the
+# reference run, so the stage always ends late. Zero stops the done.
+DONE_LATE = (0, 1, 5)
 
 # Decision codes forced from stage 3 to the result, each to both values that are
 # neither good nor bad
@@ -161,15 +161,25 @@ def case_pair_idle(case, args):
         case.vault.reset()
     case.set("idle_fatal", len(IDLE_FATAL_FLIPS))
 
+    # Copy B's failure flag flipped in a reconstruct's readout, before its window:
+    # fatal at once, and the command ends without a result
+    checked_root(case, "bf.before", port=1)
+    case.reconstruct("bf.run")
+    case.vault.zeroize()
+    case.vault.reset()
+    flip_fields(case, "bf", TARGET_FAIL_B, mask=0x1)
+    checked_root(case, "bf.after", port=1)
+
     # A received word flipped in idle is overwritten by the next decode
     flip_fields(case, "rx", TARGET_RX_B, mask=0x1)
     checked_root(case, "rx.after", port=2)
 
-    # A feed count flipped in idle is used by the next decode
-    flip_fields(case, "count", TARGET_COUNT_A, mask=0x1)
-    case.derive(0, ROOT, EXPORTABLE, name="count.slot")
-    fatal_run(case, "count.run")
-    checked_root(case, "count.after", port=3)
+    # A feed count of either copy flipped in idle is used by the next decode
+    for name, target in (("count_a", TARGET_COUNT_A), ("count_b", TARGET_COUNT_B)):
+        flip_fields(case, name, target, mask=0x1)
+        case.derive(0, ROOT, EXPORTABLE, name=f"{name}.slot")
+        fatal_run(case, f"{name}.run")
+        checked_root(case, f"{name}.after", port=3)
 
     # Zeroize in mid-decode and with its clear in the cycles after copy A's done
     for index in range(4):
@@ -213,19 +223,18 @@ def case_window_done(case, args):
     case.enroll_offline("nvm")
     checked_root(case, "start")
     index = 0
-    for delayed in (False, True):
+    for late in DONE_LATE:
         for what, stage, net, pulse in WINDOW_DONES:
             name = f"wd{index}"
             case.set(f"{name}.stage", stage)
             case.set(f"{name}.net", net)
             case.set(f"{name}.pulse", pulse)
-            case.set(f"{name}.delayed", delayed)
-            print(f"gen: {name}: {what} {'delayed' if delayed else 'stopped'}")
+            case.set(f"{name}.late", late)
+            print(f"gen: {name}: {what} {f'late by {late}' if late else 'stopped'}")
             fatal_run(case, f"{name}.run")
             checked_root(case, f"{name}.after", port=index % vault.PORTS)
             index += 1
     case.set("dones", index)
-    case.set("late", DONE_LATE)
 
 
 def case_status_flip(case, args):
