@@ -50,6 +50,17 @@ def parse_record(text):
     return bits
 
 
+def parse_modules(text):
+    """Cells and area of each module of the report by module."""
+    modules = {}
+    for name, body in re.findall(r"^=== (\S+) ===\n(.*?)(?=^=== |\Z)", text, re.MULTILINE | re.DOTALL):
+        cells = re.search(r"^\s+(\d+)\s+[\d.]+ cells$", body, re.MULTILINE)
+        area = re.search(r"Chip area for module '\\?(\S+?)': ([\d.]+)$", body, re.MULTILINE)
+        if cells and area and area.group(1) == name:
+            modules[name] = (int(cells.group(1)), float(area.group(2)))
+    return modules
+
+
 def parse_copy(text):
     if text.count("=") != 1:
         raise ReportError(f"--copy {text} is not NAME=INSTANCE,INSTANCE")
@@ -69,6 +80,9 @@ def main():
     parser.add_argument("--log", required=True, type=Path, help="synthesis log with the cell count")
     parser.add_argument("--copy", action="append", required=True, help="NAME=INSTANCE,INSTANCE")
     parser.add_argument("--own", help="instance that holds the copies, for its own registers")
+    parser.add_argument("--modules", type=Path, help="report by module, where the copies' modules are kept")
+    parser.add_argument("--copy-modules", help="the modules of one copy, MODULE,MODULE")
+    parser.add_argument("--own-module", help="the module of the instance given to --own")
     args = parser.parse_args()
     name = args.name
 
@@ -81,6 +95,11 @@ def main():
             raise ReportError("cannot parse the FLOW-040 result line")
         if len(copies) < 2 or len({len(instances) for _, instances in copies}) != 1:
             raise ReportError("give two or more copies with the same number of instances")
+        modules = parse_modules(read(args.modules)) if args.modules else {}
+        wanted = (args.copy_modules.split(",") if args.copy_modules else []) + [args.own_module or ""]
+        for module in filter(None, wanted):
+            if module not in modules:
+                raise ReportError(f"no cells or area of the module {module} in {args.modules}")
     except ReportError as error:
         print(f"{name}: FAIL ({error})")
         return 1
@@ -96,6 +115,12 @@ def main():
         flops = sum(1 for cell in members if FLOP.match(cells[cell]))
         counts[copy] = (len(members), flops)
         print(f"{name}: copy {copy} ({' '.join(instances)}): {len(members):,} cells, {flops:,} flip-flops")
+        if args.copy_modules:
+            module_cells = sum(modules[module][0] for module in args.copy_modules.split(","))
+            module_area = sum(modules[module][1] for module in args.copy_modules.split(","))
+            print(f"{name}:   by module ({args.copy_modules}): {module_cells:,} cells, area {module_area:,.0f} um2")
+            if module_cells != len(members):
+                problems.append(f"copy {copy} has {len(members)} cells in the netlist, {module_cells} by module")
         for instance in instances:
             if not any(under(cell, instance) for cell in cells):
                 problems.append(f"no cell of {instance} in the netlist")
@@ -106,6 +131,11 @@ def main():
         own = [cell for cell in cells if under(cell, args.own) and not any(under(cell, i) for i in inside)]
         flops = sum(1 for cell in own if FLOP.match(cells[cell]))
         print(f"{name}: {args.own} outside the copies: {len(own):,} cells, {flops:,} flip-flops")
+        if args.own_module:
+            module_cells, module_area = modules[args.own_module]
+            print(f"{name}:   by module ({args.own_module}): {module_cells:,} cells, area {module_area:,.0f} um2")
+            if module_cells != len(own):
+                problems.append(f"{args.own} has {len(own)} cells of its own in the netlist, {module_cells} by module")
 
     first, first_instances = copies[0]
     for copy, _ in copies[1:]:

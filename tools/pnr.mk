@@ -43,9 +43,7 @@ pnr-synth:
 	  > $(PNR_SYN)/synth.log 2>&1 || { tail -n 30 $(PNR_SYN)/synth.log; echo "pnr-synth: FAIL"; exit 1; }
 	@mv $(PNR_SYN)/netlist.v $(PNR_SYN)/igp_top.v
 	@grep "FLOW-040" $(PNR_SYN)/synth.log || true
-	@$(PYTHON) tools/copy_report.py --name pnr-synth --netlist $(PNR_SYN)/igp_top.v \
-	  --record $(PNR_SYN)/registers.tsv --log $(PNR_SYN)/synth.log $(addprefix --copy ,$(SYN_COPIES)) \
-	  --own $(SYN_PAIR)
+	@$(call SYN_COPY_CHECK,pnr-synth,$(PNR_SYN),$(PNR_SYN)/synth.log,$(PNR_SYN)/igp_top.v)
 	@$(PNR_DIGEST) --name pnr-synth write --flist $(PNR_FLIST) --read $(PNR_SYN)/sources.txt \
 	  --netlist $(PNR_SYN)/igp_top.v --out $(PNR_SYN)/rtl.sha256
 	@$(PNR_DIGEST) --name pnr-synth check --flist $(PNR_FLIST) --record $(PNR_SYN)/rtl_before.sha256

@@ -39,9 +39,15 @@ SYN_REPORT_IN := u_pair.u_rm_a.u_top_two u_pair.u_rm_b.u_top_two u_puf_seq.u_ro
 # sums into the sums and the total
 SYN_REPORT_PATH := u_puf_seq.u_ro.sum_r:u_puf_seq.u_ro.sum_r,u_puf_seq.u_ro.total_r
 
-# Judge the copies in one netlist: $(1) target, $(2) folder of the netlist, $(3) log
-SYN_COPY_CHECK = $(PYTHON) tools/copy_report.py --name $(1) --netlist $(2)/netlist.v \
-  --record $(2)/registers.tsv --log $(3) $(addprefix --copy ,$(SYN_COPIES)) --own $(SYN_PAIR)
+# Modules of one copy, and of the pair, for the report by module
+SYN_COPY_MODULES := igp_rm_dec,igp_gmd
+SYN_PAIR_MODULE := igp_dec_pair
+
+# Judge the copies in one netlist: $(1) target, $(2) folder of the netlist and reports,
+# $(3) log, $(4) netlist
+SYN_COPY_CHECK = $(PYTHON) tools/copy_report.py --name $(1) --netlist $(or $(4),$(2)/netlist.v) \
+  --record $(2)/registers.tsv --log $(3) $(addprefix --copy ,$(SYN_COPIES)) --own $(SYN_PAIR) \
+  --modules $(2)/cells_by_module.txt --copy-modules $(SYN_COPY_MODULES) --own-module $(SYN_PAIR_MODULE)
 
 # One run: $(1) target, $(2) top, $(3) file list, $(4) SDC, $(5) instances to report on, $(6) defines,
 # $(7) options of the report, $(8) modules to keep, $(9) register paths to report on
