@@ -16,7 +16,6 @@
     fault.gmd_done = 1'bx;
     fault.hlp_done = 1'bx;
     fault.kc_done = 1'bx;
-    fault.puf_done = 1'bx;
     fault.feed_transfer = 1'bx;
     fault.gmd_start = 1'bx;
     fault.cand_read = 1'bx;

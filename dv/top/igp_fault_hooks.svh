@@ -503,7 +503,6 @@
     fault.gmd_done = u_dut.gmd_done;
     fault.hlp_done = u_dut.hlp_done;
     fault.kc_done = u_dut.kc_done;
-    fault.puf_done = u_dut.u_puf_seq.o_done;
     fault.feed_transfer = (u_dut.feed_valid === 1'b1) && (u_dut.feed_ready === 1'b1);
     fault.gmd_start = u_dut.gmd_start;
     fault.cand_read = u_dut.cand_read;

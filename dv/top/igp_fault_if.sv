@@ -55,7 +55,6 @@ interface igp_fault_if (
   logic        gmd_done;
   logic        hlp_done;
   logic        kc_done;
-  logic        puf_done;
   logic        feed_transfer;
   logic        gmd_start;
   logic        cand_read;
@@ -95,7 +94,6 @@ interface igp_fault_if (
     gmd_done = 1'b0;
     hlp_done = 1'b0;
     kc_done = 1'b0;
-    puf_done = 1'b0;
     feed_transfer = 1'b0;
     gmd_start = 1'b0;
     cand_read = 1'b0;

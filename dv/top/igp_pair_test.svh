@@ -54,7 +54,6 @@
   int unsigned gmd_pulses[$];
   int unsigned hlp_pulses[$];
   int unsigned kc_pulses[$];
-  int unsigned puf_pulses[$];
   int unsigned feed_cycles[$];
   int unsigned read_cycles[$];
   int unsigned clear_cycles[$];
@@ -72,7 +71,6 @@
     gmd_pulses.delete();
     hlp_pulses.delete();
     kc_pulses.delete();
-    puf_pulses.delete();
     feed_cycles.delete();
     read_cycles.delete();
     clear_cycles.delete();
@@ -87,7 +85,6 @@
       if (fault.gmd_done === 1'b1) gmd_pulses.push_back(ctl.cycle);
       if (fault.hlp_done === 1'b1) hlp_pulses.push_back(ctl.cycle);
       if (fault.kc_done === 1'b1) kc_pulses.push_back(ctl.cycle);
-      if (fault.puf_done === 1'b1) puf_pulses.push_back(ctl.cycle);
       if (fault.feed_transfer === 1'b1) feed_cycles.push_back(ctl.cycle);
       if (fault.cand_read === 1'b1) read_cycles.push_back(ctl.cycle);
       if (fault.datapath_clear === 1'b1) clear_cycles.push_back(ctl.cycle);
