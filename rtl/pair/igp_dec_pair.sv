@@ -339,6 +339,43 @@ module igp_dec_pair
     end
   end
 
+  // Keep each gate open until the compare has taken copy A's last busy cycle. In a
+  // working pair copy B is still busy then, but an upset that makes copy A busy alone
+  // for a cycle must still reach the compare. Only busy flags enter the requests.
+  (* keep *) logic [DELAY-1:0] rm_busy_d_r;
+  (* keep *) logic [DELAY-1:0] gmd_busy_d_r;
+  logic [DELAY-1:0] rm_busy_d_nxt;
+  logic [DELAY-1:0] gmd_busy_d_nxt;
+
+  always_comb begin
+    rm_busy_d_nxt[0]  = rm_busy_a;
+    gmd_busy_d_nxt[0] = gmd_busy_a;
+    for (int unsigned stage = 1; stage < DELAY; stage++) begin
+      rm_busy_d_nxt[stage]  = rm_busy_d_r[stage-1];
+      gmd_busy_d_nxt[stage] = gmd_busy_d_r[stage-1];
+    end
+    if (i_clear) begin
+      rm_busy_d_nxt  = '0;
+      gmd_busy_d_nxt = '0;
+    end
+  end
+
+  always_ff @(posedge i_rm_clk) begin
+    if (!i_rst_n) begin
+      rm_busy_d_r <= '0;
+    end else begin
+      rm_busy_d_r <= rm_busy_d_nxt;
+    end
+  end
+
+  always_ff @(posedge i_gmd_clk) begin
+    if (!i_rst_n) begin
+      gmd_busy_d_r <= '0;
+    end else begin
+      gmd_busy_d_r <= gmd_busy_d_nxt;
+    end
+  end
+
   // Compare registers with registers, so no clock is needed while the gates are shut
   logic outputs_differ;
 
@@ -367,25 +404,10 @@ module igp_dec_pair
 
   assign o_lockstep_err = (flag_q != CODE_GOOD);
 
-  // Find compare stages that still differ from each other. In a working pair they
-  // are equal whenever the other requests are low, but a stage upset while the
-  // gate is shut must still be pushed to the compare.
-  logic rm_stages_differ;
-  logic gmd_stages_differ;
-
-  always_comb begin
-    rm_stages_differ  = 1'b0;
-    gmd_stages_differ = 1'b0;
-    for (int unsigned stage = 1; stage < DELAY; stage++) begin
-      if (rm_out_d_r[stage] != rm_out_d_r[stage-1]) rm_stages_differ = 1'b1;
-      if (gmd_out_d_r[stage] != gmd_out_d_r[stage-1]) gmd_stages_differ = 1'b1;
-    end
-  end
-
   // Request the clocks
-  assign o_rm_clk_req = rm_busy_a || rm_busy_b || (|feed_valid_d_r) || rm_stages_differ;
-  assign o_gmd_clk_req = gmd_busy_a || gmd_busy_b || sym_valid_a || sym_valid_b ||
-      (|start_d_r) || (|cand_read_d_r) || gmd_stages_differ;
+  assign o_rm_clk_req = rm_busy_a || rm_busy_b || (|rm_busy_d_r) || (|feed_valid_d_r);
+  assign o_gmd_clk_req = gmd_busy_a || gmd_busy_b || (|gmd_busy_d_r) || sym_valid_a ||
+      sym_valid_b || (|start_d_r) || (|cand_read_d_r);
 
   // Drive the block from copy A
   assign o_feed_ready = feed_ready_a;
@@ -420,12 +442,13 @@ module igp_dec_pair
   a_rm_clear :
   assert property (@(posedge i_rm_clk) disable iff (!i_rst_n)
       !i_clear || ((feed_valid_d_nxt == '0) && (feed_y_d_nxt == '0) && (feed_cls_d_nxt == '0) &&
-      (feed_index_d_nxt == '0) && (rm_out_d_nxt == {DELAY{RM_OUT_CLEAR}})));
+      (feed_index_d_nxt == '0) && (rm_out_d_nxt == {DELAY{RM_OUT_CLEAR}}) &&
+      (rm_busy_d_nxt == '0)));
 
   a_gmd_clear :
   assert property (@(posedge i_gmd_clk) disable iff (!i_rst_n)
       !i_clear || ((start_d_nxt == '0) && (cand_index_d_nxt == '0) && (cand_read_d_nxt == '0) &&
-      (gmd_out_d_nxt == {DELAY{GMD_OUT_CLEAR}})));
+      (gmd_out_d_nxt == {DELAY{GMD_OUT_CLEAR}}) && (gmd_busy_d_nxt == '0)));
 
   a_rm_req_feed :
   assert property (@(posedge i_flag_clk) disable iff (!i_rst_n) !(|feed_valid_d_r) || o_rm_clk_req);
@@ -435,6 +458,12 @@ module igp_dec_pair
 
   a_gmd_req_read :
   assert property (@(posedge i_flag_clk) disable iff (!i_rst_n) !(|cand_read_d_r) || o_gmd_clk_req);
+
+  a_rm_req_busy :
+  assert property (@(posedge i_flag_clk) disable iff (!i_rst_n) !(|rm_busy_d_r) || o_rm_clk_req);
+
+  a_gmd_req_busy :
+  assert property (@(posedge i_flag_clk) disable iff (!i_rst_n) !(|gmd_busy_d_r) || o_gmd_clk_req);
 
   a_gmd_req_symbol :
   assert property (@(posedge i_flag_clk) disable iff (!i_rst_n)
