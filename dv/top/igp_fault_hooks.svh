@@ -159,19 +159,24 @@
 
   // Force a unit status register to the code in status_code, or release both. The
   // force holds until the release, and the register keeps the code after it until
-  // reset. The dispatcher asserts that every unit status is in its set, so its
+  // reset. The dispatcher asserts that every unit status is in its set, so those two
   // assertions are held off from the force until the test turns them on after the
   // reset.
   logic [3:0] status_code;
   bit checks_held = 1'b0;
+
+  task automatic hold_status_checks();
+    $assertoff(0, u_dut.u_regs.u_dispatch.a_puf_status_known);
+    $assertoff(0, u_dut.u_regs.u_dispatch.a_hlp_status_known);
+    checks_held = 1'b1;
+  endtask
   bit trials_held = 1'b0;
   bit done_checks_held = 1'b0;
 
   task automatic force_status(int unsigned action);
     case (action)
       igp_top_test::FAULT_STATUS_FORCE: begin
-        $assertoff(0, u_dut.u_regs.u_dispatch);
-        checks_held = 1'b1;
+        hold_status_checks();
         status_code = fault.status_code;
         if (fault.status_unit == igp_top_test::UNIT_PUF)
           force u_dut.u_puf_seq.u_status.state_r = status_code;
@@ -349,7 +354,10 @@
       return;
     end
     if (action == igp_top_test::FAULT_CHECKS_ON) begin
-      if (checks_held) $asserton(0, u_dut.u_regs.u_dispatch);
+      if (checks_held) begin
+        $asserton(0, u_dut.u_regs.u_dispatch.a_puf_status_known);
+        $asserton(0, u_dut.u_regs.u_dispatch.a_hlp_status_known);
+      end
       if (trials_held) begin
         $asserton(0, u_dut.u_pair.u_gmd_a.a_no_symbol_in_trials);
         $asserton(0, u_dut.u_pair.u_gmd_b.a_no_symbol_in_trials);
@@ -431,8 +439,6 @@
         end else if (u_dut.kc_done === 1'b1) begin
           trigger_count++;
           if (trigger_count == 2) begin
-            $assertoff(0, u_dut.u_regs.u_dispatch);
-            checks_held = 1'b1;
             force_code(fault.target, fault.mask[1:0]);
             codes_forced = 1'b1;
             fault.armed = 1'b0;
@@ -447,8 +453,7 @@
             (fault.status_unit == igp_top_test::UNIT_HELPER && u_dut.hlp_done === 1'b1)) begin
           trigger_count++;
           if (trigger_count == fault.trigger_at) begin
-            $assertoff(0, u_dut.u_regs.u_dispatch);
-            checks_held = 1'b1;
+            hold_status_checks();
             flip_status(fault.status_unit, fault.mask[3:0]);
             fault.armed = 1'b0;
             fault.fired = 1'b1;
