@@ -1016,7 +1016,9 @@ work RAM's read data register is zeroed one cycle after the rows.
      - 251 at the latest
 
 In a reconstruct the wipe runs at a fixed point inside the timed window, which
-keeps one length. In an enroll it ends before the first NVM write of the record.
+keeps one length. The bounds hold in a working block. A fault that stops the
+rebuild's end in stage 2 delays the wipe to the clear at the window's end, and the
+reconstruct then ends with ``ERR_FAULT``. In an enroll it ends before the first NVM write of the record.
 The Keccak unit's state and key registers and the vault are not wiped, because the
 HMAC and the keys need them. A zeroize or reset wipes the whole work RAM instead.
 

@@ -13,9 +13,9 @@ Not built or not run yet
 * The kit's KLayout DRC deck has not been run in full on the merged layout (only its
   front-end tables, on an earlier layout), and its LVS not at all. DRC rests on the
   router's own check (``make pnr``).
-* Later work of the requirements that is not started: a duplicated decoder,
-  masking through the Keccak unit, generalized concatenated codes and an
-  attestation key pair. Anti-aging writes and the ring-oscillator input are built.
+* Later work of the requirements that is not started: masking through the Keccak
+  unit, generalized concatenated codes and an attestation key pair. Anti-aging
+  writes, the ring-oscillator input and the duplicated decoder are built.
 
 Limits of the design
 --------------------
@@ -67,12 +67,46 @@ Limits of the design
   quantization. At the shortest gate the model's mean bit error at lambda = 0.0378
   is 0.021, against 0.012 from the formula (``make py-reliability``). The
   reliability target is still met with a wide margin.
-* The unit status codes are not spaced apart, so the fail-closed maps only catch a
-  code outside a unit's set. One flipped bit turns ``UNIT_HEADER`` (4) or
-  ``UNIT_POWER`` (1) into ``UNIT_OK``. Synthesis also merges bits 1 and 0 of the
-  helper manager's status register, which are equal for every code that unit
-  returns, so in the netlist one upset of that flop turns ``UNIT_BUS`` into
-  ``UNIT_OK``.
+* The decoder pair compares the two copies of the decoder only. A fault before the
+  feed splits (the share rows, the record rows, the encoder's masked word, the RM
+  feed registers) or after copy A's output (the re-encode, the lanes to the Keccak
+  unit) gives both copies the same wrong input or changes nothing they compare. Such
+  a fault ends in ``ERR_TAG`` at the latest, because the tag check rejects the
+  wrong response, and it can be repeated.
+* Both copies run from the same gated clocks, reset and clear. A fault that acts on
+  both copies alike, for example a clear or reset pulse, or a clock gate that stops
+  both sides for the same cycles, is not a difference between them. The two-cycle
+  delay only separates a single glitch in time. The window check catches a stage
+  that a stopped clock makes late.
+* The lockstep error reveals one bit, whether a fault was detected, as every
+  detecting countermeasure does. The cycle at which it is raised depends only on
+  what the decoder sees, the response masked by a fresh random codeword.
+* While the decoder is idle, a flip of one of copy A's output registers, of the
+  first compare stage or of any other register of a copy is not compared until the
+  decoder's clock next runs. The next decode either overwrites it or is caught by
+  it, and a clear overwrites it, as the specification states.
+* The window count is one plain register. An upset of it moves the end count, so
+  the result is posted early or late, always with ``ERR_FAULT`` because the stage
+  ends no longer match their counts, but the window then has another length.
+* The two tag compares are kept apart by keep attributes on their accumulators and
+  nets only. No check shows that synthesis shares no gate between the two cones, so
+  one upset in a shared gate could change both compares alike.
+* The stage end counts of the window are constants taken from the working units.
+  A change of the tag check, the Keccak unit or the rebuild that changes a stage's
+  length makes every reconstruct end with ``ERR_FAULT``. The ``regs`` unit test
+  takes its delays from the same constants, so only the top-level tests catch it.
+* If the encoder's done in window stage 2 is lost to a fault, the response, its
+  shares and the decoded word stay in the datapath registers and the share rows
+  until the clear at the window's end (about 190 cycles) instead of the bound of the
+  specification's response wipe. The reconstruct still ends with ``ERR_FAULT`` and
+  a fatal zeroize.
+* The vault's derive check is decided from the vault's registers in the cycle it is
+  read and is not a status register, so its codes (``OK``, ``ERR_SLOT_LOCKED``,
+  ``ERR_PARENT``, ``ERR_NO_ROOT``) are not spaced apart like the unit status codes.
+* The RO pair sums are a shift register, so all 32 sums move on every count
+  difference of an enroll. The transitions of the sum registers expose the
+  differences between the sums of neighbouring pairs to a power or probing attacker,
+  beside the counts and sums that the front end already holds unmasked.
 
 Limits of the tests
 -------------------
@@ -85,8 +119,8 @@ Limits of the tests
   second rests on the enrollment engine's record-row assertion and on
   ``top_enroll``.
 * The key and response cone check is structural and stops at the tag match, the
-  GMD failure, the PUF status and the health alert, which the specification makes
-  readable. Timing that reaches the APB outputs through control registers is left
+  GMD failure, the lockstep error, the PUF status and the health alert, which the
+  specification makes readable. Timing that reaches the APB outputs through control registers is left
   to the constant-time proofs.
 * The work RAM mux proof has no cover task, because no grant happens before the
   512-cycle wipe after reset ends.
@@ -130,9 +164,6 @@ Limits of the tests
 * ``top_agree`` programs ``PWR_OFF`` to 16 cycles, below the SRAM model's retention
   of 200 cycles. Its readouts are thousands of cycles apart, so no power-up meets a
   retained array, and the SRAM model would fail the run if one did.
-* ``make equiv`` writes its reference from the RTL as it is when it runs, and nothing
-  checks that the netlists came from the same RTL. A run on mismatched sources ends
-  without an answer, which fails, rather than passing.
 * The idle toggle count relies on a correction of Verilator 5.052's toggle counting
   for signals wider than 64 bits (``dv/idle/toggle_fix.h``), which uses internal
   names of that version. A probe signal in the idle testbench fails the test if the
