@@ -467,6 +467,11 @@ module igp_dispatch
       i_zeroize_active |-> !(o_puf_start || o_enroll_start || o_enc_start || o_hlp_start ||
       o_gmd_start || o_kc_start || o_derive_start || o_mask_seed || o_root_promote));
 
+  // A step that posts leaves no done behind
+  a_post_no_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && state_r[S_POST] |-> (done_seen_r == '0));
+
   // Post cycle always pushes unless a zeroize abandons it
   a_post_pushes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
