@@ -125,6 +125,8 @@ module tb_igp_dec_pair;
   int ref_done;
   int ref_last_read;
   int first_change[FLIP_ELEMENTS];
+  int scope_first[FLIP_SCOPES];
+  int scope_last[FLIP_SCOPES];
   logic [FLIP_ELEMENT_MAX-1:0] previous[FLIP_ELEMENTS];
 
   // Fault-free state at every SNAPSHOT_STEP-th falling edge. A faulted run starts from the
@@ -366,14 +368,17 @@ module tb_igp_dec_pair;
           end
           if (lockstep_err) fail($sformatf("lockstep error in the fault-free run at cycle %0d", sample));
 
-          // Note the first cycle in which each element holds data of this run
+          // Note when each element first changes and when each instance works, from the first
+          // feed transfer up to the closing clear
           if (track_use) begin
             for (int r = 0; r < FLIP_REGISTERS; r++) begin
               for (int e = 0; e < flip_bits[r] / flip_width[r]; e++) begin
                 value = element_value(r, e);
-                if (sample > 0 && first_change[flip_first[r] + e] < 0 &&
+                if (ref_first_feed >= 0 && drive != D_CLEAR_END && drive != D_END &&
                     value != previous[flip_first[r] + e]) begin
-                  first_change[flip_first[r] + e] = sample;
+                  if (first_change[flip_first[r] + e] < 0) first_change[flip_first[r] + e] = sample;
+                  if (scope_first[flip_scope[r]] < 0) scope_first[flip_scope[r]] = sample;
+                  scope_last[flip_scope[r]] = sample;
                 end
                 previous[flip_first[r] + e] = value;
               end
@@ -558,6 +563,10 @@ module tb_igp_dec_pair;
       first_change[e] = -1;
       previous[e] = '0;
     end
+    for (int i = 0; i < FLIP_SCOPES; i++) begin
+      scope_first[i] = -1;
+      scope_last[i] = -1;
+    end
     run_word(w);
     ref_length = sample;
     recording = 1'b0;
@@ -569,17 +578,24 @@ module tb_igp_dec_pair;
   // Draw the flip cycle, from the target's still-used cycles when asked
   function automatic int draw_cycle(int target, int position, bit used);
     int low;
+    int high;
     int element;
+    int scope;
     low = ref_first_feed;
+    high = ref_last_read;
     if (used) begin
       element = flip_first[target] + position / flip_width[target];
-      if (first_change[element] > low && first_change[element] <= ref_last_read) begin
-        low = first_change[element];
+      scope = flip_scope[target];
+      if (first_change[element] >= 0) begin
+        if (first_change[element] <= high) low = first_change[element];
+      end else if (scope_first[scope] >= 0 && scope_first[scope] <= high && scope_last[scope] >= low) begin
+        if (scope_first[scope] > low) low = scope_first[scope];
+        if (scope_last[scope] < high) high = scope_last[scope];
       end
     end else if ($urandom_range(4) == 0) begin
       low = ref_done;
     end
-    return $urandom_range(ref_last_read, low);
+    return $urandom_range(high, low);
   endfunction
 
   task automatic faulted_run(int w, int target, int position, int cycle, int partner);
