@@ -13,10 +13,10 @@ TARGET_FAIL_B = 4
 TARGET_RX_B = 5
 TARGET_COUNT_A = 6
 TARGET_COUNT_B = 7
-TARGET_GMD_OUT_LOW = 8
-TARGET_GMD_OUT_HIGH = 9
-TARGET_RM_OUT_LOW = 10
-TARGET_RM_OUT_HIGH = 11
+TARGET_GMD_OUT_FIRST = 8
+TARGET_GMD_OUT_LAST = 9
+TARGET_RM_OUT_FIRST = 10
+TARGET_RM_OUT_LAST = 11
 TARGET_FLAG = 12
 TARGET_SYMBOL = 13
 
@@ -35,16 +35,27 @@ WINDOW_FLIPS = (
     ("skip", TARGET_SYMBOL, TRIGGER_FEED, 25, 2),
 )
 
-# Flips of a frozen pair on its compared side, each fatal at once
+# Flips of a frozen pair on its compared side, each fatal at once: copy B's
+# outputs, the lowest and highest bits of the last stage of each comparator delay
+# register (15 bits a stage on the GMD side, 21 on the RM side) and the flag
 IDLE_FATAL_FLIPS = (
     ("fail_b", TARGET_FAIL_B, 0x1),
     ("pass_b", TARGET_PASS_B, 0x4),
-    ("gmd_out_low", TARGET_GMD_OUT_LOW, 0),
-    ("gmd_out_high", TARGET_GMD_OUT_HIGH, 0),
-    ("rm_out_low", TARGET_RM_OUT_LOW, 0),
-    ("rm_out_high", TARGET_RM_OUT_HIGH, 0),
+    ("gmd_last_low", TARGET_GMD_OUT_LAST, 0x1),
+    ("gmd_last_high", TARGET_GMD_OUT_LAST, 1 << 14),
+    ("rm_last_low", TARGET_RM_OUT_LAST, 0x1),
+    ("rm_last_high", TARGET_RM_OUT_LAST, 1 << 20),
     ("flag_low", TARGET_FLAG, 0x1),
     ("flag_high", TARGET_FLAG, 0x2),
+)
+
+# Flips of a frozen pair that the next decode uses, each posting ERR_FAULT with the
+# lockstep cause: the feed transfer counts and the first comparator stage
+NEXT_DECODE_FLIPS = (
+    ("count_a", TARGET_COUNT_A, 0x1),
+    ("count_b", TARGET_COUNT_B, 0x1),
+    ("gmd_first", TARGET_GMD_OUT_FIRST, 0x1),
+    ("rm_first", TARGET_RM_OUT_FIRST, 0x1),
 )
 
 # Window stages and their done pulses: net and its pulse number after the window opens
@@ -174,12 +185,15 @@ def case_pair_idle(case, args):
     flip_fields(case, "rx", TARGET_RX_B, mask=0x1)
     checked_root(case, "rx.after", port=2)
 
-    # A feed count of either copy flipped in idle is used by the next decode
-    for name, target in (("count_a", TARGET_COUNT_A), ("count_b", TARGET_COUNT_B)):
-        flip_fields(case, name, target, mask=0x1)
+    # Registers flipped in idle that the next decode uses
+    for index, (what, target, mask) in enumerate(NEXT_DECODE_FLIPS):
+        name = f"nd{index}"
+        print(f"gen: {name}: {what}")
+        flip_fields(case, name, target, mask=mask)
         case.derive(0, ROOT, EXPORTABLE, name=f"{name}.slot")
         fatal_run(case, f"{name}.run")
         checked_root(case, f"{name}.after", port=3)
+    case.set("next_decode", len(NEXT_DECODE_FLIPS))
 
     # Zeroize in mid-decode and with its clear in the cycles after copy A's done
     for index in range(4):

@@ -234,15 +234,14 @@
         u_dut.u_pair.u_check_a.count_r = u_dut.u_pair.u_check_a.count_r ^ mask;
       igp_top_test::TARGET_COUNT_B:
         u_dut.u_pair.u_check_b.count_r = u_dut.u_pair.u_check_b.count_r ^ mask;
-      igp_top_test::TARGET_GMD_OUT_LOW:
-        u_dut.u_pair.gmd_out_d_r = u_dut.u_pair.gmd_out_d_r ^ 1'b1;
-      igp_top_test::TARGET_GMD_OUT_HIGH:
-        u_dut.u_pair.gmd_out_d_r = u_dut.u_pair.gmd_out_d_r ^
-            {1'b1, {($bits(u_dut.u_pair.gmd_out_d_r) - 1){1'b0}}};
-      igp_top_test::TARGET_RM_OUT_LOW: u_dut.u_pair.rm_out_d_r = u_dut.u_pair.rm_out_d_r ^ 1'b1;
-      igp_top_test::TARGET_RM_OUT_HIGH:
-        u_dut.u_pair.rm_out_d_r = u_dut.u_pair.rm_out_d_r ^
-            {1'b1, {($bits(u_dut.u_pair.rm_out_d_r) - 1){1'b0}}};
+      igp_top_test::TARGET_GMD_OUT_FIRST:
+        u_dut.u_pair.gmd_out_d_r[0] = u_dut.u_pair.gmd_out_d_r[0] ^ mask;
+      igp_top_test::TARGET_GMD_OUT_LAST:
+        u_dut.u_pair.gmd_out_d_r[PAIR_DELAY - 1] = u_dut.u_pair.gmd_out_d_r[PAIR_DELAY - 1] ^ mask;
+      igp_top_test::TARGET_RM_OUT_FIRST:
+        u_dut.u_pair.rm_out_d_r[0] = u_dut.u_pair.rm_out_d_r[0] ^ mask;
+      igp_top_test::TARGET_RM_OUT_LAST:
+        u_dut.u_pair.rm_out_d_r[PAIR_DELAY - 1] = u_dut.u_pair.rm_out_d_r[PAIR_DELAY - 1] ^ mask;
       igp_top_test::TARGET_FLAG:
         u_dut.u_pair.u_flag.state_r = u_dut.u_pair.u_flag.state_r ^ mask[1:0];
       default: $fatal(1, "unknown pair target %0d", target);

@@ -8,10 +8,10 @@
   localparam int unsigned TARGET_RX_B = 5;
   localparam int unsigned TARGET_COUNT_A = 6;
   localparam int unsigned TARGET_COUNT_B = 7;
-  localparam int unsigned TARGET_GMD_OUT_LOW = 8;
-  localparam int unsigned TARGET_GMD_OUT_HIGH = 9;
-  localparam int unsigned TARGET_RM_OUT_LOW = 10;
-  localparam int unsigned TARGET_RM_OUT_HIGH = 11;
+  localparam int unsigned TARGET_GMD_OUT_FIRST = 8;
+  localparam int unsigned TARGET_GMD_OUT_LAST = 9;
+  localparam int unsigned TARGET_RM_OUT_FIRST = 10;
+  localparam int unsigned TARGET_RM_OUT_LAST = 11;
   localparam int unsigned TARGET_FLAG = 12;
   localparam int unsigned TARGET_SYMBOL = 13;
 
@@ -46,7 +46,6 @@
   localparam int unsigned IDLE_ALERT_DELAY = 3;
   localparam int unsigned FEED_WAIT_LIMIT = 200000;
   localparam int unsigned ZEROIZE_FEED_TRANSFER = 20;
-  localparam string COUNT_FLIPS[2] = '{"count_a", "count_b"};
   localparam int unsigned READOUT_FLIP_DELAY = 100;
 
   // Per-cycle log of the running command, as the design sees it
@@ -164,6 +163,8 @@
       begin
         while (ctl.irq !== 1'b1) begin
           @(posedge ctl.clk);
+          if (ctl.alert_fatal === 1'b1 && ctl.irq !== 1'b1)
+            $fatal(1, "%s: o_alert_fatal rose in cycle %0d, before the result", name, ctl.cycle);
           if (ctl.cycle - start > env.command_limit) $fatal(1, "%s: no result", name);
         end
         result_cycle = ctl.cycle;
@@ -298,9 +299,11 @@
     pair_flip("rx");
     pair_checked_root("rx.after", lengths);
 
-    // An internal register that the next decode uses, in each copy
-    foreach (COUNT_FLIPS[i]) begin
-      string name = COUNT_FLIPS[i];
+    // Registers that the next decode uses: the feed transfer count of each copy and
+    // the first stage of each comparator delay register, which reaches the compare
+    // only when the decoder clocks run again
+    for (int unsigned i = 0; i < exp.get_int("next_decode"); i++) begin
+      string name = $sformatf("nd%0d", i);
       do_derive({name, ".slot"});
       env.wait_idle();
       clear_log();
