@@ -25,7 +25,8 @@
 
   // Drop i_rst_n at a falling edge, so that exactly one rising edge samples it low and
   // the cycle seen at the port is the one that edge ends. Return at that edge, leaving
-  // the next cycle free for an APB access.
+  // the next cycle free for an APB access. No access may run in the half cycle with
+  // i_rst_n low, because o_pready follows it without a register.
   task automatic reset_one_edge();
     ctl.rst_n <= 1'b0;
     @(posedge ctl.clk);
@@ -86,7 +87,7 @@
              ctl.cycle, what, vif.pwr_req, vif.cs, vif.we, vif.addr, ctl.cycle - puf_rise_cycle);
   endtask
 
-  // Reset after the reads, writes and dwell of SRAM readouts
+  // Reset in the reads, writes and dwell of SRAM readouts
 
   task test_reset_mid();
     retention_default = env.puf.retention_cycles;
