@@ -974,10 +974,12 @@ While the decoder is idle its clock is stopped and both copies hold their last
 state. A fault that changes a register on either side of the compare (an output
 register of copy B, or the last of the two delay registers that hold copy A's
 outputs for the compare) is seen at once, with the timing of the first case above.
-A fault in any other register, copy A's output registers and the first delay
-register included, changes no compared value while the clock is stopped. The next
-reconstruct either overwrites the register before it is used, or uses it and sets
-the lockstep error in its window. The clear at the end of every command also
+So is a fault that makes either copy busy, because it opens the decoder's clock. A
+fault in any other register, copy A's output registers, the entries of copy B's
+decoded word other than the one being read and the first delay register included,
+changes no compared value while the clock is stopped. The next reconstruct either
+overwrites the register before it is used, or uses it and sets the lockstep error
+in its window. The clear at the end of every command also
 overwrites it. The decoder never keeps such a register's value into a command
 without comparing it.
 
