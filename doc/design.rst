@@ -764,6 +764,10 @@ the comparator.
        delayed two cycles on the GMD clock
    * - ``u_check_a.count_r``, ``u_check_a.error_r`` (and ``u_check_b``)
      - Feed transfers accepted since the clear, and an index that differed
+   * - ``rm_busy_d_r``, ``gmd_busy_d_r``
+     - Copy A's RM and GMD busy flags of the last two cycles, on the RM and GMD
+       clocks, which hold each gate open until the compare has taken copy A's last
+       busy cycle
    * - ``u_flag.state_r``
      - Lockstep flag, two complementary bits on the ungated clock
 
@@ -781,17 +785,114 @@ copy, so the compare holds across a clear in any state, and a zeroize in
 mid-decode or in the two cycles after copy A finishes raises no error. Copy B
 then repeats no more of the abandoned work.
 
-The clock requests keep each side's gate open while either copy is busy, while a
-delay register still carries a feed transfer or a start, and for two cycles after
-every candidate read, so copy B always repeats the work and every read is
-compared. They depend on control state only. Copy A's data never reaches a clock
-enable, so the gated clocks reveal nothing of the decoded word. The compare stays
-consistent however many edges a side gets, because the last compare stage and copy
-B's delayed inputs advance on the same edges. The top level adds the feed, the start, the symbol valid of both copies,
-the candidate read and the clear as wake terms. A concurrent assertion in
-``igp_top`` checks that both decoder clocks run in every cycle in which a copy A
-output is used (a feed transfer, a done, a candidate read) and in the two cycles
-after.
+Parameters
+~~~~~~~~~~
+
+``igp_dec_pair`` takes the parameters of both units. The same names reach both
+copies, so the copies are always built alike.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Parameter
+     - Default
+     - Use
+   * - ``M``, ``BUTTERFLIES``, ``VALUE_W``, ``MARGIN_BITS``
+     - ``RM_M``, 8, ``FHT_VALUE_W``, ``MARGIN_W``
+     - RM order and datapath of ``igp_rm_dec``. ``MARGIN_BITS`` is also the
+       margin width of ``igp_gmd``
+   * - ``FIELD_W``, ``POLY``, ``N``, ``T``, ``TRIALS``, ``ERASE_STEP``
+     - ``GF_M``, ``GF_POLY``, ``RS_N``, ``RS_T``, ``GMD_TRIALS``,
+       ``GMD_ERASE_STEP``
+     - Field width and code of ``igp_gmd`` (its ``M`` is ``FIELD_W``)
+   * - ``INDEX_W``
+     - ``SYM_INDEX_W``
+     - Width of the feed index, the candidate index and the feed counts
+   * - ``DELAY``
+     - ``PAIR_DELAY``
+     - Number of delay stages of copy B and of the compare
+
+For the small build of the proofs you set ``M=4``, ``VALUE_W=8``,
+``MARGIN_BITS=7``, ``FIELD_W=4``, ``POLY=19``, ``N=12``, ``T=2``, ``TRIALS=3``,
+``ERASE_STEP=2`` and ``INDEX_W=4``. The RM symbol then has 5 bits and the field 4,
+so each GMD copy takes the low ``FIELD_W`` bits of its RM symbol, while the
+compare still covers the whole symbol. Elaboration fails if ``FIELD_W`` is wider
+than the RM symbol or ``DELAY`` is zero.
+
+Compared outputs
+~~~~~~~~~~~~~~~~
+
+Each compare register stage holds one vector. When you map a flipped bit to
+a field, the most significant field comes first:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Register
+     - Fields
+     - Value after clear or reset
+   * - ``rm_out_d_r``
+     - feed ready, RM busy, symbol valid, symbol (``M`` + 1 bits), margin
+       (``MARGIN_BITS``)
+     - Feed ready set, every other bit zero
+   * - ``gmd_out_d_r``
+     - GMD busy, done, fail, trial pass flags (``TRIALS``), candidate symbol
+       (``FIELD_W``)
+     - All zero
+
+Stage 0 takes copy A's outputs and the last stage is compared with copy B. The
+stages are packed with stage 0 in the low bits, so bit 0 of the whole register is
+in stage 0 and its top bit in the last stage. Copy
+B's candidate symbol is its read of its own decoded word at ``cand_index_d_r``,
+so the compare of a read lands in the second cycle after the read.
+
+Clock requests
+~~~~~~~~~~~~~~
+
+``o_rm_clk_req`` is high while either RM copy is busy, while ``rm_busy_d_r``
+shows that copy A was busy in one of the last two cycles, and while
+``feed_valid_d_r`` holds a valid. ``o_gmd_clk_req`` is high while either GMD copy
+is busy, while ``gmd_busy_d_r`` shows that copy A was busy in one of the last two
+cycles, while the symbol valid of either RM copy is high, while ``start_d_r``
+holds a start and while ``cand_read_d_r`` holds a read. Each request depends on
+control flags only, so no decoded data reaches a clock enable.
+
+The busy history adds no clock cycle to a working pair, because copy B is still
+busy in those cycles. It matters when an upset makes copy A busy alone while the
+gate is shut (a set ``u_top_two.sym_valid_r`` or a GMD state flipped to done, for
+example). Copy A's outputs of that cycle then still reach the last compare stage,
+and the flag reads ``CODE_BAD`` in the third cycle after the upset. An upset of a copy B output register or
+of the last compare stage while the gate is shut sets the flag in the next cycle.
+An upset of compare stage 0, like one of any other register, is seen when that
+side's clock next runs (at the next decode) or wiped by a clear.
+
+The pair requests each clock only for its own side. A GMD done or a candidate
+read leaves the RM side idle, so ``o_rm_clk_req`` stays low for them.
+
+The top level adds the feed valid and the clear as wake terms of the RM gate, and
+the start, the candidate read and the clear as wake terms of the GMD gate.
+Concurrent assertions in ``igp_top`` check that the RM clock runs at every feed
+transfer and the GMD clock at every GMD done and candidate read, each in the cycle
+of the use and the two cycles after, and that no response clear comes in the two
+cycles after a candidate read, which would drop the compare of that read.
+
+Feed index check
+~~~~~~~~~~~~~~~~
+
+``u_check_a`` counts the transfers that copy A accepts and ``u_check_b`` those
+that copy B accepts from its delay registers. A transfer whose index is not the
+count sets ``error_r`` at the next RM clock edge, and the flag reads ``CODE_BAD``
+one cycle later, so in the second cycle after the transfer. The count is
+``INDEX_W`` bits wide and is only cleared by the clear and by reset.
+
+Synthesis
+~~~~~~~~~
+
+The four copy instances carry ``keep_hierarchy`` and every delay and compare
+register carries ``keep``. Copy B reads no net of copy A: its inputs are the last
+delay stages, and the clear and reset, which reach both copies in the same cycle.
 
 Keccak unit
 -----------
