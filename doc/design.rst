@@ -409,8 +409,9 @@ the last of the 88 response lanes from the KDF client, and the client reports do
 one cycle (encoder) or at most four cycles (enrollment engine, which first finishes
 its last record rows) later. On that done the dispatcher pulses a response clear
 and requests a ranged wipe. The clear reaches ``i_clear`` of the PUF sequencer, the
-enrollment engine, the encoder, the RM decoder and the GMD sequencer (which passes
-it on to the RS decoder). All of them are idle by then, so the clear abandons no
+enrollment engine, the encoder and the decoder pair, which clears both copies of the
+RM decoder and the GMD sequencer (each passing it on to its RS decoder) and its
+delay and compare registers. All of them are idle by then, so the clear abandons no
 work. The ranged wipe covers the share rows 268 to 443 after a reconstruct and the
 count rows 268 to 511 after an enroll. It holds the work RAM port for 177 or 245
 cycles. A reconstruct's tag check waits for it by a fixed number of cycles, and an
