@@ -1,6 +1,7 @@
 # Igil-PUF
 
-Release 1.2, with anti-aging writes to the PUF SRAM and a ring-oscillator PUF input.
+Release 1.3, with a duplicated decoder in delayed lockstep, after release 1.2's anti-aging
+writes to the PUF SRAM and ring-oscillator PUF input.
 
 Igil-PUF is an SRAM-PUF root-key generator and key vault for a 130 nm secure
 element, written in SystemVerilog. It turns the power-up state of a 5,632-bit PUF
@@ -29,11 +30,14 @@ and derives eight purpose-bound keys that leave the block only on sideload ports
            |  PUF SRAM  RO array  igp_encoder <---- RS(44,32) + RM(1,7), masked feed
            |  (each with power req/ack) |  \
            |                            v   \-----> igp_keccak (SHA3-256, SHAKE256,
-  +--------v------+           igp_rm_dec (FHT)       HMAC-SHA3-256)
-  | igp_alert_pwr |                     |                  |
-  | alerts, clock |                     v                  v
-  | gates, zeroize|              igp_gmd + igp_rs_dec   igp_vault --> 4 sideload ports
-  +---------------+              (4 GMD trials)         (root, 8 slots, policy)
+  +--------v------+   +---------------------+      HMAC-SHA3-256)
+  | igp_alert_pwr |<--| igp_dec_pair        |           |
+  | alerts, clock |   | copy A and copy B,  |           v
+  | gates, zeroize|   | 2 cycles apart,     |      igp_vault --> 4 sideload ports
+  +---------------+   | each igp_rm_dec +   |      (root, 8 slots, policy)
+                      | igp_gmd/igp_rs_dec, |
+                      | lockstep compare    |
+                      +---------------------+
 ```
 
 ## Features
@@ -67,8 +71,21 @@ and derives eight purpose-bound keys that leave the block only on sideload ports
   one weight table. Ties take a fresh entropy bit. Counts are checked against a
   window, and an enroll with too many class 0 bits fails. The record header names
   its source.
-- A unit status outside its defined set posts `ERR_FAULT` and raises the fatal
-  alert, which zeroizes the vault and refuses commands until reset.
+- Duplicated decoder: the RM decoder and the GMD sequencer with its RS decoder run
+  in two copies, the second two cycles behind the first on its own delayed inputs.
+  Every output is compared between registers, each feed transfer carries its symbol
+  index, and any difference sets a lockstep flag held as two complementary bits on
+  the ungated clock. Outside a timed window it raises the fatal alert at once.
+  Inside one the window runs to its constant end and posts `ERR_FAULT`.
+- The timed window is closed by its own cycle count. A stage that ends early, late
+  or never gives `ERR_FAULT` at the same constant end, so no fault can hang the
+  block or change the window's length. The tag match (two separate compares), the
+  window fault record and the schedule check are two-bit codes, and the root key is
+  promoted only when every code holds its good value.
+- Unit status codes are four bits apart by at least two, so one upset of a status
+  register always gives a code outside the unit's set. Such a code posts
+  `ERR_FAULT` and raises the fatal alert, which zeroizes the vault and refuses
+  commands until reset.
 - Power handshake with a synchronizer and timeouts, health tests on every readout,
   AHB burst retry on ERROR, sticky alerts, one-hot FSM checks with duplicated
   dispatcher and vault state.
