@@ -643,17 +643,20 @@ module igp_dispatch_seq
   // result is posted. The end count lies three cycles after the last record beat and two
   // before RESULT shows the result.
   localparam int unsigned WINDOW_END_COUNT = WINDOW_CYCLES - 5;
-  int unsigned window_cycles;
+  localparam int unsigned WINDOW_COUNT_W = $clog2(WINDOW_CYCLES + 1);
+
+  // A sized count, so that the idle toggle count sees its bits
+  logic [WINDOW_COUNT_W-1:0] window_cycles;
 
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
-      window_cycles <= 0;
+      window_cycles <= '0;
     end else if (window_open) begin
-      window_cycles <= 1;
+      window_cycles <= WINDOW_COUNT_W'(1);
     end else if (in_window) begin
-      window_cycles <= window_cycles + 1;
+      window_cycles <= window_cycles + WINDOW_COUNT_W'(1);
     end else begin
-      window_cycles <= 0;
+      window_cycles <= '0;
     end
   end
 
@@ -661,7 +664,7 @@ module igp_dispatch_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       in_window && i_step_en && !state_nxt[S_R_DECODE] && !state_nxt[S_R_KDF] &&
       !state_nxt[S_R_HMAC] && !state_nxt[S_R_CHECK] |->
-      window_end && (window_cycles == WINDOW_END_COUNT));
+      window_end && (window_cycles == WINDOW_COUNT_W'(WINDOW_END_COUNT)));
   a_window_posts_at_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && in_window && i_step_en && window_end |=> state_r[S_POST]);
