@@ -856,7 +856,8 @@ Clock requests
 shows that copy A was busy in one of the last two cycles, and while
 ``feed_valid_d_r`` holds a valid. ``o_gmd_clk_req`` is high while either GMD copy
 is busy, while ``gmd_busy_d_r`` shows that copy A was busy in one of the last two
-cycles, while the symbol valid of either RM copy is high, while ``start_d_r``
+cycles, while copy A's done is high, while the symbol valid of either RM copy is
+high, while ``start_d_r``
 holds a start and while ``cand_read_d_r`` holds a read. Each request depends on
 control flags only, so no decoded data reaches a clock enable.
 

@@ -406,8 +406,8 @@ module igp_dec_pair
 
   // Request the clocks
   assign o_rm_clk_req = rm_busy_a || rm_busy_b || (|rm_busy_d_r) || (|feed_valid_d_r);
-  assign o_gmd_clk_req = gmd_busy_a || gmd_busy_b || (|gmd_busy_d_r) || sym_valid_a ||
-      sym_valid_b || (|start_d_r) || (|cand_read_d_r);
+  assign o_gmd_clk_req = gmd_busy_a || gmd_busy_b || (|gmd_busy_d_r) || gmd_done_a ||
+      sym_valid_a || sym_valid_b || (|start_d_r) || (|cand_read_d_r);
 
   // Drive the block from copy A
   assign o_feed_ready = feed_ready_a;
@@ -468,6 +468,10 @@ module igp_dec_pair
   a_gmd_req_symbol :
   assert property (@(posedge i_flag_clk) disable iff (!i_rst_n)
       !(sym_valid_a || sym_valid_b) || o_gmd_clk_req);
+
+  // A done of copy A outside its schedule is compared without waiting for a wake term
+  a_gmd_req_done :
+  assert property (@(posedge i_flag_clk) disable iff (!i_rst_n) !gmd_done_a || o_gmd_clk_req);
 
 `ifndef SYNTHESIS
   // Count the edges of each side since the last clear, up to DELAY
