@@ -1,6 +1,5 @@
 [tasks]
 prove
-held prove
 cover
 
 [options]
@@ -14,8 +13,7 @@ cover: vcd off
 smtbmc bitwuzla
 
 [script]
-~held: read_slang -DSYNTHESIS --top ct_pair igp_pkg.sv igp_rs_pkg.sv igp_flop.sv igp_gf_mul.sv igp_gf_inv.sv igp_rs_syndrome.sv igp_rs_forney.sv igp_rs_dec.sv igp_gmd_rank.sv igp_gmd.sv igp_rm_top_two.sv igp_rm_dec.sv igp_feed_check.sv igp_dec_pair.sv ct_pair.sv
-held: read_slang -DSYNTHESIS -G INDEX_ON_READ=1 --top ct_pair igp_pkg.sv igp_rs_pkg.sv igp_flop.sv igp_gf_mul.sv igp_gf_inv.sv igp_rs_syndrome.sv igp_rs_forney.sv igp_rs_dec.sv igp_gmd_rank.sv igp_gmd.sv igp_rm_top_two.sv igp_rm_dec.sv igp_feed_check.sv igp_dec_pair.sv ct_pair.sv
+read_slang -DSYNTHESIS --top ct_pair igp_pkg.sv igp_rs_pkg.sv igp_flop.sv igp_gf_mul.sv igp_gf_inv.sv igp_rs_syndrome.sv igp_rs_forney.sv igp_rs_dec.sv igp_gmd_rank.sv igp_gmd.sv igp_rm_top_two.sv igp_rm_dec.sv igp_feed_check.sv igp_dec_pair.sv ct_pair.sv
 prep -top ct_pair
 # The copies' own assertions keep to their input rules, which the decoder proofs cover,
 # and the flag assertions are proven by the lockstep proof

@@ -12,8 +12,7 @@ module ct_pair
     parameter int unsigned T = 2,
     parameter int unsigned TRIALS = 3,
     parameter int unsigned ERASE_STEP = 2,
-    parameter int unsigned INDEX_W = 4,
-    parameter bit INDEX_ON_READ = 1'b0
+    parameter int unsigned INDEX_W = 4
 ) (
     input logic                      i_clk,
     input logic                      i_rst_n,
@@ -174,10 +173,8 @@ module ct_pair
   logic [CLASS_W*POINTS-1:0] feed_cls_second_r;
   logic [       INDEX_W-1:0] feed_index_r;
   logic [       INDEX_W-1:0] transfers_r;
-  logic [       INDEX_W-1:0] cand_index_r;
 
   always_ff @(posedge i_clk) begin
-    cand_index_r      <= i_cand_index;
     feed_wait_r       <= i_rst_n && !i_clear && i_feed_valid && !feed_ready_first;
     feed_y_first_r    <= i_feed_y_first;
     feed_cls_first_r  <= i_feed_cls_first;
@@ -193,8 +190,7 @@ module ct_pair
 
   // Legal stimulus as in the lockstep proof: a feed is held until it is taken, its
   // index is the count of transfers since the clear, and nothing is fed or started in
-  // the three cycles after a clear or reset. With INDEX_ON_READ the candidate index
-  // moves only in a cycle with a candidate read.
+  // the three cycles after a clear or reset
   always_comb begin
     if (!reset_seen_r) assume (!i_rst_n);
     if (reset_seen_r && i_rst_n && !i_clear && (phase_r < 3'd3)) begin
@@ -206,7 +202,6 @@ module ct_pair
               (i_feed_y_second == feed_y_second_r) && (i_feed_cls_second == feed_cls_second_r));
     end
     if (i_feed_valid) assume (i_feed_index == transfers_r);
-    if (INDEX_ON_READ && reset_seen_r && !i_cand_read) assume (i_cand_index == cand_index_r);
   end
 
   // Take the lockstep lemmas of each pair, which the lockstep proof proves under the
@@ -256,101 +251,45 @@ module ct_pair
   assert property (@(posedge i_clk) !reset_seen_r || (gmd_fsm_err_first == gmd_fsm_err_second));
 
   // Control registers of copy A and of the pair match too
-  a_rm_state_equal :
-  assert property (@(posedge i_clk) !reset_seen_r || (u_first.u_rm_a.u_state_flop.state_r == u_second.u_rm_a.u_state_flop.state_r));
+  `define SAME_REGISTER(NAME, PATH) \
+    a_``NAME``_equal : assert property (@(posedge i_clk) \
+        !reset_seen_r || (u_first.PATH == u_second.PATH));
 
-  a_rm_row_equal :
-  assert property (@(posedge i_clk) !reset_seen_r || (u_first.u_rm_a.row_r == u_second.u_rm_a.row_r));
-
-  a_rm_stage_equal :
-  assert property (@(posedge i_clk) !reset_seen_r || (u_first.u_rm_a.stage_r == u_second.u_rm_a.stage_r));
-
-  a_rm_wait_equal :
-  assert property (@(posedge i_clk) !reset_seen_r || (u_first.u_rm_a.wait_r == u_second.u_rm_a.wait_r));
-
-  a_rm_feed_read_equal :
-  assert property (@(posedge i_clk) !reset_seen_r || (u_first.u_rm_a.feed_read_r == u_second.u_rm_a.feed_read_r));
-
-  a_rm_ping_read_equal :
-  assert property (@(posedge i_clk) !reset_seen_r || (u_first.u_rm_a.ping_read_r == u_second.u_rm_a.ping_read_r));
-
-  a_rm_pong_read_equal :
-  assert property (@(posedge i_clk) !reset_seen_r || (u_first.u_rm_a.pong_read_r == u_second.u_rm_a.pong_read_r));
-
-  a_rm_ping_write_equal :
-  assert property (@(posedge i_clk) !reset_seen_r || (u_first.u_rm_a.ping_write_r == u_second.u_rm_a.ping_write_r));
-
-  a_rm_pong_write_equal :
-  assert property (@(posedge i_clk) !reset_seen_r || (u_first.u_rm_a.pong_write_r == u_second.u_rm_a.pong_write_r));
-
-  a_top_row_equal :
-  assert property (@(posedge i_clk) !reset_seen_r || (u_first.u_rm_a.u_top_two.row_r == u_second.u_rm_a.u_top_two.row_r));
-
-  a_top_in_valid_equal :
-  assert property (@(posedge i_clk) !reset_seen_r || (u_first.u_rm_a.u_top_two.in_valid_r == u_second.u_rm_a.u_top_two.in_valid_r));
-
-  a_top_in_first_equal :
-  assert property (@(posedge i_clk) !reset_seen_r || (u_first.u_rm_a.u_top_two.in_first_r == u_second.u_rm_a.u_top_two.in_first_r));
-
-  a_top_in_last_equal :
-  assert property (@(posedge i_clk) !reset_seen_r || (u_first.u_rm_a.u_top_two.in_last_r == u_second.u_rm_a.u_top_two.in_last_r));
-
-  a_top_group_valid_equal :
-  assert property (@(posedge i_clk) !reset_seen_r || (u_first.u_rm_a.u_top_two.group_valid_r == u_second.u_rm_a.u_top_two.group_valid_r));
-
-  a_top_group_first_equal :
-  assert property (@(posedge i_clk) !reset_seen_r || (u_first.u_rm_a.u_top_two.group_first_r == u_second.u_rm_a.u_top_two.group_first_r));
-
-  a_top_group_last_equal :
-  assert property (@(posedge i_clk) !reset_seen_r || (u_first.u_rm_a.u_top_two.group_last_r == u_second.u_rm_a.u_top_two.group_last_r));
-
-  a_top_run_done_equal :
-  assert property (@(posedge i_clk) !reset_seen_r || (u_first.u_rm_a.u_top_two.run_done_r == u_second.u_rm_a.u_top_two.run_done_r));
-
-  a_top_sym_valid_equal :
-  assert property (@(posedge i_clk) !reset_seen_r || (u_first.u_rm_a.u_top_two.sym_valid_r == u_second.u_rm_a.u_top_two.sym_valid_r));
-
-  a_gmd_state_equal :
-  assert property (@(posedge i_clk) !reset_seen_r || (u_first.u_gmd_a.u_state.state_r == u_second.u_gmd_a.u_state.state_r));
-
-  a_gmd_position_equal :
-  assert property (@(posedge i_clk) !reset_seen_r || (u_first.u_gmd_a.position_r == u_second.u_gmd_a.position_r));
-
-  a_gmd_trial_equal :
-  assert property (@(posedge i_clk) !reset_seen_r || (u_first.u_gmd_a.trial_r == u_second.u_gmd_a.trial_r));
-
-  a_gmd_erase_count_equal :
-  assert property (@(posedge i_clk) !reset_seen_r || (u_first.u_gmd_a.erase_count_r == u_second.u_gmd_a.erase_count_r));
-
-  a_dec_state_equal :
-  assert property (@(posedge i_clk) !reset_seen_r || (u_first.u_gmd_a.u_dec.u_state.state_r == u_second.u_gmd_a.u_dec.u_state.state_r));
-
-  a_dec_step_equal :
-  assert property (@(posedge i_clk) !reset_seen_r || (u_first.u_gmd_a.u_dec.step_r == u_second.u_gmd_a.u_dec.step_r));
-
-  a_forney_valid_equal :
-  assert property (@(posedge i_clk) !reset_seen_r || (u_first.u_gmd_a.u_dec.u_forney.valid_r == u_second.u_gmd_a.u_dec.u_forney.valid_r));
-
-  a_forney_valid_delay_equal :
-  assert property (@(posedge i_clk) !reset_seen_r || (u_first.u_gmd_a.u_dec.u_forney.valid_delay_r == u_second.u_gmd_a.u_dec.u_forney.valid_delay_r));
-
-  a_forney_out_valid_equal :
-  assert property (@(posedge i_clk) !reset_seen_r || (u_first.u_gmd_a.u_dec.u_forney.out_valid_r == u_second.u_gmd_a.u_dec.u_forney.out_valid_r));
-
-  a_check_count_equal :
-  assert property (@(posedge i_clk) !reset_seen_r || (u_first.u_check_a.count_r == u_second.u_check_a.count_r));
-
-  a_feed_valid_delay_equal :
-  assert property (@(posedge i_clk) !reset_seen_r || (u_first.feed_valid_d_r == u_second.feed_valid_d_r));
-
-  a_start_delay_equal :
-  assert property (@(posedge i_clk) !reset_seen_r || (u_first.start_d_r == u_second.start_d_r));
-
-  a_cand_read_delay_equal :
-  assert property (@(posedge i_clk) !reset_seen_r || (u_first.cand_read_d_r == u_second.cand_read_d_r));
-
-  a_flag_equal :
-  assert property (@(posedge i_clk) !reset_seen_r || (u_first.flag_q == u_second.flag_q));
+  `SAME_REGISTER(rm_state, u_rm_a.u_state_flop.state_r)
+  `SAME_REGISTER(rm_row, u_rm_a.row_r)
+  `SAME_REGISTER(rm_stage, u_rm_a.stage_r)
+  `SAME_REGISTER(rm_wait, u_rm_a.wait_r)
+  `SAME_REGISTER(rm_feed_read, u_rm_a.feed_read_r)
+  `SAME_REGISTER(rm_ping_read, u_rm_a.ping_read_r)
+  `SAME_REGISTER(rm_pong_read, u_rm_a.pong_read_r)
+  `SAME_REGISTER(rm_ping_write, u_rm_a.ping_write_r)
+  `SAME_REGISTER(rm_pong_write, u_rm_a.pong_write_r)
+  `SAME_REGISTER(top_row, u_rm_a.u_top_two.row_r)
+  `SAME_REGISTER(top_in_valid, u_rm_a.u_top_two.in_valid_r)
+  `SAME_REGISTER(top_in_first, u_rm_a.u_top_two.in_first_r)
+  `SAME_REGISTER(top_in_last, u_rm_a.u_top_two.in_last_r)
+  `SAME_REGISTER(top_group_valid, u_rm_a.u_top_two.group_valid_r)
+  `SAME_REGISTER(top_group_first, u_rm_a.u_top_two.group_first_r)
+  `SAME_REGISTER(top_group_last, u_rm_a.u_top_two.group_last_r)
+  `SAME_REGISTER(top_run_done, u_rm_a.u_top_two.run_done_r)
+  `SAME_REGISTER(top_sym_valid, u_rm_a.u_top_two.sym_valid_r)
+  `SAME_REGISTER(gmd_state, u_gmd_a.u_state.state_r)
+  `SAME_REGISTER(gmd_position, u_gmd_a.position_r)
+  `SAME_REGISTER(gmd_trial, u_gmd_a.trial_r)
+  `SAME_REGISTER(gmd_erase_count, u_gmd_a.erase_count_r)
+  `SAME_REGISTER(dec_state, u_gmd_a.u_dec.u_state.state_r)
+  `SAME_REGISTER(dec_step, u_gmd_a.u_dec.step_r)
+  `SAME_REGISTER(forney_valid, u_gmd_a.u_dec.u_forney.valid_r)
+  `SAME_REGISTER(forney_valid_delay, u_gmd_a.u_dec.u_forney.valid_delay_r)
+  `SAME_REGISTER(forney_out_valid, u_gmd_a.u_dec.u_forney.out_valid_r)
+  `SAME_REGISTER(check_count, u_check_a.count_r)
+  `SAME_REGISTER(feed_valid_delay, feed_valid_d_r)
+  `SAME_REGISTER(start_delay, start_d_r)
+  `SAME_REGISTER(cand_read_delay, cand_read_d_r)
+  `SAME_REGISTER(rm_busy_delay, rm_busy_d_r)
+  `SAME_REGISTER(gmd_busy_delay, gmd_busy_d_r)
+  `SAME_REGISTER(flag, flag_q)
+  `undef SAME_REGISTER
 
   // Reach a symbol that differs between the pairs
   c_symbols_differ :
