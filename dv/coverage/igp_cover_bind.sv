@@ -172,8 +172,8 @@ bind igp_dec_pair igp_cover_pair u_cover_pair (
     .i_clk          (i_flag_clk),
     .i_rst_n        (i_rst_n),
     .i_index_error  (index_error_a || index_error_b),
-    .i_held_by_reads((|cand_read_d_r) && !gmd_busy_a && !gmd_busy_b && !sym_valid_a &&
-                     !sym_valid_b && !(|start_d_r) && !gmd_stages_differ)
+    .i_held_by_reads((|cand_read_d_r) && !gmd_busy_a && !gmd_busy_b && !(|gmd_busy_d_r) &&
+                     !sym_valid_a && !sym_valid_b && !(|start_d_r))
 );
 
 bind igp_dispatch_seq igp_cover_window u_cover_window (
