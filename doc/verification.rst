@@ -17,6 +17,11 @@ model or its own expected values, the RTL assertions that guard the same behavio
 in every run, and the formal proofs of the section below. A proof column left empty
 means that no proof covers the feature yet.
 
+Two runs are too long for CI and have make targets of their own, outside ``make
+test``. ``make pair-campaign`` flips every flip-flop bit of the decoder pair, and
+``make ro-agree`` runs the RO agreement responses that ``top_ro_agree`` leaves out.
+Both run in Verilator only.
+
 Features
 ~~~~~~~~
 
@@ -43,9 +48,20 @@ Features
        third readout, each followed in the first cycle after reset by an ``AGE_CTRL``
        read, a ``STATUS`` read or a reconstruct push that sees the reset values, and
        a ``PWR_OFF`` of 2,000 written in the first cycle after reset that holds back
-       the next power-up. ``enroll``: a reset in the writes stops every PUF access
-       from the first reset cycle, and the first request after it waits for the
-       off-time. ``helper``: reset in a burst. ``gmd``, ``rsdec`` and ``rmdec``:
+       the next power-up. ``top_reset_mid``: reset held low for exactly one clock
+       edge in a read and in a complement write of SRAM readouts (a reconstruct
+       and the second readout of an enroll) and in the dwell of a reconstruct
+       (dwell 3,000), and ``top_ro_reset_mid``: the same in a gate and in a count
+       read of RO reconstructs. Every output that reset quiets is checked in the
+       first cycle after the edge, and in that cycle ``PWR_OFF`` is written with
+       2,000 (after an ``RO_CTRL`` write for the RO array) and a reconstruct is
+       pushed. It waits alone in the queue for the wipe, loads the model's root
+       and powers up no earlier than 2,000 cycles after the acknowledge fell.
+       ``top_pair_idle``: a reset at feed transfer 20 with a ``STATUS`` read in the
+       first cycle after it leaves no lockstep error. ``enroll``: a reset in the
+       writes stops every PUF access from the first reset cycle, and the first
+       request after it waits for the off-time. ``puf_ro_small``: ten one-cycle
+       resets, each followed by quiet outputs. ``helper``: reset in a burst. ``gmd``, ``rsdec`` and ``rmdec``:
        reset while a word is in flight. ``wram_macro``: reset under traffic and the
        wipe after it
      - ``a_quiet_in_reset``, ``a_enables_in_reset``, ``a_reset_stops``, the
@@ -181,6 +197,43 @@ Features
      - ``a_fixed_latency``, ``a_sym_spacing``, ``a_sorted``,
        ``a_decoder_done_in_run``, ``a_erasure_count``
      -
+   * - Decoder pair
+     - ``pair``: 20 received words from the model, ten at a mean p_b of 0.15 and
+       ten at 0.22. Six of each level decode at trial 0 from the noise alone. In
+       the other four, 7, 9 or 11 symbols are pulled toward other code words or 9
+       are replaced by them, so that trial 1, 2 or 3 decides or the word decodes
+       wrongly. Each word is decoded from a clear through 44 feed transfers with
+       their symbol index and random gaps, a GMD start, 44 candidate reads at the
+       re-encode's spacing and a closing clear, with both decoder clocks gated as
+       in the block. Copy A's symbols and margins, the trial pass flags, the
+       failure flag and the decoded word equal the model's, and the lockstep error
+       stays low. The test then runs the fault campaign described below, and
+       ``make pair-campaign`` runs it over every bit
+     - ``a_flag_sticky``, ``a_flag_reset_only``, ``a_flag_on_difference``,
+       ``a_copy_b_feed``, ``a_copy_b_gmd``, ``a_rm_out_delay``,
+       ``a_gmd_out_delay``, the ``a_*_req_*`` clock request assertions, and the
+       testbench's ``a_no_error_without_fault``, ``a_cleared_by_reset_only`` and
+       ``a_no_fsm_error_without_fault``
+     - ``pair_lockstep``, ``ct_pair``
+   * - Encoder feed index and candidate reads
+     - ``encoder``: the feed index equals the symbol count at every transfer, and
+       ``o_cand_read`` pulses once per symbol, in symbol order and only in the
+       rebuild. The testbench drives noise on ``i_cand_symbol`` in every cycle
+       without a read, so a symbol taken without its read corrupts a lane.
+       ``top_pair_fault``: the encoder's symbol counter set back after transfer 12
+       (a repeated transfer) and forward after transfer 25 (a skipped one)
+     - ``a_feed_index_stable``, ``a_cand_read_rebuild``, ``a_index_checked`` of
+       the feed checks, and ``a_clear_after_reads`` in ``igp_top``
+     -
+   * - Helper tag compares
+     - ``helper``: the tag code reads ``CODE_GOOD`` on a matching tag and
+       ``CODE_BAD`` with one bit off in row 0, in rows 1 to 3 and in the last tag
+       bit, in every cycle from the start of a check to its done, and after reset
+       and clear. With one compare forced (the equality accumulator low, the
+       difference accumulator high, or the difference compare low on a wrong tag)
+       the code reads ``2'b00`` or ``2'b11``
+     - ``a_promote_codes_good`` of the dispatcher
+     -
    * - Reconstruct, tag and keys
      - ``top_reconstruct``: enroll, reconstruct and a derive for every port and
        through a non-exportable parent, each key fetched by its engine and equal to
@@ -251,39 +304,101 @@ Features
      - ``a_fatal_sticky``, ``a_fatal_cause_sticky``, ``a_fatal_zeroizes``,
        ``a_copies_agree``, ``a_state_onehot``
      -
+   * - Lockstep alert at the ports
+     - ``top_pair_fault``: inside a reconstruct window, a bit of copy A's decoded
+       word flipped at the last symbol that the re-encode reads, a bit of copy B's
+       at the next symbol it reads, copy B's trial pass flags flipped during the
+       feed, and a repeated and a skipped feed transfer, each after a reconstruct
+       that fills a slot. Each posts ``ERR_FAULT`` at the constant window end with
+       the fatal causes ``fault`` and ``lockstep`` and no other, with no fatal alert
+       before the result and ``o_alert_fatal`` within four cycles of it, an empty
+       vault within 64 cycles, error acknowledges on every port and slot and
+       refused pushes. After reset a reconstruct loads the model's root.
+       ``top_pair_idle``: with the decoder idle and its clocks stopped, copy B's
+       failure and trial pass flags, the lowest and highest bits of the last stage
+       of both compare registers and each bit of the lockstep flag raise
+       ``o_alert_fatal`` by the third cycle with ``lockstep`` as the only fatal
+       cause, an empty vault and no key on a port from the alert on. Copy B's
+       failure flag flipped in a reconstruct's readout does the same and ends the
+       command without a result. A flip of copy B's received word is overwritten by
+       the next reconstruct, which loads the model's root. A flip of either copy's
+       feed transfer count or of the first stage of either compare register makes
+       the next reconstruct post ``ERR_FAULT`` with the lockstep cause at the
+       constant window end. Zeroizes at feed transfer 20 and with the clear in the
+       cycle of copy A's GMD done or in one of the two cycles after it set no cause.
+       ``regs``: the lockstep flag in stage 1 gives ``ERR_FAULT`` with the
+       ``fault`` and ``lockstep`` causes, outside a window it raises the fatal
+       alert within two cycles of the flag with ``ALERT_CAUSE.lockstep`` alone, and
+       in a reconstruct's readout it ends the command without a result
+     - ``a_lockstep_cause``, ``a_lockstep_deferred``, ``a_fault_cause``,
+       ``a_rm_clock_at_feed``, ``a_gmd_clock_at_done``, ``a_gmd_clock_at_read``
+     - ``vault_zeroize`` (lockstep inputs free)
    * - Unit status (fail closed)
-     - ``regs``: its PUF model returns the unused codes 5, 6 and 7 in an enroll
-       readout and a reconstruct readout, and its helper model returns them on the
-       fetch, header, store, digest and tag check. Codes of the other unit's set
-       and vault checks outside the vault's set are returned as well. Each posts
+     - ``regs``: its PUF model returns the codes ``4'b0100``, ``4'b0000`` and
+       ``4'b1111``, which lie outside every set, in an enroll readout and a
+       reconstruct readout, and its helper model returns them on the fetch,
+       header, store, digest and tag check. Codes of the other unit's set and
+       vault checks outside the vault's set are returned as well. Each posts
        ``ERR_FAULT``. A reconstruct clears the root, an enroll stops, a fault in the
        window keeps the window's length, and a derive starts neither the Keccak unit
        nor the vault. Each ``ERR_FAULT`` then sets the fatal cause ``fault`` within
        four cycles of the result, zeroizes, keeps the result, leaves the posting
        command out of ``DISCARDED`` and refuses later pushes. ``top_status_fault``:
-       the PUF status forced to 5, 6 and 7 in reconstructs and to 6 in an enroll
-       readout, and the helper status forced to 5, 6 and 7 in a record fetch and in
-       the enroll header, digest and tag steps and to 6 in a reconstruct's digest,
-       with 0 to 3 derives queued behind. Each gives ``ERR_FAULT`` with no root key
-       and no NVM write, ``o_alert_fatal`` within four cycles of ``RESULT`` showing
-       it, ``ALERT_CAUSE`` bit 18, an empty vault, ``DISCARDED`` equal to the queued
-       derives, every kind of push refused and an error acknowledge for every slot.
-       After a reset the next reconstruct passes
+       four-bit codes outside each unit's set (``4'b0000``, ``4'b1111``, ``UNIT_OK``
+       with one bit lost, and codes of the other unit only) forced into the PUF
+       status in reconstructs and in an enroll readout, and into the helper status
+       in a record fetch, in the enroll header, digest and tag steps and in a
+       reconstruct's digest, with 0 to 3 derives queued behind. Each gives
+       ``ERR_FAULT`` with no root key and no NVM write, ``o_alert_fatal`` within
+       four cycles of ``RESULT`` showing it, ``ALERT_CAUSE`` bit 18, an empty vault,
+       ``DISCARDED`` equal to the queued derives, every kind of push refused and an
+       error acknowledge for every slot, and every window of the test is 3,292
+       cycles. After a reset the next reconstruct passes. ``top_status_flip``:
+       every bit of the PUF status register flipped in the done cycle of a
+       reconstruct readout, every bit of the helper status register in the done
+       cycles of the fetch, the digest and the tag check, and one bit in each done
+       cycle of an enroll's seventh readout, header, digest, tag write and store.
+       Each posts ``ERR_FAULT`` with the ``fault`` cause alone, the digest and tag
+       check faults at a window of 3,292 cycles
      - ``a_puf_fault_posted``, ``a_helper_fault_posted``, ``a_read_fail_clears``,
        ``a_window_fault_no_promote``, ``a_derive_fault_no_start``,
        ``a_result_defined``, ``a_puf_status_known`` and ``a_hlp_status_known``
-       (switched off while a test forces a code)
+       (held off while a test forces or flips a code)
      -
    * - Timed window
      - ``top_window``: one window length for ``OK`` and ``ERR_TAG`` with engines and
        APB reads busy inside one window, at most 6,000 cycles, no entropy inside.
-       ``regs``: equal windows for ``OK``, ``ERR_DECODE`` and ``ERR_TAG`` from the
-       responder, and for ``ERR_FAULT`` from a digest or tag check status outside
-       the helper's set. ``encoder`` and ``helper``: schedules that depend on no data
+       ``regs``: a window of ``WINDOW_CYCLES`` - 3 cycles from the fetch done for
+       ``OK``, ``ERR_DECODE`` and ``ERR_TAG`` from the responder, and for every
+       ``ERR_FAULT`` of the window check below. ``encoder`` and ``helper``:
+       schedules that depend on no data. The decoder pair, window and status fault
+       tests hold every window to 3,292 cycles
      - ``a_window_decode``, ``a_window_kdf``, ``a_window_hmac``,
-       ``a_window_check``, ``a_window_post``, ``a_window_stage_order``, and the
+       ``a_window_check``, ``a_window_post``, ``a_count_in_window``, and the
        ``a_*_schedule`` assertions of the RM decoder, RS decoder and GMD sequencer
-     - ``ct_rmdec``, ``ct_rsdec``, ``ct_gmd``
+     - ``ct_rmdec``, ``ct_rsdec``, ``ct_gmd``, ``ct_pair``
+   * - Window check
+     - ``regs``: the behavioural units end each stage at its scheduled count.
+       ``ERR_FAULT`` at the same window length, a fatal alert within four cycles of
+       the result and idle units after the clean step follow for stage 1 one cycle
+       late and one early, stage 2 early, stage 3 late, the tag check five cycles
+       early, no done from the GMD sequencer, from the Keccak unit in stage 2 or 3
+       or from the tag check, a late stage with a GMD failure and a bad tag, the
+       tag code at ``2'b00`` and ``2'b11`` (also with a GMD failure), and the
+       schedule and window fault codes upset to ``2'b00`` and ``2'b11``.
+       ``top_window_code``: the tag, window fault and schedule codes, each forced
+       to ``2'b00`` and to ``2'b11`` from the end of stage 2 until the result, on a
+       good record and on one with a flipped tag bit, each after a reconstruct that
+       fills a slot. ``top_window_done``: each done of the four stages stopped, and
+       each delayed to one and to five cycles after the last done of its stage in
+       a reference run (stage 1: encoder, GMD, helper and Keccak, stage 2: Keccak
+       and encoder, stage 3: Keccak, stage 4: helper). Both top-level tests expect
+       ``ERR_FAULT`` with the ``fault`` cause alone at a window of 3,292 cycles,
+       and a reconstruct after the reset that loads the model's root
+     - ``a_one_stage``, ``a_promote_codes_good``, ``a_window_left_at_end``,
+       ``a_window_posts_at_end``, ``a_window_fault_no_promote``,
+       ``a_post_no_done``
+     -
    * - RO measurements
      - ``puf_ro`` and ``puf_ro_small`` run the RO front end alone against an array
        stub and a protocol checker in the testbench, with expected words, classes,
@@ -318,7 +433,11 @@ Features
        ``enroll_ro``: the RO accumulate and
        majority passes of the enrollment engine against the model's record rows
        and lanes. ``regs``: the RO registers and the RO enroll sequence.
-       ``helper``: the header written and checked per source
+       ``helper``: the header written and checked per source. ``top_ro_agree``:
+       devices at lambda 0.8273 and 0.0378, and a noisy device enrolled at 0.0378
+       and reconstructed at 1.70, give the model's record, compare words, status,
+       first passing GMD trial, vault and derived key for every response, with one
+       window length (see Window and agreement)
      - ``a_ro_one_readout``, ``a_gate_range``, ``a_source_stable`` and the RO
        assertions of ``igp_enroll``
      - ``apb_prdata`` (gate refusal)
@@ -329,6 +448,15 @@ Features
        behind a clock gate that its clock request keeps open through the off-time
      - ``a_gnt_onehot``, ``a_gnt_to_req``, ``a_no_gnt_wipe``, ``a_wipe_step``
      - ``wram_mux``
+
+Reset may be held low for a single clock edge, and ``top_reset_mid``,
+``top_ro_reset_mid`` and ``puf_ro_small`` do so. An assertion that spans a clock
+edge must then take ``i_rst_n`` into its antecedent as well as into ``disable iff``,
+because at that edge reset has already risen when the attempt starts while the
+antecedent still samples the state before reset. The assertions of the PUF
+sequencer, the encoder, the helper with its bus manager and record reader, the
+register file, the alert controller and the top level have this form. Those of the
+other units do not yet, and none of them fired in the one-cycle reset tests.
 
 Corner cases of the requirements
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -373,22 +501,275 @@ Corner cases of the requirements
 Window and agreement
 ~~~~~~~~~~~~~~~~~~~~
 
-Both tests run with ``AGE_CTRL`` at its reset value, so every readout writes the
-complement back before the window opens. The figures below are from ``make
-run-top_window`` and ``make run-top_agree`` on the RTL and tests of this commit.
+Both SRAM tests run with ``AGE_CTRL`` at its reset value, so every readout writes
+the complement back before the window opens. Note that ``top_agree`` holds the
+RTL to the model's status, vault and key only, and tallies the model's passing
+trial, while ``top_ro_agree`` also reads the first passing trial of copy A of the
+GMD sequencer through a peek in the fault hooks. It compares that trial with the
+model's for every response with a decode, the failing ones included, whose wrong
+candidate comes from trial 3 in both.
+
+The noisy RO devices are enrolled at lambda 0.0378 (noise sigma 0.028 MHz) with
+the reset thresholds (T1 to T3 of 123, 301 and 684) and the reset class 0 limit of
+563, and every reconstruct of them runs at lambda 1.70 (noise sigma 1.258 MHz) and
+gate exponent 10. The level was chosen with ``dv/top/sweep_ro_noise.py``, which
+enrolls devices at the nominal noise in the model and reconstructs each at a list
+of levels. Eight devices (seeds 501 to 508) with 25 reconstructs each gave the
+figures below, and you can repeat the sweep with::
+
+    python3 dv/top/sweep_ro_noise.py --lambdas 1.5,1.55,1.6,1.65,1.7,1.75 \
+        --seeds 501,502,503,504,505,506,507,508 --responses 25
+
+.. list-table:: Model sweep of the reconstruct noise
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Lambda
+     - Failed (``ERR_TAG``)
+     - First pass at trial 0, 1, 2, 3
+   * - 1.50
+     - 0.5%
+     - 193, 5, 1, 0
+   * - 1.55
+     - 1.5%
+     - 186, 8, 2, 1
+   * - 1.60
+     - 6.0%
+     - 170, 17, 1, 0
+   * - 1.65
+     - 12.0%
+     - 148, 18, 9, 1
+   * - 1.70
+     - 22.0%
+     - 122, 23, 7, 4
+   * - 1.75
+     - 37.5%
+     - 77, 28, 17, 3
+
+A coarser sweep of six devices with 20 reconstructs each gave no failure up to
+lambda 1.4, 50% at 1.8 and 99% at 2.1, and no health test failed at any level.
+Lambda 1.70 lies in the middle of the band of 5% to 30% failures and reaches every
+trial, so it is fixed as ``NOISY_LAMBDA`` in ``dv/top/gen_ro_top.py``.
+
+The RO agreement run holds 100 noisy, 500 stressed (lambda 0.8273) and 100 nominal
+(lambda 0.0378) responses from 38 devices. ``top_ro_agree`` runs 28 of them in CI:
+one device of each kind, reconstructed ten, ten and eight times. The generator
+requires the noisy CI device to fail at least one tag and to pass after trial 0 at
+least once, and the test requires the same of the RTL. ``make ro-agree`` runs the
+other 672 in Verilator, about 243 million cycles or two hours of one core.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 78
+   :widths: 26 74
 
    * - Test
      - Result
-   * - ``top_window``
+   * - ``make run-top_window``
      - 3,292 cycles for every window
-   * - ``top_agree``
+   * - ``make run-top_agree``
      - All 750 reconstructs agree with the model, and every window is 3,292 cycles.
        598 end with ``OK`` and 152 with ``ERR_TAG``. The drifted responses pass at
        GMD trials 0 to 3 in 52, 28, 12 and 6 cases, as in release 1.0
+   * - ``make run-top_ro_agree``
+     - All 28 responses agree with the model, with one window length. The noisy
+       device passes at trials 0 to 3 in 3, 1, 1 and 0 cases and fails its tag in 3
+   * - ``make ro-agree``, noisy devices
+     - All 92 responses agree with the model. They pass at trials 0 to 3 in 63, 3,
+       9 and 1 cases, and 16 fail their tag. With the CI part the 100 noisy
+       responses pass at trials 0 to 3 in 66, 4, 10 and 1 cases, and 19 fail
+   * - ``make ro-agree``, stressed and nominal devices
+     - Not yet run to the end in this release
+
+The ``top_agree`` figures come from its Verilator run, and the ``top_ro_agree``
+figures from its simulator run. Those runs and the run of the noisy devices of
+``make ro-agree`` were made on this release before the decoder pair's clock
+requests lost their compare-stage terms, the last change of the RTL's logic.
+``top_window`` passed on the RTL with the window check and the decoder pair in
+place.
+
+Decoder pair fault campaign
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The decoder pair must turn every single upset of its flip-flops that changes what
+copy A hands to the block into a lockstep error. The ``pair`` test and ``make
+pair-campaign`` check this by flipping one flip-flop bit per run, with a deposit
+from the testbench on the named register.
+
+Flip-flop list
+^^^^^^^^^^^^^^
+
+``dv/unit/pair/list_flops.py`` elaborates ``igp_dec_pair`` twice. slang's syntax
+tree gives every variable written in an ``always_ff`` with its type, and Yosys
+(``read_slang``, ``proc``, ``opt_clean``) gives every flip-flop bit with the
+register it drives. The script fails when a flip-flop bit belongs to no listed
+register, when a listed register has no flip-flops or only some of its bits, when a
+declared width differs from the elaborated one, or when the two totals differ. The
+flops that Yosys builds for ``$past`` in assertions are not counted. Given a
+synthesis log (``PAIR_SYNTH_REPORT`` in make), it also compares the register bits
+that synthesis records for each copy with the bits listed under ``u_rm_a`` and
+``u_gmd_a`` and under copy B. The script writes the testbench's include with one
+case per register for the flip, the read and the write of an element, and the
+testbench checks ``$bits`` of every register against the list.
+
+.. list-table:: Flip-flops of the decoder pair at full size
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Part
+     - Registers
+     - Bits
+   * - Copy A (``u_rm_a``, ``u_gmd_a``)
+     - 69
+     - 5,812
+   * - Copy B (``u_rm_b``, ``u_gmd_b``)
+     - 69
+     - 5,812
+   * - Delay, compare and busy history registers
+     - 11
+     - 874
+   * - Feed checks (``u_check_a``, ``u_check_b``)
+     - 4
+     - 14
+   * - Lockstep flag (``u_flag.state_r``)
+     - 1
+     - 2
+   * - Total
+     - 154
+     - 12,514
+
+The busy history registers ``rm_busy_d_r`` and ``gmd_busy_d_r`` (4 bits) came last
+in this release. The campaign figures below were measured before they came, on 152
+registers and 12,510 bits. At that revision a synthesis log of the block recorded
+5,812 register bits for each copy (5,657 kept, 138 merged and 17 removed) and kept
+886 flip-flops outside the copies, the listed delay, compare, feed check and flag
+bits of that revision.
+
+Runs
+^^^^
+
+Each word is first decoded without a fault and checked against the model. That run
+records copy A's outputs in every cycle and a snapshot of every listed flip-flop and
+of the testbench's driver every 16 cycles. A faulted run resets the pair, writes the
+last snapshot before its flip into every register and continues from there, so it
+does not replay the decode from the start. Every word also gets one run restored
+from a random snapshot without a flip, which must follow the fault-free run to its
+end with no difference. That run fails when a register is missing from the list.
+
+The flip is placed in a cycle from the first feed transfer to the last candidate
+read, and the flipped value is seen from that cycle on. The outputs compared with
+the fault-free run are the values that the block takes from copy A: its feed ready,
+RM busy, GMD busy and done in every cycle, the RM symbol and margin while its symbol
+valid is high, the failure and trial pass flags with done, and the candidate symbol
+in the cycles of a candidate read.
+
+.. list-table:: Classes of a faulted run
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Class
+     - Rule
+   * - Detected
+     - The lockstep error is set, and no compared output differed more than four
+       cycles before it
+   * - Masked
+     - No compared output differs, and the lockstep error stays low to the end of
+       the run
+   * - Silent
+     - A compared output differs, and the lockstep error is not set within four
+       cycles of the first difference
+
+A detected run ends with a clear, after which the lockstep error must still be set.
+A masked run ends early once every listed register and the driver match the
+fault-free snapshot of the same cycle, because the rest of the run is then the
+fault-free run. Silent runs are written to ``silent.txt`` in the test's build
+folder, and the runs, detections and silent runs of each register to
+``registers.txt``. Runs that flip the same bit in both copies in the same cycle are
+counted apart, and their detected share is a figure, not a target.
+
+``pair`` flips every register at least once and then bits drawn at random over the
+whole list, each in a cycle drawn from the whole window, or for one run in five from
+the cycles after the GMD sequencer's done. ``make pair-campaign`` flips every bit at
+least once and then random bits up to 20,000 runs, each in a cycle in which its
+register's value is still used. Both fail on a silent run, on a register (or, in
+``pair-campaign``, a bit) with no run, when no flip lands after the GMD done, or when
+a fault-free run differs from the model.
+
+Still-used cycles
+^^^^^^^^^^^^^^^^^
+
+The still-used cycles of a register element (one entry of an unpacked array, or the
+whole register) are taken from the fault-free run of the same word, between the
+first feed transfer and the last candidate read.
+
+* An element that changes in that window holds data of this decode from its first
+  change on, and only the closing clear removes it. Its still-used cycles run from
+  that first change to the last candidate read, so they hold every cycle in which
+  the value can still be read.
+* An element that keeps one value through the window (a flag, an error bit, a
+  counter bit or a word that stays zero) is read by the logic of its own instance
+  while that logic works. Its still-used cycles run from the first to the last
+  change of any register of the same instance (``u_gmd_a.u_dec``, for example) in
+  the window. The pair's own registers belong to the pair, which works over the
+  whole window.
+
+Changes made by the closing clear do not count. Note that the span of a changing
+element also holds cycles after the value's last read, so some flips in it are
+masked for that reason.
+
+You run the campaign with::
+
+    make BUILD=build/mine run-pair        # 2,000 runs and 300 double flips, both simulators
+    make BUILD=build/mine pair-campaign   # 20,000 runs and 400 double flips, Verilator only
+    make BUILD=build/mine run-pair PAIR_SYNTH_REPORT=<synthesis log>
+
+``pair`` takes about 80 s of processor time in Verilator and about 50 s in the
+simulator. ``pair-campaign`` tracks every element in every fault-free cycle and
+takes about 15 minutes in Verilator.
+
+Results
+^^^^^^^
+
+.. list-table:: Decoder pair fault campaign, before the busy history registers
+   :header-rows: 1
+   :widths: 16 16 16 16 12 24
+
+   * - Run
+     - Detected of all runs
+     - Masked (ended early)
+     - Registers, bits flipped
+     - Flips after done
+     - Largest latency from the flip, from the first difference
+   * - ``make run-pair``, Verilator, seed 1
+     - 326 of 2,000
+     - 1,674 (1,222)
+     - 152 of 152, 1,843 of 12,510
+     - 497
+     - 2,704 and 3 cycles
+   * - ``make run-pair``, simulator, seed 1
+     - 348 of 2,000
+     - 1,652 (1,186)
+     - 152 of 152, 1,842 of 12,510
+     - 506
+     - 2,713 and 3 cycles
+   * - ``make pair-campaign``, seed 2
+     - 4,658 of 20,000
+     - 15,342 (not reported)
+     - 152 of 152, 12,510 of 12,510
+     - Not reported
+     - Not reported
+
+No run was silent. Of the 300 double flips of ``make run-pair``, 65 were detected
+in Verilator (21%) and 59 in the simulator (19%), and in 39 and 32 of them copy A's
+outputs changed with no lockstep error. A flip of the same bit in both copies in the
+same cycle meets copy B two cycles earlier in its work, and when the register holds
+its value for longer than that, both copies compute the same wrong output, which
+the compare cannot see. The two simulators draw different random numbers from the
+same seed, so their runs differ.
+
+With the busy history registers in place, ``make run-pair`` passed in both
+simulators with 2,000 runs and no silent run. ``make pair-campaign`` has not yet
+been run to the end on the final RTL, nor with the still-used cycles of registers
+that keep one value drawn as described above.
 
 Cover points
 ------------
