@@ -913,16 +913,42 @@ property is never hit over the merged runs.
    * - ``c_ro_enroll_dispatch``
      - ``igp_dispatch``
      - An RO enroll leaves its one readout for the majority pass and the KDF
+   * - ``lockstep_cg`` (``outside``, ``in_window``)
+     - ``igp_dispatch_seq``
+     - The lockstep error rises outside a timed window, and inside one
+   * - ``forced_close_cg``
+     - ``igp_dispatch_seq``
+     - The window reaches its end count outside stage 4 and posts by itself
+   * - ``code_cg`` (``tag``, ``schedule``, ``fault``, each ``bad`` and
+       ``invalid``)
+     - ``igp_dispatch_seq``
+     - At the post at the end count, the tag code, the schedule code and the window
+       fault code, as the post decides on them, hold ``CODE_BAD``, and hold a value
+       that is neither ``CODE_GOOD`` nor ``CODE_BAD``
+   * - ``pair_cg.index_error``
+     - ``igp_dec_pair``
+     - The feed index check of either copy flags a transfer
+   * - ``pair_cg.clock_held_by_reads``
+     - ``igp_dec_pair``
+     - The GMD clock request is held by the candidate reads of the last two cycles
+       alone, with both GMD copies idle, no symbol valid and no delayed start
+   * - ``lockstep_cause_cg``
+     - ``igp_alert_pwr``
+     - ``ALERT_CAUSE.lockstep`` rises
 
-The RO points and ``fault_cg`` take their signals into flops of the cover module
-and cover those flops. Verilator 5.052 samples some signals of a ``cover property``
-after the clock edge has updated them and some before, and on a small model a plain
-``cover property`` of a combinational signal and a flop counted a cycle that never
-occurred. The flops hold no defined value before the first edge, so these points
-count nothing at that edge. ``fault_cg`` is a covergroup because ``regs`` and
-``top_status_fault`` post ``ERR_FAULT`` while ``$assertoff`` holds off two
-assertions, and Verilator 5.052 applies ``$assertoff`` to every assertion and
-``cover property`` of the model, whatever scope it names.
+Every cover point takes its signals into flops of its own cover module and covers
+those flops. Verilator 5.052 samples some signals of a ``cover property`` after the
+clock edge has updated them and some before, and on a small model a plain ``cover
+property`` of a combinational signal and a flop counted a cycle that never
+occurred. The flops hold no defined value before the first edge, so no point counts
+anything at that edge. A point that follows a reset (``c_reset_in_*``) records the
+command kind in the cycle before the first reset edge. ``fault_cg``,
+``lockstep_cause_cg``, ``pair_cg`` and the points of the window are covergroups,
+because the tests that reach them call ``$assertoff``, and Verilator 5.052 applies
+``$assertoff`` to every assertion and ``cover property`` of the model, whatever
+scope it names. In release 1.2 only the RO points and ``fault_cg`` had this form.
+The GMD points are bound by module, so both GMD copies of the decoder pair count
+towards them.
 
 Coverage
 --------
@@ -960,7 +986,8 @@ names the file, the source text of the excluded statement (after an optional anc
 line, written ``anchor >> text``) and the kind of point, so the exclusion follows
 the statement when lines move. Only code that the design cannot reach, and
 simulation-only code, is excluded. The file holds 10 exclusions, and none was
-added for the anti-aging logic, the status maps or the RO source. The dispatcher's ``ERR_DECODE``
+added for the anti-aging logic, the status maps, the RO source, the decoder pair or
+the window check. The dispatcher's ``ERR_DECODE``
 arm needs no exclusion. The four-trial block never takes it, but ``regs`` reaches
 it through a behavioural GMD unit that reports a failed decode.
 
@@ -984,9 +1011,16 @@ it through a behavioural GMD unit that reports a failed decode.
 Figures
 ~~~~~~~
 
-The figures below were measured by ``make coverage`` on the RTL and tests of this
-commit. Points are counted once per source statement, whatever the number of
-instances and tests that reach them.
+The ``make coverage`` figures of release 1.3 are missing from this guide. The run
+on the final RTL has not been reported, and until the cover point of the GMD clock
+held by reads is bound to the final clock request of the decoder pair, no coverage
+build that holds the pair can elaborate. A run made early in this release, before
+the decoder pair and the window check were merged and with four tests failing on
+the new status codes, is not given either.
+
+The figures below were measured by ``make coverage`` on release 1.2. Points are
+counted once per source statement, whatever the number of instances and tests that
+reach them.
 
 .. list-table::
    :header-rows: 1
@@ -1069,9 +1103,9 @@ unit tests, whose configuration is zero before the first readout. No test drives
 gate above 12. The upper arm is counted as a miss, not excluded, because a unit test
 can reach it by driving a gate of 13 to 15 into the front end.
 
-Every one of the 144 bins and cover properties is hit in the same run. The
-zeroize bins of the enroll, reconstruct and derive steps are hit by ``regs``, and
-those of the enroll read and store, the reconstruct fetch and decode and the derive
+In release 1.2 every one of the 144 bins and cover properties was hit in the same
+run. The zeroize bins of the enroll, reconstruct and derive steps are hit by
+``regs``, and those of the enroll read and store, the reconstruct fetch and decode and the derive
 run by the top-level tests too. ``top_ro_cover`` alone hits the RO zeroize points in
 the stop wait and the enroll gap, the RO reset points in the stop wait, the count
 reads and the enroll gap, the RO bias and stuck-word failures and the falling
@@ -1079,9 +1113,9 @@ RO acknowledge timeout. ``top_ro_abort`` hits the zeroize points in a gate and i
 the count reads and the reset point in a gate. Its reset after the read of pair 31
 finds the front end between two groups of a reconstruct, which no point names.
 
-One ``make coverage JOBS=6`` of the 40 tests took 12 min 0 s on the 8-core build
-machine while other jobs loaded it, and used 39 min of processor time. A run with
-``JOBS=8`` on an idle machine was not measured.
+One ``make coverage JOBS=6`` of the 40 tests of release 1.2 took 12 min 0 s on the
+8-core build machine while other jobs loaded it, and used 39 min of processor time.
+A run with ``JOBS=8`` on an idle machine was not measured.
 
 Formal proofs
 -------------
