@@ -1137,17 +1137,24 @@ property in that form, and most of them define ``SYNTHESIS`` so that the RTL
 assertions stay out of the proof. read_slang has no ``$onehot``, so the copied RTL
 spells it with ``$countones``. Each proven property is also written as a
 concurrent assertion at the end of its module and runs in the simulator in the
-unit and top-level tests.
+unit and top-level tests. The two-pair timing proof ``ct_pair`` is the exception,
+because no single assertion can compare two pairs. The no-fault property of the
+decoder pair runs as ``a_no_error_without_fault`` in the pair testbench, which holds
+while no flip is armed.
 
 A ``prove`` task with ``abc pdr`` is unbounded. A ``prove`` task with ``smtbmc``
 is a k-induction, and the depth given is k, so it is unbounded as well once it
 passes. A ``cover`` task is a bounded search and states its depth. Every harness
 resets the design in its first cycle and leaves reset free afterwards unless the
-table says otherwise. One ``make formal`` with ``JOBS=4`` ran all 29 proof tasks in
-110 s while other jobs loaded the 8-core build machine, and the run times of the key
-cone check, the zeroize proof and the off-time proof come from that run. The run
-times of the other information flow and ordering proofs come from an earlier run of
-the 24 tasks then in place, which took 127 s with ``JOBS=4`` on the same machine.
+table says otherwise. ``make formal`` holds 35 proof tasks in 16 proofs, six of
+them in the two decoder pair proofs of this release. A full ``make formal`` on the
+final RTL has not been reported. On the final decoder pair the key cone check and
+``ct_pair`` passed. In release 1.2 one ``make formal`` with
+``JOBS=4`` ran the 29 tasks of that release in 110 s while other jobs loaded the
+8-core build machine, and the run times of the key cone check, the zeroize proof
+and the off-time proof come from that run. The run times of the other information
+flow and ordering proofs come from an earlier run of the 24 tasks then in place,
+which took 127 s with ``JOBS=4`` on the same machine.
 
 Constant time
 ~~~~~~~~~~~~~
@@ -1196,6 +1203,21 @@ the symbols, margins and candidate symbols.
      - ``o_fail``, ``o_trial_pass``, ``o_cand_symbol``. At the small size the
        decoder's schedule assertions, which ``ct_rsdec`` proves. At full size all
        schedule assertions and the rank's sorting assertions.
+   * - ``ct_pair``
+     - Two ``igp_dec_pair`` at the small size of the decoder pair proofs below,
+       sharing the clock, reset, clear, feed valid, feed index, GMD start,
+       candidate index and candidate read, each with its own masked words and
+       classes
+     - ``o_feed_ready``, ``o_rm_busy``, ``o_gmd_busy``, ``o_gmd_done``,
+       ``o_rm_clk_req``, ``o_gmd_clk_req``, ``o_lockstep_err``, ``o_rm_fsm_err``,
+       ``o_gmd_fsm_err``, and the control registers of copy A and of the pair as
+       lemmas
+     - smtbmc with Bitwuzla, prove, k = 4, with the candidate index free
+       (``prove``) and moving only with a read (``held``). Cover, depth 24.
+     - Not measured on the final RTL
+     - ``o_gmd_fail``, ``o_trial_pass``, ``o_cand_symbol``. The lockstep lemmas of
+       each pair are assumed, as ``pair_lockstep`` proves them under the same
+       input rules.
 
 The run times are those of ``make formal FORMAL_ONLY=ct_rmdec,ct_rsdec,ct_gmd
 JOBS=2``, in the order of the tasks named in the table.
@@ -1236,13 +1258,82 @@ minutes. At full size they run in the unit tests and the top-level tests. The
 proofs compare port timing cycle by cycle and say nothing about power, glitches or
 the clock gates.
 
+``ct_pair`` is proven at the small size only, and it compares the clock requests
+as well. While the requests still held a clock whenever the two compare stages of
+its side differed, its ``prove`` task was undecided. Induction failed on
+``o_gmd_clk_req`` with a trace in which the candidate index moved without a read,
+so the request followed whether the decoded symbols at two indices were equal. The
+encoder moves the index with feed transfers and in the rebuild between reads, so
+the block does not exclude that case. The requests now depend on control flags
+only.
+
+Decoder pair
+~~~~~~~~~~~~
+
+The pair proofs read ``igp_dec_pair`` at the small size: RM(1,4) with ``VALUE_W``
+8 and ``MARGIN_BITS`` 7, and the GMD sequencer over GF(2^4) with ``POLY`` 19,
+N = 12, T = 2, 3 trials of erasure step 2 and ``INDEX_W`` 4, with ``PAIR_DELAY``
+2. The RM clock, the GMD clock and the flag clock are one ungated clock. The harness
+resets the pair in its first cycle and leaves reset and clear free afterwards. It
+states these input rules as assumptions:
+
+* A feed transfer is held, with its masked word, classes and index, until
+  ``o_feed_ready`` takes it, unless a clear drops it.
+* The feed index is the number of transfers taken since the last clear or reset
+  (``pair_lockstep`` task ``nofault`` and ``ct_pair`` only).
+* Nothing is fed and no word is started in the three cycles after a clear or
+  reset. The block meets this, because a clear ends a command or starts a
+  zeroize, and the work RAM wipe follows both.
+* In the ``held`` task of ``ct_pair`` only, the candidate index moves only in a
+  cycle with ``i_cand_read``.
+
+The rules on the GMD start and on candidate reads after done are not needed and
+not assumed. The copies' own assertions are left out, because they keep to the
+units' input rules, which ``ct_rmdec``, ``ct_rsdec`` and ``ct_gmd`` cover.
+
+Lockstep (``pair_lockstep``)
+
+.. list-table::
+   :widths: 22 78
+
+   * - Unit
+     - ``igp_dec_pair``
+   * - Size
+     - Small, as above
+   * - Property
+     - ``nofault``: under the input rules the lockstep flag never leaves
+       ``CODE_GOOD``. The proof carries lemmas that copy B holds the state of
+       copy A two cycles back (register by register, for the RM decoder, the GMD
+       sequencer, its RS decoder and the index check), that the delay lines and
+       compare stages hold the inputs and copy A outputs of the last two cycles,
+       and that both copies stay at their reset values after a clear until copy B
+       takes its first delayed input. ``sticky``: with the feed index free and the
+       compare's difference signal cut to a free input, so that the flag can be
+       set at any time, the flag stays set until reset, whatever the clear does.
+       This task also proves the pair's ``a_flag_sticky``, ``a_flag_reset_only``
+       and ``a_flag_on_difference``.
+   * - Engine
+     - smtbmc with Bitwuzla
+   * - Mode and bound
+     - Prove, k-induction, k = 4, for both tasks. Cover, depth 24, reaches a
+       copy B symbol that passes the compare and a flag set by a wrong feed index.
+   * - Run time
+     - 32 s, 10 s and 24 s with ``JOBS=1``, measured before the last change of the
+       clock requests
+   * - Leaves out
+     - The clock gates. Every side runs on one clock, so the proof says nothing
+       about the clock requests keeping copy B running, which the ``igp_top``
+       assertions ``a_rm_clock_at_feed``, ``a_gmd_clock_at_done`` and
+       ``a_gmd_clock_at_read`` check in simulation. Faults, which the pair test
+       injects in simulation.
+
 Information flow, zeroize and ordering
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The claim that no key or response bit reaches ``o_prdata`` or ``o_hwdata`` is
 proved in three steps. The cone check on the whole block shows that no register
 holding a key, response bit, share, codeword, decoder value, entropy word or
-Keccak state is in the input cone of the APB outputs, once the four outcomes that
+Keccak state is in the input cone of the APB outputs, once the five outcomes that
 the specification makes readable are cut. It is structural, so it cannot miss a
 path, but it says nothing about what the cut outcomes and the control registers
 in the cone carry. For the AHB write data the check also cuts the helper's
@@ -1268,12 +1359,14 @@ Key and response cone (``key_cone``)
    * - Size
      - Full size
    * - Property
-     - With the tag match, the GMD failure, the PUF status and the health alert cut
-       where their units drive them, neither the RO read data input ``i_ro_rdata``
-       nor any of 52 listed registers is in the input cone of ``o_prdata``,
-       ``o_pready``, ``o_pslverr`` or ``o_irq``: root and slot keys, Keccak state,
-       key, message and tag registers, the codeword, the encoder lanes and feed, the
-       RM decoder feed and FHT buffers, the GMD and RS decoder values, the PUF
+     - With the tag code, the GMD failure, the lockstep error, the PUF status and
+       the health alert cut where their units drive them, neither the RO read data
+       input ``i_ro_rdata`` nor any of 71 listed registers is in the input cone of
+       ``o_prdata``, ``o_pready``, ``o_pslverr`` or ``o_irq``: root and slot keys,
+       Keccak state, key, message and tag registers, the codeword, the encoder
+       lanes and feed, the RM decoder feed and FHT buffers and the GMD and RS
+       decoder values of both decoder copies, the pair's feed and compare delay
+       registers, the PUF
        readout and shares with their ones count and classes, the enrollment counts
        and response, the entropy word, the mask generator, the work RAM read
        register, and the RO front end's counts, differences, sums, compare results,
@@ -1296,7 +1389,7 @@ Key and response cone (``key_cone``)
    * - Run time
      - 45 s
    * - Leaves out
-     - What the four cut outcomes carry (each is a result code or alert cause of
+     - What the five cut outcomes carry (each is a result code or alert cause of
        the specification), timing that reaches the outputs through control registers
        (the cone holds the control registers of every unit, and the constant-time
        proofs cover the decoders), the sideload key ports, which carry keys by
@@ -1308,6 +1401,15 @@ Key and response cone (``key_cone``)
        the check cannot tell such a row from an offset row, because the helper takes
        record rows by design (``top_ro`` compares the stored record with the
        model's).
+
+The lockstep error is cut because it is readable by design, as
+``ALERT_CAUSE.lockstep`` and through ``ERR_FAULT``. It compares every output of
+both decoder copies, so without the cut the whole decoder would be in the cone.
+The check failed on this release's RTL while the decoder pair's clock requests
+held a clock whenever the two compare stages of its side differed, because those
+stages hold copy A's symbols, margins and candidate symbols. The decoded data then
+reached the clock enables and, through the gated clocks, the APB outputs. With
+the requests on control flags only, it passes without a cut of the clock requests.
 
 The check was run on copies of the RTL with one leak planted in each, and failed on
 every leak but the one into the PUF status: ``o_prdata`` ORed with an
