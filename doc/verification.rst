@@ -1491,8 +1491,8 @@ Zeroize (``vault_zeroize``)
        to spare. While the flag is set, no sideload port carries a non-zero key, every
        sideload acknowledge is an error acknowledge and every clock enable is high.
        The start pulse marks the first flag cycle. The zeroize request, the state
-       check inputs and the posted ``ERR_FAULT`` input of ``igp_alert_pwr`` are all
-       free, so the flag may rise from any of them.
+       check inputs, the posted ``ERR_FAULT`` input and the lockstep inputs of
+       ``igp_alert_pwr`` are all free, so the flag may rise from any of them.
    * - Engine
      - ``abc pdr``, and smtbmc with Yices for the cover task
    * - Mode and bound
@@ -1693,7 +1693,7 @@ the count to its maximum, the proof failed, the last two on ``a_count_ahead``.
 Mutants
 -------
 
-The mutant table ``dv/mutants/table.csv`` holds 50 deliberate test bugs. Each is a
+The mutant table ``dv/mutants/table.csv`` holds 63 deliberate test bugs. Each is a
 one-line fault that ``make mutants`` plants in a copy of the committed tree, never in
 the product, and each row names the test that must catch it. ``draw.py`` drew the
 lines once with ``shuf`` and a fixed random source, half from control logic
@@ -1701,11 +1701,19 @@ lines once with ``shuf`` and a fixed random source, half from control logic
 fault from a fixed operator list. Later draws only add rows, and a row leaves the
 table only when its line is gone or it does not build. A draw can be limited to the
 lines changed since a revision in chosen files. Rows M33 to M40 were drawn that way
-over the anti-aging logic, and rows M41 to M52 over the RO logic of this release
-with::
+over the anti-aging logic, rows M41 to M52 over the RO logic of release 1.2, and
+rows M54 to M65 over the decoder pair, window check and status code lines of this
+release with::
 
-    python3 dv/mutants/draw.py --since 7d8bfda --files rtl/puf rtl/enroll rtl/regs \
-        rtl/helper/igp_helper.sv rtl/alert/igp_alert_pwr.sv --count 12 --control 6
+    python3 dv/mutants/draw.py --since 5f0f0ae --files rtl/pair \
+        rtl/regs/igp_window_check.sv rtl/regs/igp_dispatch_seq.sv \
+        rtl/encoder/igp_encoder.sv rtl/helper/igp_helper.sv \
+        rtl/alert/igp_alert_pwr.sv rtl/top/igp_top.sv rtl/puf/igp_puf_seq.sv \
+        --count 12 --control 6
+
+M53 was written by hand and not drawn (see Release 1.3 rows below). ``draw.py``
+skips every line of an assertion that stands outside the ``SYNTHESIS`` guard, and
+the condition of an elaboration check that ends in ``$error`` or ``$fatal``.
 
 ``dv/mutants/README.rst`` keeps the history of every row that left, moved or
 survived, and the draw commands of the earlier rows. You run the enabled rows with
@@ -1726,7 +1734,7 @@ catches nothing. At most two rows may be waived, each with its reason in the tab
      - Tests
    * - ``alert``
      - 1
-     - 1
+     - 2
      - ``regs``
    * - ``common``
      - 1
@@ -1742,19 +1750,23 @@ catches nothing. At most two rows may be waived, each with its reason in the tab
      - ``enroll``, ``enroll_ro``
    * - ``helper``
      - 0
-     - 2
+     - 4
      - ``helper``
    * - ``keccak``
      - 2
      - 0
      - ``keccak``
+   * - ``pair``
+     - 1
+     - 2
+     - ``pair``
    * - ``puf``
      - 8
-     - 8
-     - ``enroll``, ``puf_ro_small``
+     - 9
+     - ``enroll``, ``puf_ro_small``, ``top_wipe``
    * - ``regs``
-     - 6
-     - 0
+     - 11
+     - 1
      - ``regs``
    * - ``rmdec``
      - 1
@@ -1877,10 +1889,11 @@ sound array, whose shares must recombine to the model's compare words with statu
 ``OK``, and an array with one dead oscillator, which must end with the model's
 health failure. The mutant fails the sound array's status check.
 
-``make mutants`` in ``.ci/run`` on a clean clone of this release ran all 50 rows:
-48 were caught, and M15 and M22 survived as waived. An earlier run had left M05,
-M17 and M24 unbuilt on a top-level testbench that did not build at its revision,
-and M49, M51 and M52 uncaught before the checks described here were added.
+``make mutants`` in ``.ci/run`` on a clean clone of release 1.2 ran all 50 rows of
+that release: 48 were caught, and M15 and M22 survived as waived. An earlier run
+had left M05, M17 and M24 unbuilt on a top-level testbench that did not build at its
+revision, and M49, M51 and M52 uncaught before the checks described here were
+added.
 
 M15 and M22 are waived as equivalent. M15 leaves two done bits of the dispatcher
 set for one more cycle, into the posting state, which reads neither of them. M22
@@ -1895,3 +1908,113 @@ sequencer's done, after a start that clears it again, so neither changes a resul
 The handshake's assertions ``a_clear_drops`` and ``a_reset_drops`` now also require
 the flag to be low after a clear or a reset, and both rows fail them in the enroll
 test.
+
+Release 1.3 rows
+~~~~~~~~~~~~~~~~
+
+The decoder pair, the window check and the four-bit status codes moved 22 rows
+without changing their text. Every row now names the line it resolves to, so
+``run.py --check --all`` finds each one at its own line. ``dv/mutants/README.rst``
+lists the moves.
+
+M53 is a directed row, written to check that the response wipe test sees an RO
+front end register that keeps its value after the response clear. It keeps
+``bits_r`` of ``igp_puf_ro`` when a word moves on or a clear arrives, so the last
+word of a readout stays in the build register through the wipe, while every word
+stays correct. Its test is ``top_wipe``, which caught it through the RO front end's
+assertion ``a_idle_zero`` during the RO enroll, before the test's own RO wipe check
+was reached. A run of M53 with the design assertions switched off, which would show
+that the wipe check reports it as well, has not been reported.
+
+The pool of the release 1.3 draw held 46 control and 17 data lines out of 998
+changed lines. The draw took five rows from the window check and the dispatcher,
+three from the decoder pair, two from the helper's tag compare, one from the window
+check's fault expression and one from the alert controller's lockstep cause.
+
+.. list-table:: Release 1.3 mutants
+   :header-rows: 1
+   :widths: 8 10 10 34 38
+
+   * - Row
+     - Kind
+     - Test
+     - Fault
+     - Result
+   * - M53
+     - data
+     - ``top_wipe``
+     - ``bits_r`` of the RO front end kept through the clear
+     - Caught by ``a_idle_zero``
+   * - M54
+     - control
+     - ``regs``
+     - The window fault output fires while the schedule code is good
+     - Caught
+   * - M55
+     - control
+     - ``regs``
+     - The end count no longer marks the schedule bad when stage 4 has not ended
+     - Caught
+   * - M56
+     - control
+     - ``regs``
+     - Stage 1 ends on the step enable alone
+     - Caught
+   * - M57
+     - control
+     - ``regs``
+     - The post at the end count does not end the step
+     - Survived its first run (see below)
+   * - M58
+     - control
+     - ``regs``
+     - Stage 2 waits for the Keccak and encoder done bits as one mask
+     - Not reported
+   * - M59
+     - control
+     - ``pair``
+     - The RM compare stages stay at their reset value out of reset
+     - Not reported
+   * - M60
+     - data
+     - ``pair``
+     - The feed index error of copy A is set by reset
+     - Not reported
+   * - M61
+     - data
+     - ``pair``
+     - The RM clock request stays high
+     - Line gone
+   * - M62
+     - data
+     - ``helper``
+     - The difference compare ORs the tag bits where it XORs them
+     - Not reported
+   * - M63
+     - data
+     - ``regs``
+     - The lockstep flag posts a fault only with a tag code outside its set
+     - Not reported
+   * - M64
+     - data
+     - ``regs``
+     - The lockstep cause is never set
+     - Not reported
+   * - M65
+     - data
+     - ``helper``
+     - The difference bit starts each tag check set
+     - Not reported
+
+M57 is the twin of the waived M15 at the post of a reconstruct. Without the end of
+the step, the dispatcher keeps its record of the done bits seen in the window for
+one more cycle, into the posting state, which reads none of them and clears the
+record itself, so no output changes. No third waiver is allowed. The dispatcher now
+asserts that a step which posts leaves no done bit behind (``a_post_no_done``),
+which both M57 and M15 break. Their runs against that assertion have not been
+reported, and M15 keeps its waiver until they are.
+
+The line of M61 left the design when the decoder pair's clock requests lost their
+compare-stage terms, so ``run.py --check --all`` reports it as gone on the final
+RTL. Of the moved rows, M03, M05, M09, M10 and M11 were caught again. A ``make
+mutants`` run of all 63 rows on the final RTL has not been reported.
