@@ -2015,6 +2015,6 @@ which both M57 and M15 break. Their runs against that assertion have not been
 reported, and M15 keeps its waiver until they are.
 
 The line of M61 left the design when the decoder pair's clock requests lost their
-compare-stage terms, so ``run.py --check --all`` reports it as gone on the final
-RTL. Of the moved rows, M03, M05, M09, M10 and M11 were caught again. A ``make
+compare-stage terms. ``run.py --check --all`` reports it as gone on the final RTL,
+and by the rule above the row leaves the table. Of the moved rows, M03, M05, M09, M10 and M11 were caught again. A ``make
 mutants`` run of all 63 rows on the final RTL has not been reported.
