@@ -61,8 +61,8 @@ Features
        first cycle after it leaves no lockstep error. ``enroll``: a reset in the
        writes stops every PUF access from the first reset cycle, and the first
        request after it waits for the off-time. ``puf_ro_small``: ten one-cycle
-       resets, each followed by quiet outputs. ``helper``: reset in a burst. ``gmd``, ``rsdec`` and ``rmdec``:
-       reset while a word is in flight. ``wram_macro``: reset under traffic and the
+       resets, each followed by quiet outputs. ``helper``: reset in a burst.
+       ``gmd``, ``rsdec`` and ``rmdec``: reset while a word is in flight. ``wram_macro``: reset under traffic and the
        wipe after it
      - ``a_quiet_in_reset``, ``a_enables_in_reset``, ``a_reset_stops``, the
        testbench's ``a_apb_reset_ready``, ``a_ahb_reset_idle``, ``a_puf_reset``
@@ -718,8 +718,8 @@ masked for that reason.
 
 You run the campaign with::
 
-    make BUILD=build/mine run-pair        # 2,000 runs and 300 double flips, both simulators
-    make BUILD=build/mine pair-campaign   # 20,000 runs and 400 double flips, Verilator only
+    make BUILD=build/mine run-pair        # 2,000 runs, 300 double flips, both simulators
+    make BUILD=build/mine pair-campaign   # 20,000 runs, 400 double flips, Verilator
     make BUILD=build/mine run-pair PAIR_SYNTH_REPORT=<synthesis log>
 
 ``pair`` takes about 80 s of processor time in Verilator and about 50 s in the
@@ -1105,8 +1105,8 @@ can reach it by driving a gate of 13 to 15 into the front end.
 
 In release 1.2 every one of the 144 bins and cover properties was hit in the same
 run. The zeroize bins of the enroll, reconstruct and derive steps are hit by
-``regs``, and those of the enroll read and store, the reconstruct fetch and decode and the derive
-run by the top-level tests too. ``top_ro_cover`` alone hits the RO zeroize points in
+``regs``, and those of the enroll read and store, the reconstruct fetch and decode
+and the derive run by the top-level tests too. ``top_ro_cover`` alone hits the RO zeroize points in
 the stop wait and the enroll gap, the RO reset points in the stop wait, the count
 reads and the enroll gap, the RO bias and stuck-word failures and the falling
 RO acknowledge timeout. ``top_ro_abort`` hits the zeroize points in a gate and in
@@ -2016,5 +2016,6 @@ reported, and M15 keeps its waiver until they are.
 
 The line of M61 left the design when the decoder pair's clock requests lost their
 compare-stage terms. ``run.py --check --all`` reports it as gone on the final RTL,
-and by the rule above the row leaves the table. Of the moved rows, M03, M05, M09, M10 and M11 were caught again. A ``make
-mutants`` run of all 63 rows on the final RTL has not been reported.
+and by the rule above the row leaves the table. Of the moved rows, M03, M05, M09,
+M10 and M11 were caught again. A ``make mutants`` run of all 63 rows on the final
+RTL has not been reported.
