@@ -62,8 +62,8 @@ Features
        writes stops every PUF access from the first reset cycle, and the first
        request after it waits for the off-time. ``puf_ro_small``: ten one-cycle
        resets, each followed by quiet outputs. ``helper``: reset in a burst.
-       ``gmd``, ``rsdec`` and ``rmdec``: reset while a word is in flight. ``wram_macro``: reset under traffic and the
-       wipe after it
+       ``gmd``, ``rsdec`` and ``rmdec``: reset while a word is in flight.
+       ``wram_macro``: reset under traffic and the wipe after it
      - ``a_quiet_in_reset``, ``a_enables_in_reset``, ``a_reset_stops``, the
        testbench's ``a_apb_reset_ready``, ``a_ahb_reset_idle``, ``a_puf_reset``
        (request, select, write enable and write data),
@@ -391,8 +391,9 @@ Features
        good record and on one with a flipped tag bit, each after a reconstruct that
        fills a slot. ``top_window_done``: each done of the four stages stopped, and
        each delayed to one and to five cycles after the last done of its stage in
-       a reference run (stage 1: encoder, GMD, helper and Keccak, stage 2: Keccak
-       and encoder, stage 3: Keccak, stage 4: helper). Both top-level tests expect
+       a reference run (the encoder, GMD, helper and Keccak dones of stage 1, the
+       Keccak and encoder dones of stage 2, the Keccak done of stage 3 and the
+       helper done of stage 4). Both top-level tests expect
        ``ERR_FAULT`` with the ``fault`` cause alone at a window of 3,292 cycles,
        and a reconstruct after the reset that loads the model's root
      - ``a_one_stage``, ``a_promote_codes_good``, ``a_window_left_at_end``,
