@@ -719,8 +719,8 @@ masked for that reason.
 
 You run the campaign with::
 
-    make BUILD=build/mine run-pair        # 2,000 runs, 300 double flips, both simulators
-    make BUILD=build/mine pair-campaign   # 20,000 runs, 400 double flips, Verilator
+    make BUILD=build/mine run-pair       # 2,000 runs, 300 double flips
+    make BUILD=build/mine pair-campaign  # 20,000 runs, 400 double flips
     make BUILD=build/mine run-pair PAIR_SYNTH_REPORT=<synthesis log>
 
 ``pair`` takes about 80 s of processor time in Verilator and about 50 s in the
@@ -1107,12 +1107,13 @@ can reach it by driving a gate of 13 to 15 into the front end.
 In release 1.2 every one of the 144 bins and cover properties was hit in the same
 run. The zeroize bins of the enroll, reconstruct and derive steps are hit by
 ``regs``, and those of the enroll read and store, the reconstruct fetch and decode
-and the derive run by the top-level tests too. ``top_ro_cover`` alone hits the RO zeroize points in
-the stop wait and the enroll gap, the RO reset points in the stop wait, the count
-reads and the enroll gap, the RO bias and stuck-word failures and the falling
-RO acknowledge timeout. ``top_ro_abort`` hits the zeroize points in a gate and in
-the count reads and the reset point in a gate. Its reset after the read of pair 31
-finds the front end between two groups of a reconstruct, which no point names.
+and the derive run by the top-level tests too. ``top_ro_cover`` alone hits the RO
+zeroize points in the stop wait and the enroll gap, the RO reset points in the stop
+wait, the count reads and the enroll gap, the RO bias and stuck-word failures and
+the falling RO acknowledge timeout. ``top_ro_abort`` hits the zeroize points in a
+gate and in the count reads and the reset point in a gate. Its reset after the read
+of pair 31 finds the front end between two groups of a reconstruct, which no point
+names.
 
 One ``make coverage JOBS=6`` of the 40 tests of release 1.2 took 12 min 0 s on the
 8-core build machine while other jobs loaded it, and used 39 min of processor time.
