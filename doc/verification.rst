@@ -581,8 +581,9 @@ other 672 in Verilator, about 243 million cycles or two hours of one core.
    * - ``make ro-agree``, stressed and nominal devices
      - Not yet run to the end in this release
 
-The ``top_agree`` figures come from its Verilator run, and the ``top_ro_agree``
-figures from its simulator run. Those runs and the run of the noisy devices of
+The ``top_agree`` figures come from its Verilator run, and its simulator run was
+not made in this release. The ``top_ro_agree`` figures come from its simulator
+run. Those runs and the run of the noisy devices of
 ``make ro-agree`` were made on this release before the decoder pair's clock
 requests lost their compare-stage terms, the last change of the RTL's logic.
 ``top_window`` passed on the RTL with the window check and the decoder pair in
@@ -640,7 +641,7 @@ testbench checks ``$bits`` of every register against the list.
 
 The busy history registers ``rm_busy_d_r`` and ``gmd_busy_d_r`` (4 bits) came last
 in this release. The campaign figures below were measured before they came, on 152
-registers and 12,510 bits. At that revision a synthesis log of the block recorded
+registers and 12,510 bits. At that revision a synthesis log of the pair recorded
 5,812 register bits for each copy (5,657 kept, 138 merged and 17 removed) and kept
 886 flip-flops outside the copies, the listed delay, compare, feed check and flag
 bits of that revision.
