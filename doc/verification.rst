@@ -761,8 +761,8 @@ Results
      - Not reported
 
 No run was silent. Of the 300 double flips of ``make run-pair``, 65 were detected
-in Verilator (21%) and 59 in the simulator (19%), and in 39 and 32 of them copy A's
-outputs changed with no lockstep error. A flip of the same bit in both copies in the
+in Verilator (21%) and 59 in the simulator (19%), and in 39 and 32 of the 300 copy
+A's outputs changed with no lockstep error. A flip of the same bit in both copies in the
 same cycle meets copy B two cycles earlier in its work, and when the register holds
 its value for longer than that, both copies compute the same wrong output, which
 the compare cannot see. The two simulators draw different random numbers from the
