@@ -335,7 +335,7 @@ Features
      - ``vault_zeroize`` (lockstep inputs free)
    * - Unit status (fail closed)
      - ``regs``: its PUF model returns the codes ``4'b0100``, ``4'b0000`` and
-       ``4'b1111``, which lie outside every set, in an enroll readout and a
+       ``4'b1111``, which lie outside the unit's set, in an enroll readout and a
        reconstruct readout, and its helper model returns them on the fetch,
        header, store, digest and tag check. Codes of the other unit's set and
        vault checks outside the vault's set are returned as well. Each posts
