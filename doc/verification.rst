@@ -755,23 +755,36 @@ Results
      - 2,713 and 3 cycles
    * - ``make pair-campaign``, seed 2
      - 4,658 of 20,000
-     - 15,342 (not reported)
+     - 15,342 (11,548)
      - 152 of 152, 12,510 of 12,510
-     - Not reported
-     - Not reported
+     - 2,848
+     - 2,711 and 3 cycles
 
-No run was silent. Of the 300 double flips of ``make run-pair``, 65 were detected
-in Verilator (21%) and 59 in the simulator (19%), and in 39 and 32 of the 300 copy
-A's outputs changed with no lockstep error. A flip of the same bit in both copies in the
+No run in the table was silent. Of the 300 double flips of ``make run-pair``, 65
+were detected in Verilator (21%) and 59 in the simulator (19%), and in 39 and 32 of
+the 300 copy A's outputs changed with no lockstep error. Of the 400 of ``make
+pair-campaign``, 79 were detected (19%), and in 60 the outputs changed with no
+error. A flip of the same bit in both copies in the
 same cycle meets copy B two cycles earlier in its work, and when the register holds
 its value for longer than that, both copies compute the same wrong output, which
 the compare cannot see. The two simulators draw different random numbers from the
 same seed, so their runs differ.
 
+The campaign row was measured before the still-used cycles of registers that keep
+one value were narrowed to their instance's working cycles, as described above.
+With that draw, and still before the busy history registers, ``make
+pair-campaign`` fails with one silent run. Copy A's GMD state register was flipped
+while the GMD clock was stopped in a pause between two candidate reads. Copy A
+raised ``o_gmd_done`` at once, because its outputs follow its state register
+directly, and the lockstep error rose only after the next candidate read opened the
+clock, 7 cycles after the first difference where the campaign allows 4. The
+copy's one-hot check flagged the state one cycle after the flip. The busy history
+registers were added to hold the clock open while copy A is busy alone after such
+an upset, and a campaign run on the final RTL has not been reported, so the
+failure stands as a known issue until it is.
+
 With the busy history registers in place, ``make run-pair`` passed in both
-simulators with 2,000 runs and no silent run. ``make pair-campaign`` has not yet
-been run to the end on the final RTL, nor with the still-used cycles of registers
-that keep one value drawn as described above.
+simulators with 2,000 runs and no silent run.
 
 Cover points
 ------------
@@ -933,7 +946,8 @@ property is never hit over the merged runs.
    * - ``pair_cg.clock_held_by_reads``
      - ``igp_dec_pair``
      - The GMD clock request is held by the candidate reads of the last two cycles
-       alone, with both GMD copies idle, no symbol valid and no delayed start
+       alone, with both GMD copies and the delayed busy flags idle, no symbol valid
+       and no delayed start
    * - ``lockstep_cause_cg``
      - ``igp_alert_pwr``
      - ``ALERT_CAUSE.lockstep`` rises
@@ -1149,10 +1163,14 @@ A ``prove`` task with ``abc pdr`` is unbounded. A ``prove`` task with ``smtbmc``
 is a k-induction, and the depth given is k, so it is unbounded as well once it
 passes. A ``cover`` task is a bounded search and states its depth. Every harness
 resets the design in its first cycle and leaves reset free afterwards unless the
-table says otherwise. ``make formal`` holds 35 proof tasks in 16 proofs, six of
-them in the two decoder pair proofs of this release. A full ``make formal`` on the
-final RTL has not been reported. On the final decoder pair the key cone check and
-``ct_pair`` passed. In release 1.2 one ``make formal`` with
+table says otherwise. ``make formal`` holds 34 proof tasks in 16 proofs, five of
+them in the two decoder pair proofs of this release. On the final RTL the key cone
+check and every task of ``pair_lockstep`` and ``ct_pair`` passed in a run of those
+three proofs alone with one job, and the run times of the pair proofs come from
+that run. The key cone check took 121 s there on a loaded machine, close to the
+180 s limit. A full ``make formal`` on the final RTL has not been reported, and the
+28 other tasks, which do not read the decoder pair, last passed before the pair's
+final clock requests. In release 1.2 one ``make formal`` with
 ``JOBS=4`` ran the 29 tasks of that release in 110 s while other jobs loaded the
 8-core build machine, and the run times of the key cone check, the zeroize proof
 and the off-time proof come from that run. The run times of the other information
@@ -1215,9 +1233,9 @@ the symbols, margins and candidate symbols.
        ``o_rm_clk_req``, ``o_gmd_clk_req``, ``o_lockstep_err``, ``o_rm_fsm_err``,
        ``o_gmd_fsm_err``, and the control registers of copy A and of the pair as
        lemmas
-     - smtbmc with Bitwuzla, prove, k = 4, with the candidate index free
-       (``prove``) and moving only with a read (``held``). Cover, depth 24.
-     - Not measured on the final RTL
+     - smtbmc with Bitwuzla, prove, k-induction, k = 4. Cover, depth 24,
+       reaches a symbol that differs between the pairs.
+     - 56 s and 105 s
      - ``o_gmd_fail``, ``o_trial_pass``, ``o_cand_symbol``. The lockstep lemmas of
        each pair are assumed, as ``pair_lockstep`` proves them under the same
        input rules.
@@ -1262,8 +1280,9 @@ proofs compare port timing cycle by cycle and say nothing about power, glitches 
 the clock gates.
 
 ``ct_pair`` is proven at the small size only, and it compares the clock requests
-as well. While the requests still held a clock whenever the two compare stages of
-its side differed, its ``prove`` task was undecided. Induction failed on
+and the pair's delayed busy flags as well. While the requests still held a clock
+whenever the two compare stages of its side differed, its ``prove`` task was
+undecided. Induction failed on
 ``o_gmd_clk_req`` with a trace in which the candidate index moved without a read,
 so the request followed whether the decoded symbols at two indices were equal. The
 encoder moves the index with feed transfers and in the rebuild between reads, so
@@ -1287,9 +1306,6 @@ states these input rules as assumptions:
 * Nothing is fed and no word is started in the three cycles after a clear or
   reset. The block meets this, because a clear ends a command or starts a
   zeroize, and the work RAM wipe follows both.
-* In the ``held`` task of ``ct_pair`` only, the candidate index moves only in a
-  cycle with ``i_cand_read``.
-
 The rules on the GMD start and on candidate reads after done are not needed and
 not assumed. The copies' own assertions are left out, because they keep to the
 units' input rules, which ``ct_rmdec``, ``ct_rsdec`` and ``ct_gmd`` cover.
@@ -1321,8 +1337,7 @@ Lockstep (``pair_lockstep``)
      - Prove, k-induction, k = 4, for both tasks. Cover, depth 24, reaches a
        copy B symbol that passes the compare and a flag set by a wrong feed index.
    * - Run time
-     - 32 s, 10 s and 24 s with ``JOBS=1``, measured before the last change of the
-       clock requests
+     - 49 s, 12 s and about 25 s
    * - Leaves out
      - The clock gates. Every side runs on one clock, so the proof says nothing
        about the clock requests keeping copy B running, which the ``igp_top``
