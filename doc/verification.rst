@@ -779,8 +779,8 @@ raised ``o_gmd_done`` at once, because its outputs follow its state register
 directly, and the lockstep error rose only after the next candidate read opened the
 clock, 7 cycles after the first difference where the campaign allows 4. The
 copy's one-hot check flagged the state one cycle after the flip. The busy history
-registers were added to hold the clock open while copy A is busy alone after such
-an upset, and a campaign run on the final RTL has not been reported, so the
+registers came afterwards and open the GMD clock while copy A is busy. Whether they
+close this case has not been shown by a campaign run on the final RTL, so the
 failure stands as a known issue until it is.
 
 With the busy history registers in place, ``make run-pair`` passed in both
