@@ -1941,8 +1941,10 @@ front end register that keeps its value after the response clear. It keeps
 word of a readout stays in the build register through the wipe, while every word
 stays correct. Its test is ``top_wipe``, which caught it through the RO front end's
 assertion ``a_idle_zero`` during the RO enroll, before the test's own RO wipe check
-was reached. A run of M53 with the design assertions switched off, which would show
-that the wipe check reports it as well, has not been reported.
+was reached. With the design assertions switched off in the same build, the wipe
+check reported it at the first RO command, with the build register still set 1,718
+cycles after the last response lane where the bound is 6, while the SRAM commands
+before it passed their wipe checks.
 
 The pool of the release 1.3 draw held 46 control and 17 data lines out of 998
 changed lines. The draw took five rows from the window check and the dispatcher,
@@ -1962,7 +1964,7 @@ check's fault expression and one from the alert controller's lockstep cause.
      - data
      - ``top_wipe``
      - ``bits_r`` of the RO front end kept through the clear
-     - Caught by ``a_idle_zero``
+     - Caught by ``a_idle_zero``, and by the RO wipe check with assertions off
    * - M54
      - control
      - ``regs``
@@ -2029,8 +2031,10 @@ the step, the dispatcher keeps its record of the done bits seen in the window fo
 one more cycle, into the posting state, which reads none of them and clears the
 record itself, so no output changes. No third waiver is allowed. The dispatcher now
 asserts that a step which posts leaves no done bit behind (``a_post_no_done``),
-which both M57 and M15 break. Their runs against that assertion have not been
-reported, and M15 keeps its waiver until they are.
+which both M57 and M15 break. A check of the same rule in a scratch copy of the
+``regs`` test passed on the design and failed M57. The runs of M57 and M15 against
+the committed assertion have not been reported, and M15 keeps its waiver until
+they are.
 
 The line of M61 left the design when the decoder pair's clock requests lost their
 compare-stage terms. ``run.py --check --all`` reports it as gone on the final RTL,
