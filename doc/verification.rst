@@ -1172,8 +1172,8 @@ that run. The key cone check took 121 s there on a loaded machine, close to the
 28 other tasks, which do not read the decoder pair, last passed before the pair's
 final clock requests. In release 1.2 one ``make formal`` with
 ``JOBS=4`` ran the 29 tasks of that release in 110 s while other jobs loaded the
-8-core build machine, and the run times of the key cone check, the zeroize proof
-and the off-time proof come from that run. The run times of the other information
+8-core build machine, and the run times of the zeroize proof and the off-time proof
+come from that run. The run times of the other information
 flow and ordering proofs come from an earlier run of the 24 tasks then in place,
 which took 127 s with ``JOBS=4`` on the same machine.
 
@@ -1405,7 +1405,7 @@ Key and response cone (``key_cone``)
    * - Mode and bound
      - Structural, unbounded
    * - Run time
-     - 45 s
+     - 121 s on the final RTL with one job on a loaded machine, 45 s in release 1.2
    * - Leaves out
      - What the five cut outcomes carry (each is a result code or alert cause of
        the specification), timing that reaches the outputs through control registers
