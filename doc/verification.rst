@@ -1165,17 +1165,17 @@ passes. A ``cover`` task is a bounded search and states its depth. Every harness
 resets the design in its first cycle and leaves reset free afterwards unless the
 table says otherwise. ``make formal`` holds 34 proof tasks in 16 proofs, five of
 them in the two decoder pair proofs of this release. On the final RTL the key cone
-check and every task of ``pair_lockstep`` and ``ct_pair`` passed in a run of those
-three proofs alone with one job, and the run times of the pair proofs come from
-that run. The key cone check took 121 s there on a loaded machine, close to the
-180 s limit. A full ``make formal`` on the final RTL has not been reported, and the
-28 other tasks, which do not read the decoder pair, last passed before the pair's
-final clock requests. In release 1.2 one ``make formal`` with
-``JOBS=4`` ran the 29 tasks of that release in 110 s while other jobs loaded the
-8-core build machine, and the run times of the zeroize proof and the off-time proof
-come from that run. The run times of the other information
-flow and ordering proofs come from an earlier run of the 24 tasks then in place,
-which took 127 s with ``JOBS=4`` on the same machine.
+check and every task of ``pair_lockstep`` and ``ct_pair`` passed in a run of
+``formal/run.py`` limited to those three proofs, with one job, and the run times of
+the pair proofs come from that run. The key cone check took 121 s there on a loaded
+machine, close to the 180 s limit. A full ``make formal`` on the final RTL has not
+been reported, and the 28 other tasks, which do not read the decoder pair, last
+passed before the pair's final clock requests. In release 1.2 one ``make formal``
+with ``JOBS=4`` ran the 29 tasks of that release in 110 s while other jobs loaded
+the 8-core build machine, and the run times of the zeroize proof and the off-time
+proof come from that run. The run times of the other information flow and ordering
+proofs come from an earlier run of the 24 tasks then in place, which took 127 s with
+``JOBS=4`` on the same machine.
 
 Constant time
 ~~~~~~~~~~~~~
