@@ -1292,10 +1292,10 @@ only.
 Decoder pair
 ~~~~~~~~~~~~
 
-The pair proofs read ``igp_dec_pair`` at the small size: RM(1,4) with ``VALUE_W``
-8 and ``MARGIN_BITS`` 7, and the GMD sequencer over GF(2^4) with ``POLY`` 19,
-N = 12, T = 2, 3 trials of erasure step 2 and ``INDEX_W`` 4, with ``PAIR_DELAY``
-2. The RM clock, the GMD clock and the flag clock are one ungated clock. The harness
+The pair proofs read ``igp_dec_pair`` at the small size, with ``PAIR_DELAY`` 2.
+The RM decoder is RM(1,4) with ``VALUE_W`` 8 and ``MARGIN_BITS`` 7, and the GMD
+sequencer works over GF(2^4) with ``POLY`` 19, N = 12, T = 2, 3 trials of erasure
+step 2 and ``INDEX_W`` 4. The RM clock, the GMD clock and the flag clock are one ungated clock. The harness
 resets the pair in its first cycle and leaves reset and clear free afterwards. It
 states these input rules as assumptions:
 
@@ -1306,6 +1306,7 @@ states these input rules as assumptions:
 * Nothing is fed and no word is started in the three cycles after a clear or
   reset. The block meets this, because a clear ends a command or starts a
   zeroize, and the work RAM wipe follows both.
+
 The rules on the GMD start and on candidate reads after done are not needed and
 not assumed. The copies' own assertions are left out, because they keep to the
 units' input rules, which ``ct_rmdec``, ``ct_rsdec`` and ``ct_gmd`` cover.
