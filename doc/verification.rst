@@ -585,7 +585,8 @@ The ``top_agree`` figures come from its Verilator run, and its simulator run was
 not made in this release. The ``top_ro_agree`` figures come from its simulator
 run. Those runs and the run of the noisy devices of
 ``make ro-agree`` were made on this release before the decoder pair's clock
-requests lost their compare-stage terms, the last change of the RTL's logic.
+requests lost their compare-stage terms and gained copy A's done, the last changes
+of the RTL's logic.
 ``top_window`` passed on the RTL with the window check and the decoder pair in
 place.
 
@@ -639,12 +640,13 @@ testbench checks ``$bits`` of every register against the list.
      - 154
      - 12,514
 
-The busy history registers ``rm_busy_d_r`` and ``gmd_busy_d_r`` (4 bits) came last
-in this release. The campaign figures below were measured before they came, on 152
+The busy history registers ``rm_busy_d_r`` and ``gmd_busy_d_r`` (4 bits) were added
+late in this release. The campaign figures below were measured before they came, on 152
 registers and 12,510 bits. At that revision a synthesis log of the pair recorded
 5,812 register bits for each copy (5,657 kept, 138 merged and 17 removed) and kept
 886 flip-flops outside the copies, the listed delay, compare, feed check and flag
-bits of that revision.
+bits of that revision. It has not been compared with a synthesis log of the final
+pair.
 
 Runs
 ^^^^
@@ -778,13 +780,15 @@ while the GMD clock was stopped in a pause between two candidate reads. Copy A
 raised ``o_gmd_done`` at once, because its outputs follow its state register
 directly, and the lockstep error rose only after the next candidate read opened the
 clock, 7 cycles after the first difference where the campaign allows 4. The
-copy's one-hot check flagged the state one cycle after the flip. The busy history
-registers came afterwards and open the GMD clock while copy A is busy. Whether they
-close this case has not been shown by a campaign run on the final RTL, so the
-failure stands as a known issue until it is.
+copy's one-hot check flagged the state one cycle after the flip. The final RTL
+holds the GMD clock request high while copy A shows done, so that such a done
+reaches the compare at once (the assertion ``a_gmd_req_done``). A campaign run on
+the final RTL has not been reported, so the failure stands as a known issue until
+it is.
 
-With the busy history registers in place, ``make run-pair`` passed in both
-simulators with 2,000 runs and no silent run.
+With the busy history registers in place, and before copy A's done joined the GMD
+clock request, ``make run-pair`` passed in both simulators with 2,000 runs and no
+silent run. It has not been reported on the final RTL.
 
 Cover points
 ------------
@@ -1164,13 +1168,14 @@ is a k-induction, and the depth given is k, so it is unbounded as well once it
 passes. A ``cover`` task is a bounded search and states its depth. Every harness
 resets the design in its first cycle and leaves reset free afterwards unless the
 table says otherwise. ``make formal`` holds 34 proof tasks in 16 proofs, five of
-them in the two decoder pair proofs of this release. On the final RTL the key cone
-check and every task of ``pair_lockstep`` and ``ct_pair`` passed in a run of
-``formal/run.py`` limited to those three proofs, with one job, and the run times of
-the pair proofs come from that run. The key cone check took 121 s there on a loaded
-machine, close to the 180 s limit. A full ``make formal`` on the final RTL has not
-been reported, and the 28 other tasks, which do not read the decoder pair, last
-passed before the pair's final clock requests. In release 1.2 one ``make formal``
+them in the two decoder pair proofs of this release. The key cone check and every
+task of ``pair_lockstep`` and ``ct_pair`` passed in a run of ``formal/run.py``
+limited to those three proofs, with one job, on the RTL before copy A's done joined
+the GMD clock request, the last change of the decoder pair. The run times of the
+pair proofs come from that run. The key cone check took 121 s there on a loaded
+machine, close to the 180 s limit. Neither those proofs on the final RTL nor a full
+``make formal`` has been reported, and the 28 other tasks, which do not read the
+decoder pair, last passed before the pair's final clock requests. In release 1.2 one ``make formal``
 with ``JOBS=4`` ran the 29 tasks of that release in 110 s while other jobs loaded
 the 8-core build machine, and the run times of the zeroize proof and the off-time
 proof come from that run. The run times of the other information flow and ordering
@@ -1406,7 +1411,7 @@ Key and response cone (``key_cone``)
    * - Mode and bound
      - Structural, unbounded
    * - Run time
-     - 121 s on the final RTL with one job on a loaded machine, 45 s in release 1.2
+     - 121 s with one job on a loaded machine, 45 s in release 1.2
    * - Leaves out
      - What the five cut outcomes carry (each is a result code or alert cause of
        the specification), timing that reaches the outputs through control registers
@@ -1990,42 +1995,42 @@ check's fault expression and one from the alert controller's lockstep cause.
      - control
      - ``regs``
      - Stage 2 waits for the Keccak and encoder done bits as one mask
-     - Not reported
+     - Caught
    * - M59
      - control
      - ``pair``
      - The RM compare stages stay at their reset value out of reset
-     - Not reported
+     - Caught
    * - M60
      - data
      - ``pair``
      - The feed index error of copy A is set by reset
-     - Not reported
+     - Caught
    * - M61
      - data
      - ``pair``
      - The RM clock request stays high
-     - Line gone
+     - Survived on the earlier RTL, line gone
    * - M62
      - data
      - ``helper``
      - The difference compare ORs the tag bits where it XORs them
-     - Not reported
+     - Caught
    * - M63
      - data
      - ``regs``
      - The lockstep flag posts a fault only with a tag code outside its set
-     - Not reported
+     - Caught
    * - M64
      - data
      - ``regs``
      - The lockstep cause is never set
-     - Not reported
+     - Caught
    * - M65
      - data
      - ``helper``
      - The difference bit starts each tag check set
-     - Not reported
+     - Caught
 
 M57 is the twin of the waived M15 at the post of a reconstruct. Without the end of
 the step, the dispatcher keeps its record of the done bits seen in the window for
@@ -2033,12 +2038,16 @@ one more cycle, into the posting state, which reads none of them and clears the
 record itself, so no output changes. No third waiver is allowed. The dispatcher now
 asserts that a step which posts leaves no done bit behind (``a_post_no_done``),
 which both M57 and M15 break. A check of the same rule in a scratch copy of the
-``regs`` test passed on the design and failed M57. The runs of M57 and M15 against
+``regs`` test passed on the design and failed both M57 and M15. The runs of M57 and M15 against
 the committed assertion have not been reported, and M15 keeps its waiver until
 they are.
 
-The line of M61 left the design when the decoder pair's clock requests lost their
-compare-stage terms. ``run.py --check --all`` reports it as gone on the final RTL,
-and by the rule above the row leaves the table. Of the moved rows, M03, M05, M09,
-M10 and M11 were caught again. A ``make mutants`` run of all 63 rows on the final
-RTL has not been reported.
+M61 survived its run on the RTL before the decoder pair's clock requests lost their
+compare-stage terms. A request stuck high changes no decoded value, compare or flag,
+and no test checks that the requests fall when the pair has nothing to do. The line
+of M61 then left the design. ``run.py --check --all`` reports it as gone on the
+final RTL, and by the rule above the row leaves the table, but the gap it showed
+remains for the final requests.
+
+Of the moved rows, M03, M05, M09, M10, M11 and M14 were caught again. A ``make
+mutants`` run of all 63 rows on the final RTL has not been reported.
