@@ -641,8 +641,8 @@ testbench checks ``$bits`` of every register against the list.
      - 12,514
 
 The busy history registers ``rm_busy_d_r`` and ``gmd_busy_d_r`` (4 bits) were added
-late in this release. The campaign figures below were measured before they came, on 152
-registers and 12,510 bits. At that revision a synthesis log of the pair recorded
+late in this release. The campaign figures below were measured before they came, on
+152 registers and 12,510 bits. At that revision a synthesis log of the pair recorded
 5,812 register bits for each copy (5,657 kept, 138 merged and 17 removed) and kept
 886 flip-flops outside the copies, the listed delay, compare, feed check and flag
 bits of that revision. It has not been compared with a synthesis log of the final
@@ -1163,19 +1163,19 @@ because no single assertion can compare two pairs. The no-fault property of the
 decoder pair runs as ``a_no_error_without_fault`` in the pair testbench, which holds
 while no flip is armed.
 
-A ``prove`` task with ``abc pdr`` is unbounded. A ``prove`` task with ``smtbmc``
-is a k-induction, and the depth given is k, so it is unbounded as well once it
-passes. A ``cover`` task is a bounded search and states its depth. Every harness
-resets the design in its first cycle and leaves reset free afterwards unless the
-table says otherwise. ``make formal`` holds 34 proof tasks in 16 proofs, five of
-them in the two decoder pair proofs of this release. The key cone check and every
-task of ``pair_lockstep`` and ``ct_pair`` passed in a run of ``formal/run.py``
-limited to those three proofs, with one job, on the RTL before copy A's done joined
-the GMD clock request, the last change of the decoder pair. The run times of the
-pair proofs come from that run. The key cone check took 121 s there on a loaded
-machine, close to the 180 s limit. Neither those proofs on the final RTL nor a full
-``make formal`` has been reported, and the 28 other tasks, which do not read the
-decoder pair, last passed before the pair's final clock requests. In release 1.2 one ``make formal``
+A ``prove`` task with ``abc pdr`` is unbounded. A ``prove`` task with ``smtbmc`` is
+a k-induction, and the depth given is k, so it is unbounded as well once it passes.
+A ``cover`` task is a bounded search and states its depth. Every harness resets the
+design in its first cycle and leaves reset free afterwards unless the table says
+otherwise. ``make formal`` holds 34 proof tasks in 16 proofs, five of them in the
+two decoder pair proofs of this release. The key cone check and every task of
+``pair_lockstep`` and ``ct_pair`` passed in a run of ``formal/run.py`` limited to
+those three proofs, with one job, on the RTL before copy A's done joined the GMD
+clock request, the last change of the decoder pair. The run times of the pair proofs
+come from that run. The key cone check took 121 s there on a loaded machine, close
+to the 180 s limit. Neither those proofs on the final RTL nor a full ``make formal``
+has been reported, and the 28 other tasks, which do not read the decoder pair, last
+passed before the pair's final clock requests. In release 1.2 one ``make formal``
 with ``JOBS=4`` ran the 29 tasks of that release in 110 s while other jobs loaded
 the 8-core build machine, and the run times of the zeroize proof and the off-time
 proof come from that run. The run times of the other information flow and ordering
@@ -1297,12 +1297,12 @@ only.
 Decoder pair
 ~~~~~~~~~~~~
 
-The pair proofs read ``igp_dec_pair`` at the small size, with ``PAIR_DELAY`` 2.
-The RM decoder is RM(1,4) with ``VALUE_W`` 8 and ``MARGIN_BITS`` 7, and the GMD
+The pair proofs read ``igp_dec_pair`` at the small size, with ``PAIR_DELAY`` 2. The
+RM decoder is RM(1,4) with ``VALUE_W`` 8 and ``MARGIN_BITS`` 7, and the GMD
 sequencer works over GF(2^4) with ``POLY`` 19, N = 12, T = 2, 3 trials of erasure
-step 2 and ``INDEX_W`` 4. The RM clock, the GMD clock and the flag clock are one ungated clock. The harness
-resets the pair in its first cycle and leaves reset and clear free afterwards. It
-states these input rules as assumptions:
+step 2 and ``INDEX_W`` 4. The RM clock, the GMD clock and the flag clock are one
+ungated clock. The harness resets the pair in its first cycle and leaves reset and
+clear free afterwards. It states these input rules as assumptions:
 
 * A feed transfer is held, with its masked word, classes and index, until
   ``o_feed_ready`` takes it, unless a clear drops it.
@@ -2038,9 +2038,9 @@ one more cycle, into the posting state, which reads none of them and clears the
 record itself, so no output changes. No third waiver is allowed. The dispatcher now
 asserts that a step which posts leaves no done bit behind (``a_post_no_done``),
 which both M57 and M15 break. A check of the same rule in a scratch copy of the
-``regs`` test passed on the design and failed both M57 and M15. The runs of M57 and M15 against
-the committed assertion have not been reported, and M15 keeps its waiver until
-they are.
+``regs`` test passed on the design and failed both M57 and M15. The runs of M57 and
+M15 against the committed assertion have not been reported, and M15 keeps its waiver
+until they are.
 
 M61 survived its run on the RTL before the decoder pair's clock requests lost their
 compare-stage terms. A request stuck high changes no decoded value, compare or flag,
