@@ -1938,8 +1938,8 @@ Release 1.3 rows
 
 The decoder pair, the window check and the four-bit status codes moved 22 rows
 without changing their text. Every row now names the line it resolves to, so
-``run.py --check --all`` finds each one at its own line. ``dv/mutants/README.rst``
-lists the moves.
+``run.py --check --all`` finds each one at its own line. The mutant guide lists the
+moves under Release 1.3.
 
 M53 is a directed row, written to check that the response wipe test sees an RO
 front end register that keeps its value after the response clear. It keeps
