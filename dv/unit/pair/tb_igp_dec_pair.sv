@@ -852,10 +852,8 @@ module tb_igp_dec_pair;
                 register_detected[r], register_silent[r]);
     end
     $fclose(registers_fd);
-    if (every_bit && bits_covered != FLIP_BITS) fail($sformatf("%0d bits were never flipped", FLIP_BITS - bits_covered));
-    if (total > 0 && after_done == 0) fail("no flip landed after the decode's done");
-    if (silent != 0) fail($sformatf("%0d silent runs", silent));
 
+    // Report the figures before judging them
     if (total > 0) begin
       $display("pair: runs %0d, detected %0d, masked %0d (%0d back on the fault-free state before the end), silent %0d",
                runs, detected, masked, converged, silent);
@@ -868,6 +866,11 @@ module tb_igp_dec_pair;
       $display("pair: same bit in both copies in the same cycle: %0d runs, %0d detected (%0d%%), %0d with a copy A output changed and no lockstep error",
                double_runs, double_detected, 100 * double_detected / double_runs, double_silent);
     end
+
+    if (every_bit && bits_covered != FLIP_BITS) fail($sformatf("%0d bits were never flipped", FLIP_BITS - bits_covered));
+    if (total > 0 && after_done == 0) fail("no flip landed after the decode's done");
+    if (silent != 0) fail($sformatf("%0d silent runs", silent));
+
     if (errors != 0) $fatal(1, "TEST FAILED: %0d of %0d checks", errors, checks);
     $display("TEST PASSED: %0d checks, %0d runs", checks, runs + double_runs);
     $finish;
