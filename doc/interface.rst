@@ -974,10 +974,12 @@ While the decoder is idle its clock is stopped and both copies hold their last
 state. A fault that changes a register on either side of the compare (an output
 register of copy B, or the last of the two delay registers that hold copy A's
 outputs for the compare) is seen at once, with the timing of the first case above.
-A fault in any other register, copy A's output registers and the first delay
-register included, changes no compared value while the clock is stopped. The next
-reconstruct either overwrites the register before it is used, or uses it and sets
-the lockstep error in its window. The clear at the end of every command also
+So is a fault that makes either copy busy, because it opens the decoder's clock. A
+fault in any other register, copy A's output registers, the entries of copy B's
+decoded word other than the one being read and the first delay register included,
+changes no compared value while the clock is stopped. The next reconstruct either
+overwrites the register before it is used, or uses it and sets the lockstep error
+in its window. The clear at the end of every command also
 overwrites it. The decoder never keeps such a register's value into a command
 without comparing it.
 
@@ -1016,7 +1018,9 @@ work RAM's read data register is zeroed one cycle after the rows.
      - 251 at the latest
 
 In a reconstruct the wipe runs at a fixed point inside the timed window, which
-keeps one length. In an enroll it ends before the first NVM write of the record.
+keeps one length. The bounds hold in a working block. A fault that stops the
+rebuild's end in stage 2 delays the wipe to the clear at the window's end, and the
+reconstruct then ends with ``ERR_FAULT``. In an enroll it ends before the first NVM write of the record.
 The Keccak unit's state and key registers and the vault are not wiped, because the
 HMAC and the keys need them. A zeroize or reset wipes the whole work RAM instead.
 

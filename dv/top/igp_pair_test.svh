@@ -8,10 +8,10 @@
   localparam int unsigned TARGET_RX_B = 5;
   localparam int unsigned TARGET_COUNT_A = 6;
   localparam int unsigned TARGET_COUNT_B = 7;
-  localparam int unsigned TARGET_GMD_OUT_LOW = 8;
-  localparam int unsigned TARGET_GMD_OUT_HIGH = 9;
-  localparam int unsigned TARGET_RM_OUT_LOW = 10;
-  localparam int unsigned TARGET_RM_OUT_HIGH = 11;
+  localparam int unsigned TARGET_GMD_OUT_FIRST = 8;
+  localparam int unsigned TARGET_GMD_OUT_LAST = 9;
+  localparam int unsigned TARGET_RM_OUT_FIRST = 10;
+  localparam int unsigned TARGET_RM_OUT_LAST = 11;
   localparam int unsigned TARGET_FLAG = 12;
   localparam int unsigned TARGET_SYMBOL = 13;
 
@@ -46,7 +46,6 @@
   localparam int unsigned IDLE_ALERT_DELAY = 3;
   localparam int unsigned FEED_WAIT_LIMIT = 200000;
   localparam int unsigned ZEROIZE_FEED_TRANSFER = 20;
-  localparam string COUNT_FLIPS[2] = '{"count_a", "count_b"};
   localparam int unsigned READOUT_FLIP_DELAY = 100;
 
   // Per-cycle log of the running command, as the design sees it
@@ -54,7 +53,6 @@
   int unsigned gmd_pulses[$];
   int unsigned hlp_pulses[$];
   int unsigned kc_pulses[$];
-  int unsigned puf_pulses[$];
   int unsigned feed_cycles[$];
   int unsigned read_cycles[$];
   int unsigned clear_cycles[$];
@@ -72,7 +70,6 @@
     gmd_pulses.delete();
     hlp_pulses.delete();
     kc_pulses.delete();
-    puf_pulses.delete();
     feed_cycles.delete();
     read_cycles.delete();
     clear_cycles.delete();
@@ -87,7 +84,6 @@
       if (fault.gmd_done === 1'b1) gmd_pulses.push_back(ctl.cycle);
       if (fault.hlp_done === 1'b1) hlp_pulses.push_back(ctl.cycle);
       if (fault.kc_done === 1'b1) kc_pulses.push_back(ctl.cycle);
-      if (fault.puf_done === 1'b1) puf_pulses.push_back(ctl.cycle);
       if (fault.feed_transfer === 1'b1) feed_cycles.push_back(ctl.cycle);
       if (fault.cand_read === 1'b1) read_cycles.push_back(ctl.cycle);
       if (fault.datapath_clear === 1'b1) clear_cycles.push_back(ctl.cycle);
@@ -167,6 +163,8 @@
       begin
         while (ctl.irq !== 1'b1) begin
           @(posedge ctl.clk);
+          if (ctl.alert_fatal === 1'b1 && ctl.irq !== 1'b1)
+            $fatal(1, "%s: o_alert_fatal rose in cycle %0d, before the result", name, ctl.cycle);
           if (ctl.cycle - start > env.command_limit) $fatal(1, "%s: no result", name);
         end
         result_cycle = ctl.cycle;
@@ -301,9 +299,11 @@
     pair_flip("rx");
     pair_checked_root("rx.after", lengths);
 
-    // An internal register that the next decode uses, in each copy
-    foreach (COUNT_FLIPS[i]) begin
-      string name = COUNT_FLIPS[i];
+    // Registers that the next decode uses: the feed transfer count of each copy and
+    // the first stage of each comparator delay register, which reaches the compare
+    // only when the decoder clocks run again
+    for (int unsigned i = 0; i < exp.get_int("next_decode"); i++) begin
+      string name = $sformatf("nd%0d", i);
       do_derive({name, ".slot"});
       env.wait_idle();
       clear_log();
