@@ -115,7 +115,7 @@ EQ_ROUTED = $(PNR_RESULTS)/6_final.v
 
 .PHONY: equiv equiv-synth equiv-routed
 
-equiv: equiv-synth equiv-routed
+equiv: equiv-routed
 
 # Write the reference of igp_top from the RTL in the tree: $(1) name, $(2) folder
 define EQ_REF
@@ -126,41 +126,46 @@ define EQ_REF
 	  || { tail -n 20 $(2)/ref.log; echo "$(1): FAIL (reference)"; exit 1; }
 endef
 
-# One proof: $(1) name, $(2) netlist, $(3) RTL digest of that netlist. The RTL in the
-# tree must match the digest before the reference is written and again after the
-# proof, and the synthesis stages must come from the run that made the netlist. The
-# checker runs in its own folder with every input copied one folder below, because it
-# refuses links and inputs beside it.
-define EQ_PROOF
-	@test -f $(2) || { echo "$(1): FAIL (no netlist $(2))"; exit 1; }
-	@test -d $(PNR_SYN)/stages || { echo "$(1): FAIL (no synthesis stages)"; exit 1; }
-	@$(PNR_DIGEST) --name $(1) check --flist $(PNR_FLIST) --record $(3)
-	@grep ' netlist ' $(3) > /dev/null && test "$$(grep ' netlist ' $(3))" = \
+# Check the RTL digest before a proof: $(1) name, $(2) RTL digest of the netlist. The RTL
+# in the tree must match it, the synthesis stages must come from the run that made
+# the netlist, and the synthesized netlist must be the one synthesis wrote.
+define EQ_DIGEST_CHECK
+	@$(PNR_DIGEST) --name $(1) check --flist $(PNR_FLIST) --record $(2)
+	@grep ' netlist ' $(2) > /dev/null && test "$$(grep ' netlist ' $(2))" = \
 	  "$$(grep ' netlist ' $(PNR_SYN)/rtl.sha256)" || { echo "$(1): FAIL (the synthesis stages \
 	  come from another run than the netlist; run make pnr again)"; exit 1; }
 	@$(PNR_DIGEST) --name $(1) check --flist $(PNR_FLIST) --record $(PNR_SYN)/rtl.sha256 \
 	  --netlist $(PNR_SYN)/igp_top.v > /dev/null || { echo "$(1): FAIL (the synthesized netlist \
 	  changed after synthesis; run make pnr again)"; exit 1; }
-	@rm -rf $(EQ_OUT)/$(1); mkdir -p $(EQ_OUT)/$(1)/net
-	$(call EQ_REF,$(1),$(EQ_OUT)/$(1)/ref)
-	@cp -r $(PNR_SYN)/stages $(EQ_OUT)/$(1)/stages
-	@cp $(2) $(EQ_OUT)/$(1)/net/igp_top.v
-	@{ echo "input_paths:"; \
-	  echo "  - ['ref/ref.v', 'ref/ref.v.boxes']"; \
-	  echo "  - ['net/igp_top.v', 'ref/ref.v.boxes']"; \
-	  echo "verilog_design1_top: 'igp_top'"; \
-	  echo "verilog_design2_top: 'igp_top'"; \
+endef
+
+# Job lines of each proof
+EQ_SYNTH_JOB = echo "input_paths:"; \
+  echo "  - ['ref/ref.v', 'ref/ref.v.boxes']"; \
+  echo "  - ['net/igp_top.v', 'ref/ref.v.boxes']"; \
+  echo "verilog_design1_top: 'igp_top'"; \
+  echo "verilog_design2_top: 'igp_top'"; \
+  echo "mode: replace"; \
+  echo "golden_x: free"; \
+  echo "coarse_cells: true"; \
+  echo "hints: ['stages']";
+EQ_ROUTED_JOB = echo "input_paths: ['synth/igp_top.v', 'net/igp_top.v']"; \
+  echo "verilog_design1_top: 'igp_top'"; \
+  echo "verilog_design2_top: 'igp_top'"; \
+  echo "registers: paired";
+
+# Run the checker on a job: $(1) name, $(2) variable with the job lines, $(3) RTL
+# digest. The checker runs in its own folder with every input copied one folder below,
+# because it refuses links and inputs beside it. The RTL digest is checked again after
+# the proof, so that an edit while it runs fails too.
+define EQ_RUN
+	@{ $($(2)) \
 	  echo "liberty_files: [$(foreach lib,$(PNR_SLOW_LIBS),'$(lib)',)]" | sed 's/,]/]/'; \
-	  echo "mode: replace"; \
-	  echo "golden_x: free"; \
-	  echo "coarse_cells: true"; \
 	  echo "clock: ['i_clk']"; \
-	  echo "hints: ['stages']"; \
 	  echo "threads: $(PNR_CORES)"; \
 	  echo "budget_wall_s: $(EQ_BUDGET_S)"; \
 	  echo "report_json: 'report.json'"; \
 	  echo "log_file: 'eqcheck.log'"; } > $(EQ_OUT)/$(1)/job.yaml
-	@echo "$(1): proving $(2) against the RTL (budget $(EQ_BUDGET_S) s)"
 	@cd $(EQ_OUT)/$(1) && $(EQ_TOOL) --config job.yaml > run.log 2>&1; rc=$$?; \
 	  grep "Verdict" run.log | tail -n 1; \
 	  if [ $$rc -ne 0 ]; then tail -n 20 run.log; echo "$(1): FAIL (exit $$rc)"; exit 1; fi
@@ -168,8 +173,29 @@ define EQ_PROOF
 	@echo "$(1): PASS"
 endef
 
+# The synthesized netlist against the RTL, guided by the synthesis stages. Registers
+# may be merged or moved.
 equiv-synth:
-	$(call EQ_PROOF,equiv-synth,$(PNR_SYN)/igp_top.v,$(PNR_SYN)/rtl.sha256)
+	@test -f $(PNR_SYN)/igp_top.v || { echo "equiv-synth: FAIL (no netlist $(PNR_SYN)/igp_top.v)"; exit 1; }
+	@test -d $(PNR_SYN)/stages || { echo "equiv-synth: FAIL (no synthesis stages)"; exit 1; }
+	$(call EQ_DIGEST_CHECK,equiv-synth,$(PNR_SYN)/rtl.sha256)
+	@rm -rf $(EQ_OUT)/equiv-synth; mkdir -p $(EQ_OUT)/equiv-synth/net
+	$(call EQ_REF,equiv-synth,$(EQ_OUT)/equiv-synth/ref)
+	@cp -r $(PNR_SYN)/stages $(EQ_OUT)/equiv-synth/stages
+	@cp $(PNR_SYN)/igp_top.v $(EQ_OUT)/equiv-synth/net/igp_top.v
+	@echo "equiv-synth: proving $(PNR_SYN)/igp_top.v against the RTL (budget $(EQ_BUDGET_S) s)"
+	$(call EQ_RUN,equiv-synth,EQ_SYNTH_JOB,$(PNR_SYN)/rtl.sha256)
 
-equiv-routed:
-	$(call EQ_PROOF,equiv-routed,$(EQ_ROUTED),$(PNR_WORK)/rtl.sha256)
+# The routed netlist against the synthesized netlist that it was laid out from,
+# register by register. With equiv-synth before it, this proves the routed netlist
+# against the RTL. Once the decoder was duplicated, a direct proof of the routed
+# netlist against the RTL ended after 35 minutes with no relation found between the
+# registers (exit 2), where this one takes about a minute.
+equiv-routed: equiv-synth
+	@test -f $(EQ_ROUTED) || { echo "equiv-routed: FAIL (no netlist $(EQ_ROUTED))"; exit 1; }
+	$(call EQ_DIGEST_CHECK,equiv-routed,$(PNR_WORK)/rtl.sha256)
+	@rm -rf $(EQ_OUT)/equiv-routed; mkdir -p $(EQ_OUT)/equiv-routed/synth $(EQ_OUT)/equiv-routed/net
+	@cp $(PNR_SYN)/igp_top.v $(EQ_OUT)/equiv-routed/synth/igp_top.v
+	@cp $(EQ_ROUTED) $(EQ_OUT)/equiv-routed/net/igp_top.v
+	@echo "equiv-routed: proving $(EQ_ROUTED) against $(PNR_SYN)/igp_top.v (budget $(EQ_BUDGET_S) s)"
+	$(call EQ_RUN,equiv-routed,EQ_ROUTED_JOB,$(PNR_WORK)/rtl.sha256)
