@@ -223,48 +223,114 @@ Reconstruct:
 Every stage takes a fixed number of cycles whatever the data, so the window is
 constant.
 
-Window check
-~~~~~~~~~~~~
-
-The dispatcher counts the cycles of the window in ``igp_window_check``, from the
-cycle in which it leaves ``S_R_FETCH`` for ``S_R_DECODE``. Each of the four stages
-has its scheduled end count, the count at which a working block leaves that stage,
-and stage 4 posts at the last of them, which puts the result on ``RESULT`` at the
-window length of the specification. The counter closes the window by itself.
-
-* A stage that ends at a count other than its own sets the schedule code
-  ``schedule_r`` to ``CODE_BAD``.
-* When the count reaches the end count, the dispatcher posts from whatever window
-  state it is in. If that is not stage 4 at its count, the schedule code is bad.
-* A stage that ends early moves the next stages forward, and stage 4 then waits
-  for the end count before it posts.
-
-The result posted at the end count is ``OK`` only when the tag match code from the
-helper manager, the window fault code ``window_fault_r``, the schedule code and the
-pair's lockstep flag all hold ``CODE_GOOD`` and no GMD failure was recorded. Any
-code that holds a value other than ``CODE_GOOD`` or ``CODE_BAD``, a bad window fault
-or schedule code, or a lockstep error posts ``ERR_FAULT`` and clears the root.
-Otherwise a GMD failure posts ``ERR_DECODE`` and a bad tag match ``ERR_TAG``. A
-forced post also returns the key destination to none. The clean step that follows
-clears every unit and wipes the work RAM as after any reconstruct, so a unit whose
-done never came is returned to idle there.
-
-Each code is two complementary bits in an ``igp_flop``, so synthesis keeps both bits.
-``CODE_GOOD`` is ``2'b01`` and ``CODE_BAD`` is ``2'b10``. The window fault and
-schedule codes are set good when the window opens. The helper manager forms the tag
-match from two compares of the 224 tag bits, one that sets a bit when every bit is
-equal and one that sets the other bit when any bit differs, each kept apart from the
-other so that synthesis does not share them.
-
-While a reconstruct is between the opening of its window and its posted result,
-the dispatcher raises ``o_lockstep_defer``. The alert controller sets the fatal cause
-``lockstep`` from the pair's flag only while the deferral is low, so inside the
-window the error waits for the post and follows it like any ``ERR_FAULT``.
-
 Derive: the dispatcher checks the request against the vault (``o_derive_check``),
 then starts Keccak ``KM_DERIVE`` with the vault as client and key destination slot,
 and starts the vault, which streams the parent key, the label and the policy lane.
 The vault writes the slot when the key arrives.
+
+Window check
+~~~~~~~~~~~~
+
+The dispatcher counts the cycles of the window in ``igp_window_check`` (instance
+``u_regs.u_dispatch.u_seq.u_window``). The count is 0 in the cycle in which the
+dispatcher leaves ``S_R_FETCH`` for ``S_R_DECODE`` and 1 in the first cycle of stage 1.
+That cycle comes three cycles after the record's last beat on the AHB port, and
+``RESULT`` shows the result two cycles after the end count (one cycle in ``S_POST``,
+one in the result queue). The end count is therefore ``WINDOW_CYCLES`` - 5.
+
+Each stage ends at a fixed count in a working block. The counts are derived from
+``WINDOW_CYCLES`` backwards, by the stage lengths that the working units take.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 20 25
+
+   * - Stage
+     - Ends when
+     - End count
+     - Length from the previous end
+   * - 1, decode and digest
+     - GMD done, the last of four
+     - 2,890
+     - 2,890
+   * - 2, KDF and rebuild
+     - Keccak done
+     - 3,131
+     - 241
+   * - 3, HMAC
+     - Keccak done
+     - 3,274
+     - 143
+   * - 4, tag check
+     - Helper done
+     - 3,287 (end count)
+     - 13
+
+A stage ends in the cycle in which its last done arrives. If that count is not the
+stage's own, the schedule code is set to ``CODE_BAD``. A stage that ends early or late
+moves the later stages with it, so they end off their counts as well. Stage 4 never
+posts by itself: the dispatcher posts in the cycle in which the count reaches the end
+count, from whatever window state it is in. The schedule code is also set bad in that
+cycle unless the helper's tag check done arrives in it. A unit whose done never comes
+therefore holds its stage until the end count, and the clear of the clean step that
+follows the post returns it to idle.
+
+At the end count the result is decided as follows, in this order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Condition
+     - Result
+     - Root key
+   * - The schedule code or the window fault code, as updated in this cycle, is not
+       ``CODE_GOOD``, the tag code holds neither ``CODE_GOOD`` nor ``CODE_BAD``, or the
+       lockstep error is high
+     - ``ERR_FAULT``
+     - Cleared
+   * - A GMD failure was recorded
+     - ``ERR_DECODE``
+     - Cleared
+   * - The tag code is ``CODE_BAD``
+     - ``ERR_TAG``
+     - Cleared
+   * - Otherwise
+     - ``OK``
+     - Promoted
+
+Every post at the end count starts no further unit and sets the key destination to
+none in the same cycle, so a Keccak unit that is still in the KDF loads no key.
+
+.. list-table:: Window check registers
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Register
+     - Content
+   * - ``u_window.count_r``
+     - Window count, 0 outside the window
+   * - ``u_window.u_schedule_code.state_r``
+     - Schedule code, ``CODE_GOOD`` from the opening, ``CODE_BAD`` once a stage ends off
+       its count
+   * - ``u_window.u_fault_code.state_r``
+     - Window fault code, ``CODE_GOOD`` from the opening, ``CODE_BAD`` once the helper
+       reports a status other than ``UNIT_OK`` inside the window
+   * - ``u_helper.u_match.state_r``
+     - Tag code, ``{differ, equal}``. ``CODE_BAD`` from reset, clear and every helper
+       start until the last tag row has been compared
+   * - ``u_helper.tag_equal_r``, ``u_helper.tag_differ_r``
+     - The two tag compares, accumulated row by row
+
+``o_lockstep_defer`` is high while the dispatcher is in ``S_R_DECODE``, ``S_R_KDF``,
+``S_R_HMAC`` or ``S_R_CHECK``. It is low in the cycle that leaves ``S_R_FETCH`` and in
+``S_POST``. A lockstep error that is still high in ``S_POST`` sets
+``ALERT_CAUSE.lockstep`` one cycle after the post, together with
+``ALERT_CAUSE.fault``.
+
+The PUF sequencer loads its status flop (``u_puf_seq.u_status.state_r``) in the cycle
+in which it enters ``C_DONE``. A failed power-up sets the power failure flag only in
+that cycle, so the status is taken from the failure event itself.
 
 Result codes
 ~~~~~~~~~~~~
@@ -323,9 +389,8 @@ flag, so ``DISCARDED`` counts only the queued commands.
 Any status other than ``UNIT_OK`` fails the step, so a failed readout or fetch of a
 reconstruct clears the root and loads no key, whatever the code. Inside the timed
 window the digest and the tag check report ``UNIT_OK`` in a working block. Any other
-status is kept in ``window_fault_r`` until stage 4, which then clears the root and
-posts ``ERR_FAULT`` in the cycle in which it would otherwise post, so the window
-keeps its length. A derive whose check is outside the vault's set starts neither the
+status sets the window fault code, and the post at the end count then clears the
+root and posts ``ERR_FAULT``, so the window keeps its length. A derive whose check is outside the vault's set starts neither the
 Keccak unit nor the vault.
 
 ``AGE_CTRL`` and the five ``RO_`` registers are configuration registers like
@@ -344,8 +409,9 @@ the last of the 88 response lanes from the KDF client, and the client reports do
 one cycle (encoder) or at most four cycles (enrollment engine, which first finishes
 its last record rows) later. On that done the dispatcher pulses a response clear
 and requests a ranged wipe. The clear reaches ``i_clear`` of the PUF sequencer, the
-enrollment engine, the encoder, the RM decoder and the GMD sequencer (which passes
-it on to the RS decoder). All of them are idle by then, so the clear abandons no
+enrollment engine, the encoder and the decoder pair, which clears both copies of the
+RM decoder and the GMD sequencer (each passing it on to its RS decoder) and its
+delay and compare registers. All of them are idle by then, so the clear abandons no
 work. The ranged wipe covers the share rows 268 to 443 after a reconstruct and the
 count rows 268 to 511 after an enroll. It holds the work RAM port for 177 or 245
 cycles. A reconstruct's tag check waits for it by a fixed number of cycles, and an
@@ -699,6 +765,10 @@ the comparator.
        delayed two cycles on the GMD clock
    * - ``u_check_a.count_r``, ``u_check_a.error_r`` (and ``u_check_b``)
      - Feed transfers accepted since the clear, and an index that differed
+   * - ``rm_busy_d_r``, ``gmd_busy_d_r``
+     - Copy A's RM and GMD busy flags of the last two cycles, on the RM and GMD
+       clocks, which hold each gate open until the compare has taken copy A's last
+       busy cycle
    * - ``u_flag.state_r``
      - Lockstep flag, two complementary bits on the ungated clock
 
@@ -716,14 +786,114 @@ copy, so the compare holds across a clear in any state, and a zeroize in
 mid-decode or in the two cycles after copy A finishes raises no error. Copy B
 then repeats no more of the abandoned work.
 
-The clock requests keep each side's gate open while either copy is busy, while a
-delay register still carries a feed transfer or a start, and for two cycles after
-every candidate read, so copy B always repeats the work and every read is
-compared. The top level adds the feed, the start, the symbol valid of both copies,
-the candidate read and the clear as wake terms. A concurrent assertion in
-``igp_top`` checks that both decoder clocks run in every cycle in which a copy A
-output is used (a feed transfer, a done, a candidate read) and in the two cycles
-after.
+Parameters
+~~~~~~~~~~
+
+``igp_dec_pair`` takes the parameters of both units. The same names reach both
+copies, so the copies are always built alike.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Parameter
+     - Default
+     - Use
+   * - ``M``, ``BUTTERFLIES``, ``VALUE_W``, ``MARGIN_BITS``
+     - ``RM_M``, 8, ``FHT_VALUE_W``, ``MARGIN_W``
+     - RM order and datapath of ``igp_rm_dec``. ``MARGIN_BITS`` is also the
+       margin width of ``igp_gmd``
+   * - ``FIELD_W``, ``POLY``, ``N``, ``T``, ``TRIALS``, ``ERASE_STEP``
+     - ``GF_M``, ``GF_POLY``, ``RS_N``, ``RS_T``, ``GMD_TRIALS``,
+       ``GMD_ERASE_STEP``
+     - Field width and code of ``igp_gmd`` (its ``M`` is ``FIELD_W``)
+   * - ``INDEX_W``
+     - ``SYM_INDEX_W``
+     - Width of the feed index, the candidate index and the feed counts
+   * - ``DELAY``
+     - ``PAIR_DELAY``
+     - Number of delay stages of copy B and of the compare
+
+For the small build of the proofs you set ``M=4``, ``VALUE_W=8``,
+``MARGIN_BITS=7``, ``FIELD_W=4``, ``POLY=19``, ``N=12``, ``T=2``, ``TRIALS=3``,
+``ERASE_STEP=2`` and ``INDEX_W=4``. The RM symbol then has 5 bits and the field 4,
+so each GMD copy takes the low ``FIELD_W`` bits of its RM symbol, while the
+compare still covers the whole symbol. Elaboration fails if ``FIELD_W`` is wider
+than the RM symbol or ``DELAY`` is zero.
+
+Compared outputs
+~~~~~~~~~~~~~~~~
+
+Each compare register stage holds one vector. When you map a flipped bit to
+a field, the most significant field comes first:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Register
+     - Fields
+     - Value after clear or reset
+   * - ``rm_out_d_r``
+     - feed ready, RM busy, symbol valid, symbol (``M`` + 1 bits), margin
+       (``MARGIN_BITS``)
+     - Feed ready set, every other bit zero
+   * - ``gmd_out_d_r``
+     - GMD busy, done, fail, trial pass flags (``TRIALS``), candidate symbol
+       (``FIELD_W``)
+     - All zero
+
+Stage 0 takes copy A's outputs and the last stage is compared with copy B. The
+stages are packed with stage 0 in the low bits, so bit 0 of the whole register is
+in stage 0 and its top bit in the last stage. Copy
+B's candidate symbol is its read of its own decoded word at ``cand_index_d_r``,
+so the compare of a read lands in the second cycle after the read.
+
+Clock requests
+~~~~~~~~~~~~~~
+
+``o_rm_clk_req`` is high while either RM copy is busy, while ``rm_busy_d_r``
+shows that copy A was busy in one of the last two cycles, and while
+``feed_valid_d_r`` holds a valid. ``o_gmd_clk_req`` is high while either GMD copy
+is busy, while ``gmd_busy_d_r`` shows that copy A was busy in one of the last two
+cycles, while the symbol valid of either RM copy is high, while ``start_d_r``
+holds a start and while ``cand_read_d_r`` holds a read. Each request depends on
+control flags only, so no decoded data reaches a clock enable.
+
+The busy history adds no clock cycle to a working pair, because copy B is still
+busy in those cycles. It matters when an upset makes copy A busy alone while the
+gate is shut (a set ``u_top_two.sym_valid_r`` or a GMD state flipped to done, for
+example). Copy A's outputs of that cycle then still reach the last compare stage,
+and the flag reads ``CODE_BAD`` in the third cycle after the upset. An upset of a copy B output register or
+of the last compare stage while the gate is shut sets the flag in the next cycle.
+An upset of compare stage 0, like one of any other register, is seen when that
+side's clock next runs (at the next decode) or wiped by a clear.
+
+The pair requests each clock only for its own side. A GMD done or a candidate
+read leaves the RM side idle, so ``o_rm_clk_req`` stays low for them.
+
+The top level adds the feed valid and the clear as wake terms of the RM gate, and
+the start, the candidate read and the clear as wake terms of the GMD gate.
+Concurrent assertions in ``igp_top`` check that the RM clock runs at every feed
+transfer and the GMD clock at every GMD done and candidate read, each in the cycle
+of the use and the two cycles after, and that no response clear comes in the two
+cycles after a candidate read, which would drop the compare of that read.
+
+Feed index check
+~~~~~~~~~~~~~~~~
+
+``u_check_a`` counts the transfers that copy A accepts and ``u_check_b`` those
+that copy B accepts from its delay registers. A transfer whose index is not the
+count sets ``error_r`` at the next RM clock edge, and the flag reads ``CODE_BAD``
+one cycle later, so in the second cycle after the transfer. The count is
+``INDEX_W`` bits wide and is only cleared by the clear and by reset.
+
+Synthesis
+~~~~~~~~~
+
+The four copy instances carry ``keep_hierarchy`` and every delay and compare
+register carries ``keep``. Copy B reads no net of copy A: its inputs are the last
+delay stages, and the clear and reset, which reach both copies in the same cycle.
 
 Keccak unit
 -----------

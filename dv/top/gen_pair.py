@@ -13,10 +13,10 @@ TARGET_FAIL_B = 4
 TARGET_RX_B = 5
 TARGET_COUNT_A = 6
 TARGET_COUNT_B = 7
-TARGET_GMD_OUT_LOW = 8
-TARGET_GMD_OUT_HIGH = 9
-TARGET_RM_OUT_LOW = 10
-TARGET_RM_OUT_HIGH = 11
+TARGET_GMD_OUT_FIRST = 8
+TARGET_GMD_OUT_LAST = 9
+TARGET_RM_OUT_FIRST = 10
+TARGET_RM_OUT_LAST = 11
 TARGET_FLAG = 12
 TARGET_SYMBOL = 13
 
@@ -35,16 +35,27 @@ WINDOW_FLIPS = (
     ("skip", TARGET_SYMBOL, TRIGGER_FEED, 25, 2),
 )
 
-# Flips of a frozen pair on its compared side, each fatal at once
+# Flips of a frozen pair on its compared side, each fatal at once: copy B's
+# outputs, the lowest and highest bits of the last stage of each comparator delay
+# register (15 bits a stage on the GMD side, 21 on the RM side) and the flag
 IDLE_FATAL_FLIPS = (
     ("fail_b", TARGET_FAIL_B, 0x1),
     ("pass_b", TARGET_PASS_B, 0x4),
-    ("gmd_out_low", TARGET_GMD_OUT_LOW, 0),
-    ("gmd_out_high", TARGET_GMD_OUT_HIGH, 0),
-    ("rm_out_low", TARGET_RM_OUT_LOW, 0),
-    ("rm_out_high", TARGET_RM_OUT_HIGH, 0),
+    ("gmd_last_low", TARGET_GMD_OUT_LAST, 0x1),
+    ("gmd_last_high", TARGET_GMD_OUT_LAST, 1 << 14),
+    ("rm_last_low", TARGET_RM_OUT_LAST, 0x1),
+    ("rm_last_high", TARGET_RM_OUT_LAST, 1 << 20),
     ("flag_low", TARGET_FLAG, 0x1),
     ("flag_high", TARGET_FLAG, 0x2),
+)
+
+# Flips of a frozen pair that the next decode uses, each posting ERR_FAULT with the
+# lockstep cause: the feed transfer counts and the first comparator stage
+NEXT_DECODE_FLIPS = (
+    ("count_a", TARGET_COUNT_A, 0x1),
+    ("count_b", TARGET_COUNT_B, 0x1),
+    ("gmd_first", TARGET_GMD_OUT_FIRST, 0x1),
+    ("rm_first", TARGET_RM_OUT_FIRST, 0x1),
 )
 
 # Window stages and their done pulses: net and its pulse number after the window opens
@@ -63,9 +74,9 @@ WINDOW_DONES = (
     ("s4_hlp", 4, DONE_HLP, 2),
 )
 
-# A delayed done comes this many cycles after the last done of its stage in the
-# reference run, so the stage always ends late
-DONE_LATE = 5
+# A delayed done comes one or five cycles after the last done of its stage in the
+# reference run, so the stage always ends late. Zero stops the done.
+DONE_LATE = (0, 1, 5)
 
 # Decision codes forced from stage 3 to the result, each to both values that are
 # neither good nor bad
@@ -161,15 +172,28 @@ def case_pair_idle(case, args):
         case.vault.reset()
     case.set("idle_fatal", len(IDLE_FATAL_FLIPS))
 
+    # Copy B's failure flag flipped in a reconstruct's readout, before its window:
+    # fatal at once, and the command ends without a result
+    checked_root(case, "bf.before", port=1)
+    case.reconstruct("bf.run")
+    case.vault.zeroize()
+    case.vault.reset()
+    flip_fields(case, "bf", TARGET_FAIL_B, mask=0x1)
+    checked_root(case, "bf.after", port=1)
+
     # A received word flipped in idle is overwritten by the next decode
     flip_fields(case, "rx", TARGET_RX_B, mask=0x1)
     checked_root(case, "rx.after", port=2)
 
-    # A feed count flipped in idle is used by the next decode
-    flip_fields(case, "count", TARGET_COUNT_A, mask=0x1)
-    case.derive(0, ROOT, EXPORTABLE, name="count.slot")
-    fatal_run(case, "count.run")
-    checked_root(case, "count.after", port=3)
+    # Registers flipped in idle that the next decode uses
+    for index, (what, target, mask) in enumerate(NEXT_DECODE_FLIPS):
+        name = f"nd{index}"
+        print(f"gen: {name}: {what}")
+        flip_fields(case, name, target, mask=mask)
+        case.derive(0, ROOT, EXPORTABLE, name=f"{name}.slot")
+        fatal_run(case, f"{name}.run")
+        checked_root(case, f"{name}.after", port=3)
+    case.set("next_decode", len(NEXT_DECODE_FLIPS))
 
     # Zeroize in mid-decode and with its clear in the cycles after copy A's done
     for index in range(4):
@@ -213,19 +237,18 @@ def case_window_done(case, args):
     case.enroll_offline("nvm")
     checked_root(case, "start")
     index = 0
-    for delayed in (False, True):
+    for late in DONE_LATE:
         for what, stage, net, pulse in WINDOW_DONES:
             name = f"wd{index}"
             case.set(f"{name}.stage", stage)
             case.set(f"{name}.net", net)
             case.set(f"{name}.pulse", pulse)
-            case.set(f"{name}.delayed", delayed)
-            print(f"gen: {name}: {what} {'delayed' if delayed else 'stopped'}")
+            case.set(f"{name}.late", late)
+            print(f"gen: {name}: {what} {f'late by {late}' if late else 'stopped'}")
             fatal_run(case, f"{name}.run")
             checked_root(case, f"{name}.after", port=index % vault.PORTS)
             index += 1
     case.set("dones", index)
-    case.set("late", DONE_LATE)
 
 
 def case_status_flip(case, args):

@@ -159,19 +159,24 @@
 
   // Force a unit status register to the code in status_code, or release both. The
   // force holds until the release, and the register keeps the code after it until
-  // reset. The dispatcher asserts that every unit status is in its set, so its
+  // reset. The dispatcher asserts that every unit status is in its set, so those two
   // assertions are held off from the force until the test turns them on after the
   // reset.
   logic [3:0] status_code;
   bit checks_held = 1'b0;
+
+  task automatic hold_status_checks();
+    $assertoff(0, u_dut.u_regs.u_dispatch.a_puf_status_known);
+    $assertoff(0, u_dut.u_regs.u_dispatch.a_hlp_status_known);
+    checks_held = 1'b1;
+  endtask
   bit trials_held = 1'b0;
   bit done_checks_held = 1'b0;
 
   task automatic force_status(int unsigned action);
     case (action)
       igp_top_test::FAULT_STATUS_FORCE: begin
-        $assertoff(0, u_dut.u_regs.u_dispatch);
-        checks_held = 1'b1;
+        hold_status_checks();
         status_code = fault.status_code;
         if (fault.status_unit == igp_top_test::UNIT_PUF)
           force u_dut.u_puf_seq.u_status.state_r = status_code;
@@ -210,7 +215,8 @@
 
   // Decoder pair, window and unit status faults
 
-  // Flip bits of one pair register. A flip of a chosen word hits symbol fault.symbol.
+  // Flip bits of one pair register. A flip of a decoded word hits symbol fault.symbol,
+  // the highest symbol not read yet in copy A and the lowest in copy B.
   task automatic flip_pair(int unsigned target, logic [31:0] mask);
     case (target)
       igp_top_test::TARGET_CHOSEN_A:
@@ -228,15 +234,14 @@
         u_dut.u_pair.u_check_a.count_r = u_dut.u_pair.u_check_a.count_r ^ mask;
       igp_top_test::TARGET_COUNT_B:
         u_dut.u_pair.u_check_b.count_r = u_dut.u_pair.u_check_b.count_r ^ mask;
-      igp_top_test::TARGET_GMD_OUT_LOW:
-        u_dut.u_pair.gmd_out_d_r = u_dut.u_pair.gmd_out_d_r ^ 1'b1;
-      igp_top_test::TARGET_GMD_OUT_HIGH:
-        u_dut.u_pair.gmd_out_d_r = u_dut.u_pair.gmd_out_d_r ^
-            {1'b1, {($bits(u_dut.u_pair.gmd_out_d_r) - 1){1'b0}}};
-      igp_top_test::TARGET_RM_OUT_LOW: u_dut.u_pair.rm_out_d_r = u_dut.u_pair.rm_out_d_r ^ 1'b1;
-      igp_top_test::TARGET_RM_OUT_HIGH:
-        u_dut.u_pair.rm_out_d_r = u_dut.u_pair.rm_out_d_r ^
-            {1'b1, {($bits(u_dut.u_pair.rm_out_d_r) - 1){1'b0}}};
+      igp_top_test::TARGET_GMD_OUT_FIRST:
+        u_dut.u_pair.gmd_out_d_r[0] = u_dut.u_pair.gmd_out_d_r[0] ^ mask;
+      igp_top_test::TARGET_GMD_OUT_LAST:
+        u_dut.u_pair.gmd_out_d_r[PAIR_DELAY - 1] = u_dut.u_pair.gmd_out_d_r[PAIR_DELAY - 1] ^ mask;
+      igp_top_test::TARGET_RM_OUT_FIRST:
+        u_dut.u_pair.rm_out_d_r[0] = u_dut.u_pair.rm_out_d_r[0] ^ mask;
+      igp_top_test::TARGET_RM_OUT_LAST:
+        u_dut.u_pair.rm_out_d_r[PAIR_DELAY - 1] = u_dut.u_pair.rm_out_d_r[PAIR_DELAY - 1] ^ mask;
       igp_top_test::TARGET_FLAG:
         u_dut.u_pair.u_flag.state_r = u_dut.u_pair.u_flag.state_r ^ mask[1:0];
       default: $fatal(1, "unknown pair target %0d", target);
@@ -348,7 +353,10 @@
       return;
     end
     if (action == igp_top_test::FAULT_CHECKS_ON) begin
-      if (checks_held) $asserton(0, u_dut.u_regs.u_dispatch);
+      if (checks_held) begin
+        $asserton(0, u_dut.u_regs.u_dispatch.a_puf_status_known);
+        $asserton(0, u_dut.u_regs.u_dispatch.a_hlp_status_known);
+      end
       if (trials_held) begin
         $asserton(0, u_dut.u_pair.u_gmd_a.a_no_symbol_in_trials);
         $asserton(0, u_dut.u_pair.u_gmd_b.a_no_symbol_in_trials);
@@ -391,8 +399,13 @@
           if (fault.target == igp_top_test::TARGET_SYMBOL) begin
             symbol_pending = 1'b1;
           end else begin
-            fault.symbol = RS_N - 1;
-            while (fault.symbol > 0 && symbols_read[fault.symbol]) fault.symbol--;
+            if (fault.target == igp_top_test::TARGET_CHOSEN_B) begin
+              fault.symbol = 0;
+              while (fault.symbol < RS_N - 1 && symbols_read[fault.symbol]) fault.symbol++;
+            end else begin
+              fault.symbol = RS_N - 1;
+              while (fault.symbol > 0 && symbols_read[fault.symbol]) fault.symbol--;
+            end
             flip_pair(fault.target, fault.mask);
             fault.fired = 1'b1;
           end
@@ -425,8 +438,6 @@
         end else if (u_dut.kc_done === 1'b1) begin
           trigger_count++;
           if (trigger_count == 2) begin
-            $assertoff(0, u_dut.u_regs.u_dispatch);
-            checks_held = 1'b1;
             force_code(fault.target, fault.mask[1:0]);
             codes_forced = 1'b1;
             fault.armed = 1'b0;
@@ -441,8 +452,7 @@
             (fault.status_unit == igp_top_test::UNIT_HELPER && u_dut.hlp_done === 1'b1)) begin
           trigger_count++;
           if (trigger_count == fault.trigger_at) begin
-            $assertoff(0, u_dut.u_regs.u_dispatch);
-            checks_held = 1'b1;
+            hold_status_checks();
             flip_status(fault.status_unit, fault.mask[3:0]);
             fault.armed = 1'b0;
             fault.fired = 1'b1;
@@ -497,7 +507,6 @@
     fault.gmd_done = u_dut.gmd_done;
     fault.hlp_done = u_dut.hlp_done;
     fault.kc_done = u_dut.kc_done;
-    fault.puf_done = u_dut.u_puf_seq.o_done;
     fault.feed_transfer = (u_dut.feed_valid === 1'b1) && (u_dut.feed_ready === 1'b1);
     fault.gmd_start = u_dut.gmd_start;
     fault.cand_read = u_dut.cand_read;

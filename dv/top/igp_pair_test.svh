@@ -8,10 +8,10 @@
   localparam int unsigned TARGET_RX_B = 5;
   localparam int unsigned TARGET_COUNT_A = 6;
   localparam int unsigned TARGET_COUNT_B = 7;
-  localparam int unsigned TARGET_GMD_OUT_LOW = 8;
-  localparam int unsigned TARGET_GMD_OUT_HIGH = 9;
-  localparam int unsigned TARGET_RM_OUT_LOW = 10;
-  localparam int unsigned TARGET_RM_OUT_HIGH = 11;
+  localparam int unsigned TARGET_GMD_OUT_FIRST = 8;
+  localparam int unsigned TARGET_GMD_OUT_LAST = 9;
+  localparam int unsigned TARGET_RM_OUT_FIRST = 10;
+  localparam int unsigned TARGET_RM_OUT_LAST = 11;
   localparam int unsigned TARGET_FLAG = 12;
   localparam int unsigned TARGET_SYMBOL = 13;
 
@@ -46,13 +46,13 @@
   localparam int unsigned IDLE_ALERT_DELAY = 3;
   localparam int unsigned FEED_WAIT_LIMIT = 200000;
   localparam int unsigned ZEROIZE_FEED_TRANSFER = 20;
+  localparam int unsigned READOUT_FLIP_DELAY = 100;
 
   // Per-cycle log of the running command, as the design sees it
   int unsigned enc_pulses[$];
   int unsigned gmd_pulses[$];
   int unsigned hlp_pulses[$];
   int unsigned kc_pulses[$];
-  int unsigned puf_pulses[$];
   int unsigned feed_cycles[$];
   int unsigned read_cycles[$];
   int unsigned clear_cycles[$];
@@ -70,7 +70,6 @@
     gmd_pulses.delete();
     hlp_pulses.delete();
     kc_pulses.delete();
-    puf_pulses.delete();
     feed_cycles.delete();
     read_cycles.delete();
     clear_cycles.delete();
@@ -85,7 +84,6 @@
       if (fault.gmd_done === 1'b1) gmd_pulses.push_back(ctl.cycle);
       if (fault.hlp_done === 1'b1) hlp_pulses.push_back(ctl.cycle);
       if (fault.kc_done === 1'b1) kc_pulses.push_back(ctl.cycle);
-      if (fault.puf_done === 1'b1) puf_pulses.push_back(ctl.cycle);
       if (fault.feed_transfer === 1'b1) feed_cycles.push_back(ctl.cycle);
       if (fault.cand_read === 1'b1) read_cycles.push_back(ctl.cycle);
       if (fault.datapath_clear === 1'b1) clear_cycles.push_back(ctl.cycle);
@@ -165,6 +163,8 @@
       begin
         while (ctl.irq !== 1'b1) begin
           @(posedge ctl.clk);
+          if (ctl.alert_fatal === 1'b1 && ctl.irq !== 1'b1)
+            $fatal(1, "%s: o_alert_fatal rose in cycle %0d, before the result", name, ctl.cycle);
           if (ctl.cycle - start > env.command_limit) $fatal(1, "%s: no result", name);
         end
         result_cycle = ctl.cycle;
@@ -291,17 +291,27 @@
     for (int unsigned i = 0; i < exp.get_int("idle_fatal"); i++)
       idle_fatal($sformatf("if%0d", i));
 
+    // A flip on the compared side while a reconstruct reads the SRAM
+    readout_fatal("bf", lengths);
+
     // An internal register that the next decode overwrites
     env.wait_idle();
     pair_flip("rx");
     pair_checked_root("rx.after", lengths);
 
-    // An internal register that the next decode uses
-    do_derive("count.slot");
-    env.wait_idle();
-    pair_flip("count");
-    fatal_command("count.run", OP_RECONSTRUCT, 1'b1, CAUSE_FAULT | CAUSE_LOCKSTEP, lengths);
-    pair_checked_root("count.after", lengths);
+    // Registers that the next decode uses: the feed transfer count of each copy and
+    // the first stage of each comparator delay register, which reaches the compare
+    // only when the decoder clocks run again
+    for (int unsigned i = 0; i < exp.get_int("next_decode"); i++) begin
+      string name = $sformatf("nd%0d", i);
+      do_derive({name, ".slot"});
+      env.wait_idle();
+      clear_log();
+      pair_flip(name);
+      fatal_command({name, ".run"}, OP_RECONSTRUCT, 1'b1, CAUSE_FAULT | CAUSE_LOCKSTEP, lengths);
+      igp_check::require({name, ": lockstep flag set"}, flag_bad_cycle != 0);
+      pair_checked_root({name, ".after"}, lengths);
+    end
 
     // Zeroize in mid-decode, then with its clear in the cycle of copy A's GMD done and
     // in each of the two cycles after it
@@ -442,6 +452,66 @@
     env.configure(ABORT_SETTLE, PWR_OFF_RESET);
   endtask
 
+  // Flip a compared register of the pair in the readout of a reconstruct, before its
+  // window. The alert comes by the third cycle, and the command ends without a result.
+  task automatic readout_fatal(string name, ref int unsigned lengths[$]);
+    string run = {name, ".run"};
+    logic [31:0] data;
+    int unsigned flip_cycle;
+    int unsigned start;
+    pair_checked_root({name, ".before"}, lengths);
+    clear_log();
+    env.use_readout(run);
+    fault.fatal_allowed = 1'b1;
+    fatal_rise_cycle = 0;
+    push_check(run, OP_RECONSTRUCT, 3'd0, 4'd0, 4'd0, 1'b0);
+    start = ctl.cycle;
+    while (env.puf.vif.pwr_req !== 1'b1) begin
+      @(posedge ctl.clk);
+      if (ctl.cycle - start > FEED_WAIT_LIMIT) $fatal(1, "%s: no readout", run);
+    end
+    env.cycles(READOUT_FLIP_DELAY);
+    env.puf.note_abort();
+    ctl.zeroize_window <= 1'b1;
+    fault.target = exp.get_int({name, ".target"});
+    fault.trigger = TRIGGER_NOW;
+    fault.mask = exp.get({name, ".mask"});
+    request(FAULT_PAIR_FLIP);
+    flip_cycle = fault.fault_cycle;
+    while (ctl.alert_fatal !== 1'b1) begin
+      @(posedge ctl.clk);
+      if (ctl.cycle - flip_cycle > ZEROIZE_CLEAR_LIMIT) $fatal(1, "%s: no fatal alert", run);
+    end
+    $display("[%0d] %s: register flipped in cycle %0d of the readout, alert in cycle %0d",
+             ctl.cycle, run, flip_cycle, fatal_rise_cycle);
+    igp_check::require($sformatf("%s: o_alert_fatal rose %0d cycles after the flip", run,
+                                 fatal_rise_cycle - flip_cycle),
+                       fatal_rise_cycle > flip_cycle &&
+                       fatal_rise_cycle <= flip_cycle + IDLE_ALERT_DELAY);
+
+    // The zeroize discards the running command and posts nothing
+    wait_zeroize(run);
+    apb.read_check({run, ": ALERT_CAUSE fatal causes"}, REG_ALERT_CAUSE, CAUSE_LOCKSTEP,
+                   CAUSE_FATAL_ALL);
+    apb.read_check({run, ": DISCARDED"}, REG_DISCARDED, 32'd1);
+    apb.read(REG_STATUS, data);
+    igp_check::equal({run, ": STATUS.res_count"}, igp_regs::res_count(data), 0);
+    igp_check::equal({run, ": STATUS.fatal"}, data[STATUS_FATAL], 1'b1);
+    apb.read(REG_RESULT, data);
+    igp_check::equal({run, ": RESULT valid"}, data[31], 1'b0);
+    env.check_vault(run, 32'h0);
+    igp_check::equal({run, ": PUF power request"}, env.puf.vif.pwr_req, 1'b0);
+    push_check({run, ": push after the flip"}, OP_RECONSTRUCT, 3'd0, 4'd0, 4'd0, 1'b1);
+    env.check_no_keys(run);
+
+    env.reset();
+    fault.fatal_allowed = 1'b0;
+    apb.read_check({run, ": ALERT_CAUSE after reset"}, REG_ALERT_CAUSE, 32'h0);
+    env.wait_wipe();
+    env.configure(ABORT_SETTLE, PWR_OFF_RESET);
+    pair_checked_root({name, ".after"}, lengths);
+  endtask
+
   // 5. Decision codes forced to a value that is neither good nor bad from stage 3,
   // on a record that fails its tag and on a good one
 
@@ -486,7 +556,8 @@
       int unsigned pulse = exp.get_int({name, ".pulse"});
       int unsigned due = scheduled_done(net, pulse);
       int unsigned delay = 0;
-      if (exp.get({name, ".delayed"}) != 0) delay = stage_end[stage] - due + exp.get_int("late");
+      int unsigned late = exp.get_int({name, ".late"});
+      if (late != 0) delay = stage_end[stage] - due + late;
       clear_log();
       fault.target = net;
       fault.trigger_at = pulse;
