@@ -766,9 +766,9 @@ the comparator.
    * - ``u_check_a.count_r``, ``u_check_a.error_r`` (and ``u_check_b``)
      - Feed transfers accepted since the clear, and an index that differed
    * - ``rm_busy_d_r``, ``gmd_busy_d_r``
-     - Copy A's RM and GMD busy flags of the last two cycles, on the RM and GMD
-       clocks, which hold each gate open until the compare has taken copy A's last
-       busy cycle
+     - Copy A's RM busy flag, and its GMD busy or done flag, of the last two cycles,
+       on the RM and GMD clocks, which hold each gate open until the compare has
+       taken copy A's last busy or done cycle
    * - ``u_flag.state_r``
      - Lockstep flag, two complementary bits on the ungated clock
 
@@ -855,8 +855,8 @@ Clock requests
 ``o_rm_clk_req`` is high while either RM copy is busy, while ``rm_busy_d_r``
 shows that copy A was busy in one of the last two cycles, and while
 ``feed_valid_d_r`` holds a valid. ``o_gmd_clk_req`` is high while either GMD copy
-is busy, while ``gmd_busy_d_r`` shows that copy A was busy in one of the last two
-cycles, while copy A's done is high, while the symbol valid of either RM copy is
+is busy, while ``gmd_busy_d_r`` shows that copy A was busy or done in one of the
+last two cycles, while copy A's done is high, while the symbol valid of either RM copy is
 high, while ``start_d_r``
 holds a start and while ``cand_read_d_r`` holds a read. Each request depends on
 control flags only, so no decoded data reaches a clock enable.

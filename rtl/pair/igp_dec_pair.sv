@@ -339,9 +339,10 @@ module igp_dec_pair
     end
   end
 
-  // Keep each gate open until the compare has taken copy A's last busy cycle. In a
-  // working pair copy B is still busy then, but an upset that makes copy A busy alone
-  // for a cycle must still reach the compare. Only busy flags enter the requests.
+  // Keep each gate open until the compare has taken copy A's last busy or done cycle.
+  // In a working pair copy B is still busy then, but an upset that makes copy A busy
+  // or done alone for a cycle must still reach the compare. Only control flags enter
+  // the requests.
   (* keep *) logic [DELAY-1:0] rm_busy_d_r;
   (* keep *) logic [DELAY-1:0] gmd_busy_d_r;
   logic [DELAY-1:0] rm_busy_d_nxt;
@@ -349,7 +350,7 @@ module igp_dec_pair
 
   always_comb begin
     rm_busy_d_nxt[0]  = rm_busy_a;
-    gmd_busy_d_nxt[0] = gmd_busy_a;
+    gmd_busy_d_nxt[0] = gmd_busy_a || gmd_done_a;
     for (int unsigned stage = 1; stage < DELAY; stage++) begin
       rm_busy_d_nxt[stage]  = rm_busy_d_r[stage-1];
       gmd_busy_d_nxt[stage] = gmd_busy_d_r[stage-1];
