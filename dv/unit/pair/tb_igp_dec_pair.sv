@@ -211,6 +211,17 @@ module tb_igp_dec_pair;
     };
   endfunction
 
+  // Check that each gate is requested while either copy of its side is busy, in the
+  // faulted runs too, where one copy can be busy alone
+  always @(posedge clk) begin
+    if (rst_n && (u_dut.u_gmd_a.o_busy || u_dut.u_gmd_b.o_busy) && !gmd_clk_req) begin
+      fail("GMD clock request low while a GMD copy is busy");
+    end
+    if (rst_n && (u_dut.u_rm_a.o_busy || u_dut.u_rm_b.o_busy) && !rm_clk_req) begin
+      fail("RM clock request low while an RM copy is busy");
+    end
+  end
+
   // A fault-free run never sets the lockstep error, and only reset clears it
   a_no_error_without_fault :
   assert property (@(posedge clk) disable iff (!rst_n) !fault_armed |-> !lockstep_err);
