@@ -641,12 +641,11 @@ testbench checks ``$bits`` of every register against the list.
      - 12,514
 
 The busy history registers ``rm_busy_d_r`` and ``gmd_busy_d_r`` (4 bits) were added
-late in this release. The campaign figures below were measured before they came, on
-152 registers and 12,510 bits. At that revision a synthesis log of the pair recorded
-5,812 register bits for each copy (5,657 kept, 138 merged and 17 removed) and kept
-886 flip-flops outside the copies, the listed delay, compare, feed check and flag
-bits of that revision. It has not been compared with a synthesis log of the final
-pair.
+late in this release. Before they came, a synthesis log of the pair recorded 5,812
+register bits for each copy (5,657 kept, 138 merged and 17 removed) and kept 886
+flip-flops outside the copies, which were the listed delay, compare, feed check and
+flag bits of that revision. The list has not been compared with a synthesis log of
+the final pair.
 
 Runs
 ^^^^
@@ -733,7 +732,7 @@ takes about 15 minutes in Verilator.
 Results
 ^^^^^^^
 
-.. list-table:: Decoder pair fault campaign, before the busy history registers
+.. list-table:: Decoder pair fault campaign on the final RTL
    :header-rows: 1
    :widths: 16 16 16 16 12 24
 
@@ -744,51 +743,51 @@ Results
      - Flips after done
      - Largest latency from the flip, from the first difference
    * - ``make run-pair``, Verilator, seed 1
-     - 326 of 2,000
-     - 1,674 (1,222)
-     - 152 of 152, 1,843 of 12,510
+     - 350 of 2,000
+     - 1,650 (1,221)
+     - 154 of 154, 1,840 of 12,514
      - 497
-     - 2,704 and 3 cycles
+     - 2,831 and 3 cycles
    * - ``make run-pair``, simulator, seed 1
      - 348 of 2,000
-     - 1,652 (1,186)
-     - 152 of 152, 1,842 of 12,510
+     - 1,652 (1,198)
+     - 154 of 154, 1,840 of 12,514
      - 506
-     - 2,713 and 3 cycles
+     - 2,753 and 3 cycles
    * - ``make pair-campaign``, seed 2
-     - 4,658 of 20,000
-     - 15,342 (11,548)
-     - 152 of 152, 12,510 of 12,510
-     - 2,848
-     - 2,711 and 3 cycles
+     - 4,781 of 20,000
+     - 15,219 (11,441)
+     - 154 of 154, 12,514 of 12,514
+     - 2,842
+     - 2,688 and 3 cycles
 
 No run in the table was silent. Of the 300 double flips of ``make run-pair``, 65
 were detected in Verilator (21%) and 59 in the simulator (19%), and in 39 and 32 of
 the 300 copy A's outputs changed with no lockstep error. Of the 400 of ``make
-pair-campaign``, 79 were detected (19%), and in 60 the outputs changed with no
-error. A flip of the same bit in both copies in the
-same cycle meets copy B two cycles earlier in its work, and when the register holds
-its value for longer than that, both copies compute the same wrong output, which
-the compare cannot see. The two simulators draw different random numbers from the
-same seed, so their runs differ.
+pair-campaign``, 86 were detected (21%), and in 59 the outputs changed with no
+error. A flip of the same bit in both copies in the same cycle meets copy B two
+cycles earlier in its work, and when the register holds its value for longer than
+that, both copies compute the same wrong output, which the compare cannot see. The
+two simulators draw different random numbers from the same seed, so their runs
+differ.
 
-The campaign row was measured before the still-used cycles of registers that keep
-one value were narrowed to their instance's working cycles, as described above.
-With that draw, and still before the busy history registers, ``make
-pair-campaign`` fails with one silent run. Copy A's GMD state register was flipped
-while the GMD clock was stopped in a pause between two candidate reads. Copy A
-raised ``o_gmd_done`` at once, because its outputs follow its state register
-directly, and the lockstep error rose only after the next candidate read opened the
-clock, 7 cycles after the first difference where the campaign allows 4. The
-copy's one-hot check flagged the state one cycle after the flip. The final RTL
-holds the GMD clock request high while copy A shows done, so that such a done
-reaches the compare at once (the assertion ``a_gmd_req_done``). A campaign run on
-the final RTL has not been reported, so the failure stands as a known issue until
-it is.
+One fault is known to escape the four-cycle limit. ``make pair-campaign`` found it
+once, before the busy history registers and before copy A's done joined the GMD
+clock request. Copy A's GMD state register was flipped while the GMD clock was
+stopped in a pause between two candidate reads. Copy A raised ``o_gmd_done`` at
+once, because its outputs follow its state register directly, and the lockstep
+error rose only after the next candidate read opened the clock, 7 cycles after the
+first difference. On the final RTL a directed run of the same flip gives the lockstep
+error 6 cycles after the first difference. The done now requests the GMD clock for
+one edge, but the request drops with it, so the difference waits for the next read
+to pass the two GMD stages of the compare. The campaign on the final RTL passed only
+because its random draws did not place a flip of this register in a read pause. The
+copy's one-hot check flags the state in the cycle after the flip.
 
-With the busy history registers in place, and before copy A's done joined the GMD
-clock request, ``make run-pair`` passed in both simulators with 2,000 runs and no
-silent run. It has not been reported on the final RTL.
+Before the still-used cycles of registers that keep one value were narrowed to their
+instance's working cycles, and before the busy history registers, ``make
+pair-campaign`` gave 4,658 detected and 15,342 masked runs of 20,000 with none
+silent, over 152 registers and 12,510 bits.
 
 Cover points
 ------------
