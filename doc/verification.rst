@@ -1726,7 +1726,8 @@ table only when its line is gone or it does not build. A draw can be limited to 
 lines changed since a revision in chosen files. Rows M33 to M40 were drawn that way
 over the anti-aging logic, rows M41 to M52 over the RO logic of release 1.2, and
 rows M54 to M65 over the decoder pair, window check and status code lines of this
-release with::
+release with the command below. M61 left the table with its line, and M66 was drawn
+over the final decoder pair in its place::
 
     python3 dv/mutants/draw.py --since 5f0f0ae --files rtl/pair \
         rtl/regs/igp_window_check.sv rtl/regs/igp_dispatch_seq.sv \
@@ -1780,8 +1781,8 @@ catches nothing. At most two rows may be waived, each with its reason in the tab
      - 0
      - ``keccak``
    * - ``pair``
-     - 1
      - 2
+     - 1
      - ``pair``
    * - ``puf``
      - 8
@@ -2005,11 +2006,6 @@ check's fault expression and one from the alert controller's lockstep cause.
      - ``pair``
      - The feed index error of copy A is set by reset
      - Caught
-   * - M61
-     - data
-     - ``pair``
-     - The RM clock request stays high
-     - Survived on the earlier RTL, line gone
    * - M62
      - data
      - ``helper``
@@ -2030,6 +2026,11 @@ check's fault expression and one from the alert controller's lockstep cause.
      - ``helper``
      - The difference bit starts each tag check set
      - Caught
+   * - M66
+     - control
+     - ``pair``
+     - The GMD clock request needs both GMD copies busy where either will do
+     - Survived (see below)
 
 M57 is the twin of the waived M15 at the post of a reconstruct. Without the end of
 the step, the dispatcher keeps its record of the done bits seen in the window for
@@ -2041,12 +2042,19 @@ which both M57 and M15 break. A check of the same rule in a scratch copy of the
 M15 against the committed assertion have not been reported, and M15 keeps its waiver
 until they are.
 
-M61 survived its run on the RTL before the decoder pair's clock requests lost their
-compare-stage terms. A request stuck high changes no decoded value, compare or flag,
-and no test checks that the requests fall when the pair has nothing to do. The line
-of M61 then left the design. ``run.py --check --all`` reports it as gone on the
-final RTL, and by the rule above the row leaves the table, but the gap it showed
-remains for the final requests.
+M61 held the RM clock request high. It survived its run, because a request stuck
+high changes no decoded value, compare or flag, and its line then left the design
+with the compare-stage terms of the clock requests. M66 survived for the reverse
+reason. In a working pair one GMD copy is busy alone only in copy B's first cycles,
+which the delayed start covers, and in its last two, which the busy history covers,
+so the request is unchanged in every fault-free run. After an upset the compare sees
+the busy flags differ without a clock, so the result, lockstep and silent-run checks
+pass as well. The ``pair`` test checks neither that a request is high while either
+copy is busy nor that it falls once the pair is idle, and both rows show that gap.
 
-Of the moved rows, M03, M05, M09, M10, M11 and M14 were caught again. A ``make
-mutants`` run of all 63 rows on the final RTL has not been reported.
+Of the 22 moved rows, 20 were caught again, and M15 and M22 survived as waived. Of
+the new rows every one but M57 and M66 was caught. M56 and M58 were also run with
+the design assertions off, and the ``regs`` responder then reported a Keccak start
+while busy ten cycles after the assertion. The last runs of M59, M60 and M66 were
+made one revision before the final decoder pair, and a ``make mutants`` run of the
+whole table on the final RTL has not been reported.
