@@ -732,7 +732,7 @@ takes about 15 minutes in Verilator.
 Results
 ^^^^^^^
 
-.. list-table:: Decoder pair fault campaign on the final RTL
+.. list-table:: Decoder pair fault campaign, one revision before the final pair
    :header-rows: 1
    :widths: 16 16 16 16 12 24
 
@@ -771,18 +771,21 @@ that, both copies compute the same wrong output, which the compare cannot see. T
 two simulators draw different random numbers from the same seed, so their runs
 differ.
 
-One fault is known to escape the four-cycle limit. ``make pair-campaign`` found it
-once, before the busy history registers and before copy A's done joined the GMD
-clock request. Copy A's GMD state register was flipped while the GMD clock was
+One fault is known to have escaped the four-cycle limit. ``make pair-campaign``
+found it once, before the busy history registers and before copy A's done joined the
+GMD clock request. Copy A's GMD state register was flipped while the GMD clock was
 stopped in a pause between two candidate reads. Copy A raised ``o_gmd_done`` at
 once, because its outputs follow its state register directly, and the lockstep
 error rose only after the next candidate read opened the clock, 7 cycles after the
-first difference. On the final RTL a directed run of the same flip gives the lockstep
-error 6 cycles after the first difference. The done now requests the GMD clock for
-one edge, but the request drops with it, so the difference waits for the next read
-to pass the two GMD stages of the compare. The campaign on the final RTL passed only
-because its random draws did not place a flip of this register in a read pause. The
-copy's one-hot check flags the state in the cycle after the flip.
+first difference. The copy's one-hot check flags the state in the cycle after the
+flip. With copy A's done in the GMD clock request (the revision of the table above)
+a directed run of the same flip gave the lockstep error after 6 cycles, because the
+request dropped with the done and the difference waited for the next read to pass
+the two GMD stages of the compare. The campaign of the table passed only because its
+random draws did not place a flip of this register in a read pause. The final pair
+also takes copy A's done into its GMD busy history, which holds the clock for two
+more cycles. Neither the directed run nor the campaign has been reported on it, so
+the case stands as a known issue until they are.
 
 Before the still-used cycles of registers that keep one value were narrowed to their
 instance's working cycles, and before the busy history registers, ``make
@@ -1170,7 +1173,7 @@ otherwise. ``make formal`` holds 34 proof tasks in 16 proofs, five of them in th
 two decoder pair proofs of this release. The key cone check and every task of
 ``pair_lockstep`` and ``ct_pair`` passed in a run of ``formal/run.py`` limited to
 those three proofs, with one job, on the RTL before copy A's done joined the GMD
-clock request, the last change of the decoder pair. The run times of the pair proofs
+clock request and its busy history, the last changes of the decoder pair. The run times of the pair proofs
 come from that run. The key cone check took 121 s there on a loaded machine, close
 to the 180 s limit. Neither those proofs on the final RTL nor a full ``make formal``
 has been reported, and the 28 other tasks, which do not read the decoder pair, last
