@@ -1173,16 +1173,16 @@ otherwise. ``make formal`` holds 34 proof tasks in 16 proofs, five of them in th
 two decoder pair proofs of this release. The key cone check and every task of
 ``pair_lockstep`` and ``ct_pair`` passed in a run of ``formal/run.py`` limited to
 those three proofs, with one job, on the RTL before copy A's done joined the GMD
-clock request and its busy history, the last changes of the decoder pair. The run times of the pair proofs
-come from that run. The key cone check took 121 s there on a loaded machine, close
-to the 180 s limit. Neither those proofs on the final RTL nor a full ``make formal``
-has been reported, and the 28 other tasks, which do not read the decoder pair, last
-passed before the pair's final clock requests. In release 1.2 one ``make formal``
-with ``JOBS=4`` ran the 29 tasks of that release in 110 s while other jobs loaded
-the 8-core build machine, and the run times of the zeroize proof and the off-time
-proof come from that run. The run times of the other information flow and ordering
-proofs come from an earlier run of the 24 tasks then in place, which took 127 s with
-``JOBS=4`` on the same machine.
+clock request and its busy history, the last changes of the decoder pair. The run
+times of the pair proofs come from that run. The key cone check took 121 s there on
+a loaded machine, close to the 180 s limit. Neither those proofs on the final RTL
+nor a full ``make formal`` has been reported, and the 28 other tasks, which do not
+read the decoder pair, last passed before the pair's final clock requests. In
+release 1.2 one ``make formal`` with ``JOBS=4`` ran the 29 tasks of that release in
+110 s while other jobs loaded the 8-core build machine, and the run times of the
+zeroize proof and the off-time proof come from that run. The run times of the other
+information flow and ordering proofs come from an earlier run of the 24 tasks then
+in place, which took 127 s with ``JOBS=4`` on the same machine.
 
 Constant time
 ~~~~~~~~~~~~~
