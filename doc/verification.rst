@@ -1040,6 +1040,34 @@ build that holds the pair can elaborate. A run made early in this release, befor
 the decoder pair and the window check were merged and with four tests failing on
 the new status codes, is not given either.
 
+A partial report of ``make coverage`` over the 43 of 48 tests that had ended, on the
+RTL before the decoder pair's clock requests lost their compare-stage terms, gave
+the figures below. Every new bin of the decoder pair and the window was hit, and so
+were ``status_cg`` for ``ERR_FAULT`` and ``fault_cg``, which the four failing tests
+of the early run had missed. The points still missing in it are hit only by
+``top_ro_cover`` and ``top_ro_health``, which had not ended. The points never
+reached were those of release 1.2, and no exclusion was added.
+
+.. list-table:: Partial coverage, one revision before the final clock requests
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Scope
+     - Lines
+     - Branches
+   * - ``pair``
+     - 16 of 16
+     - 26 of 26
+   * - ``regs``
+     - 97 of 108
+     - 160 of 160
+   * - ``alert``
+     - 4 of 4
+     - 14 of 14
+   * - Whole block, 43 of 48 tests
+     - 528 of 539 (98.0%)
+     - 991 of 992 (99.9%)
+
 The figures below were measured by ``make coverage`` on release 1.2. Points are
 counted once per source statement, whatever the number of instances and tests that
 reach them.
