@@ -1048,7 +1048,7 @@ of the early run had missed. The points still missing in it are hit only by
 ``top_ro_cover`` and ``top_ro_health``, which had not ended. The points never
 reached were those of release 1.2, and no exclusion was added.
 
-.. list-table:: Partial coverage, one revision before the final clock requests
+.. list-table:: Partial coverage, before the final clock requests of the decoder pair
    :header-rows: 1
    :widths: 40 30 30
 
