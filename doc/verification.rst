@@ -641,12 +641,11 @@ testbench checks ``$bits`` of every register against the list.
      - 12,514
 
 The busy history registers ``rm_busy_d_r`` and ``gmd_busy_d_r`` (4 bits) were added
-late in this release. The campaign figures below were measured before they came, on
-152 registers and 12,510 bits. At that revision a synthesis log of the pair recorded
-5,812 register bits for each copy (5,657 kept, 138 merged and 17 removed) and kept
-886 flip-flops outside the copies, the listed delay, compare, feed check and flag
-bits of that revision. It has not been compared with a synthesis log of the final
-pair.
+late in this release. Before they came, a synthesis log of the pair recorded 5,812
+register bits for each copy (5,657 kept, 138 merged and 17 removed) and kept 886
+flip-flops outside the copies, which were the listed delay, compare, feed check and
+flag bits of that revision. The list has not been compared with a synthesis log of
+the final pair.
 
 Runs
 ^^^^
@@ -733,7 +732,7 @@ takes about 15 minutes in Verilator.
 Results
 ^^^^^^^
 
-.. list-table:: Decoder pair fault campaign, before the busy history registers
+.. list-table:: Decoder pair fault campaign, one revision before the final pair
    :header-rows: 1
    :widths: 16 16 16 16 12 24
 
@@ -744,51 +743,54 @@ Results
      - Flips after done
      - Largest latency from the flip, from the first difference
    * - ``make run-pair``, Verilator, seed 1
-     - 326 of 2,000
-     - 1,674 (1,222)
-     - 152 of 152, 1,843 of 12,510
+     - 350 of 2,000
+     - 1,650 (1,221)
+     - 154 of 154, 1,840 of 12,514
      - 497
-     - 2,704 and 3 cycles
+     - 2,831 and 3 cycles
    * - ``make run-pair``, simulator, seed 1
      - 348 of 2,000
-     - 1,652 (1,186)
-     - 152 of 152, 1,842 of 12,510
+     - 1,652 (1,198)
+     - 154 of 154, 1,840 of 12,514
      - 506
-     - 2,713 and 3 cycles
+     - 2,753 and 3 cycles
    * - ``make pair-campaign``, seed 2
-     - 4,658 of 20,000
-     - 15,342 (11,548)
-     - 152 of 152, 12,510 of 12,510
-     - 2,848
-     - 2,711 and 3 cycles
+     - 4,781 of 20,000
+     - 15,219 (11,441)
+     - 154 of 154, 12,514 of 12,514
+     - 2,842
+     - 2,688 and 3 cycles
 
 No run in the table was silent. Of the 300 double flips of ``make run-pair``, 65
 were detected in Verilator (21%) and 59 in the simulator (19%), and in 39 and 32 of
 the 300 copy A's outputs changed with no lockstep error. Of the 400 of ``make
-pair-campaign``, 79 were detected (19%), and in 60 the outputs changed with no
-error. A flip of the same bit in both copies in the
-same cycle meets copy B two cycles earlier in its work, and when the register holds
-its value for longer than that, both copies compute the same wrong output, which
-the compare cannot see. The two simulators draw different random numbers from the
-same seed, so their runs differ.
+pair-campaign``, 86 were detected (21%), and in 59 the outputs changed with no
+error. A flip of the same bit in both copies in the same cycle meets copy B two
+cycles earlier in its work, and when the register holds its value for longer than
+that, both copies compute the same wrong output, which the compare cannot see. The
+two simulators draw different random numbers from the same seed, so their runs
+differ.
 
-The campaign row was measured before the still-used cycles of registers that keep
-one value were narrowed to their instance's working cycles, as described above.
-With that draw, and still before the busy history registers, ``make
-pair-campaign`` fails with one silent run. Copy A's GMD state register was flipped
-while the GMD clock was stopped in a pause between two candidate reads. Copy A
-raised ``o_gmd_done`` at once, because its outputs follow its state register
-directly, and the lockstep error rose only after the next candidate read opened the
-clock, 7 cycles after the first difference where the campaign allows 4. The
-copy's one-hot check flagged the state one cycle after the flip. The final RTL
-holds the GMD clock request high while copy A shows done, so that such a done
-reaches the compare at once (the assertion ``a_gmd_req_done``). A campaign run on
-the final RTL has not been reported, so the failure stands as a known issue until
-it is.
+One fault is known to have escaped the four-cycle limit. ``make pair-campaign``
+found it once, before the busy history registers and before copy A's done joined the
+GMD clock request. Copy A's GMD state register was flipped while the GMD clock was
+stopped in a pause between two candidate reads. Copy A raised ``o_gmd_done`` at
+once, because its outputs follow its state register directly, and the lockstep
+error rose only after the next candidate read opened the clock, 7 cycles after the
+first difference. The copy's one-hot check flags the state in the cycle after the
+flip. With copy A's done in the GMD clock request (the revision of the table above)
+a directed run of the same flip gave the lockstep error after 6 cycles, because the
+request dropped with the done and the difference waited for the next read to pass
+the two GMD stages of the compare. The campaign of the table passed only because its
+random draws did not place a flip of this register in a read pause. The final pair
+also takes copy A's done into its GMD busy history, which holds the clock for two
+more cycles. Neither the directed run nor the campaign has been reported on it, so
+the case stands as a known issue until they are.
 
-With the busy history registers in place, and before copy A's done joined the GMD
-clock request, ``make run-pair`` passed in both simulators with 2,000 runs and no
-silent run. It has not been reported on the final RTL.
+Before the still-used cycles of registers that keep one value were narrowed to their
+instance's working cycles, and before the busy history registers, ``make
+pair-campaign`` gave 4,658 detected and 15,342 masked runs of 20,000 with none
+silent, over 152 registers and 12,510 bits.
 
 Cover points
 ------------
@@ -1038,6 +1040,34 @@ build that holds the pair can elaborate. A run made early in this release, befor
 the decoder pair and the window check were merged and with four tests failing on
 the new status codes, is not given either.
 
+A partial report of ``make coverage`` over the 43 of 48 tests that had ended, on the
+RTL before the decoder pair's clock requests lost their compare-stage terms, gave
+the figures below. Every new bin of the decoder pair and the window was hit, and so
+were ``status_cg`` for ``ERR_FAULT`` and ``fault_cg``, which the four failing tests
+of the early run had missed. The points still missing in it are hit only by
+``top_ro_cover`` and ``top_ro_health``, which had not ended. The points never
+reached were those of release 1.2, and no exclusion was added.
+
+.. list-table:: Partial coverage, before the final clock requests of the decoder pair
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Scope
+     - Lines
+     - Branches
+   * - ``pair``
+     - 16 of 16
+     - 26 of 26
+   * - ``regs``
+     - 97 of 108
+     - 160 of 160
+   * - ``alert``
+     - 4 of 4
+     - 14 of 14
+   * - Whole block, 43 of 48 tests
+     - 528 of 539 (98.0%)
+     - 991 of 992 (99.9%)
+
 The figures below were measured by ``make coverage`` on release 1.2. Points are
 counted once per source statement, whatever the number of instances and tests that
 reach them.
@@ -1171,16 +1201,16 @@ otherwise. ``make formal`` holds 34 proof tasks in 16 proofs, five of them in th
 two decoder pair proofs of this release. The key cone check and every task of
 ``pair_lockstep`` and ``ct_pair`` passed in a run of ``formal/run.py`` limited to
 those three proofs, with one job, on the RTL before copy A's done joined the GMD
-clock request, the last change of the decoder pair. The run times of the pair proofs
-come from that run. The key cone check took 121 s there on a loaded machine, close
-to the 180 s limit. Neither those proofs on the final RTL nor a full ``make formal``
-has been reported, and the 28 other tasks, which do not read the decoder pair, last
-passed before the pair's final clock requests. In release 1.2 one ``make formal``
-with ``JOBS=4`` ran the 29 tasks of that release in 110 s while other jobs loaded
-the 8-core build machine, and the run times of the zeroize proof and the off-time
-proof come from that run. The run times of the other information flow and ordering
-proofs come from an earlier run of the 24 tasks then in place, which took 127 s with
-``JOBS=4`` on the same machine.
+clock request and its busy history, the last changes of the decoder pair. The run
+times of the pair proofs come from that run. The key cone check took 121 s there on
+a loaded machine, close to the 180 s limit. Neither those proofs on the final RTL
+nor a full ``make formal`` has been reported, and the 28 other tasks, which do not
+read the decoder pair, last passed before the pair's final clock requests. In
+release 1.2 one ``make formal`` with ``JOBS=4`` ran the 29 tasks of that release in
+110 s while other jobs loaded the 8-core build machine, and the run times of the
+zeroize proof and the off-time proof come from that run. The run times of the other
+information flow and ordering proofs come from an earlier run of the 24 tasks then
+in place, which took 127 s with ``JOBS=4`` on the same machine.
 
 Constant time
 ~~~~~~~~~~~~~
@@ -1727,7 +1757,8 @@ table only when its line is gone or it does not build. A draw can be limited to 
 lines changed since a revision in chosen files. Rows M33 to M40 were drawn that way
 over the anti-aging logic, rows M41 to M52 over the RO logic of release 1.2, and
 rows M54 to M65 over the decoder pair, window check and status code lines of this
-release with::
+release with the command below. M61 left the table with its line, and M66 was drawn
+over the final decoder pair in its place::
 
     python3 dv/mutants/draw.py --since 5f0f0ae --files rtl/pair \
         rtl/regs/igp_window_check.sv rtl/regs/igp_dispatch_seq.sv \
@@ -1781,8 +1812,8 @@ catches nothing. At most two rows may be waived, each with its reason in the tab
      - 0
      - ``keccak``
    * - ``pair``
-     - 1
      - 2
+     - 1
      - ``pair``
    * - ``puf``
      - 8
@@ -2006,11 +2037,6 @@ check's fault expression and one from the alert controller's lockstep cause.
      - ``pair``
      - The feed index error of copy A is set by reset
      - Caught
-   * - M61
-     - data
-     - ``pair``
-     - The RM clock request stays high
-     - Survived on the earlier RTL, line gone
    * - M62
      - data
      - ``helper``
@@ -2031,6 +2057,11 @@ check's fault expression and one from the alert controller's lockstep cause.
      - ``helper``
      - The difference bit starts each tag check set
      - Caught
+   * - M66
+     - control
+     - ``pair``
+     - The GMD clock request needs both GMD copies busy where either will do
+     - Survived (see below)
 
 M57 is the twin of the waived M15 at the post of a reconstruct. Without the end of
 the step, the dispatcher keeps its record of the done bits seen in the window for
@@ -2042,12 +2073,19 @@ which both M57 and M15 break. A check of the same rule in a scratch copy of the
 M15 against the committed assertion have not been reported, and M15 keeps its waiver
 until they are.
 
-M61 survived its run on the RTL before the decoder pair's clock requests lost their
-compare-stage terms. A request stuck high changes no decoded value, compare or flag,
-and no test checks that the requests fall when the pair has nothing to do. The line
-of M61 then left the design. ``run.py --check --all`` reports it as gone on the
-final RTL, and by the rule above the row leaves the table, but the gap it showed
-remains for the final requests.
+M61 held the RM clock request high. It survived its run, because a request stuck
+high changes no decoded value, compare or flag, and its line then left the design
+with the compare-stage terms of the clock requests. M66 survived for the reverse
+reason. In a working pair one GMD copy is busy alone only in copy B's first cycles,
+which the delayed start covers, and in its last two, which the busy history covers,
+so the request is unchanged in every fault-free run. After an upset the compare sees
+the busy flags differ without a clock, so the result, lockstep and silent-run checks
+pass as well. The ``pair`` test checks neither that a request is high while either
+copy is busy nor that it falls once the pair is idle, and both rows show that gap.
 
-Of the moved rows, M03, M05, M09, M10, M11 and M14 were caught again. A ``make
-mutants`` run of all 63 rows on the final RTL has not been reported.
+Of the 22 moved rows, 20 were caught again, and M15 and M22 survived as waived. Of
+the new rows every one but M57 and M66 was caught. M56 and M58 were also run with
+the design assertions off, and the ``regs`` responder then reported a Keccak start
+while busy ten cycles after the assertion. The last runs of M59, M60 and M66 were
+made one revision before the final decoder pair, and a ``make mutants`` run of the
+whole table on the final RTL has not been reported.
