@@ -128,12 +128,18 @@ def main():
         dest = os.path.join(args.build, "check")
         make_copy(dest)
         gone = 0
+        moved = 0
         for row in rows:
             path, index = locate(dest, row)
             where = f"{os.path.relpath(path, dest)}:{index + 1}" if path else "line gone"
             gone += 0 if path else 1
+
+            # Name the rows found only by following their text, so the table can catch up
+            if path and where != f"{row['file']}:{row['line']}":
+                moved += 1
+                where += f" (table says {row['file']}:{row['line']})"
             print(f"mutants: {row['id']} {where}")
-        print(f"mutants: {len(rows) - gone} rows found, {gone} gone")
+        print(f"mutants: {len(rows) - gone} rows found, {moved} of them away from their line, {gone} gone")
         return 1 if gone else 0
 
     failures = 0
