@@ -55,7 +55,7 @@
   `PIPE_LEMMA(rm_out, RM_OUT_W, rm_out_d_r, `LEMMA_PAIR.rm_out_a, RM_OUT_CLEAR)
   `PIPE_LEMMA(gmd_out, GMD_OUT_W, gmd_out_d_r, `LEMMA_PAIR.gmd_out_a, 0)
   `PIPE_LEMMA(rm_busy, 1, rm_busy_d_r, `LEMMA_PAIR.rm_busy_a, 0)
-  `PIPE_LEMMA(gmd_busy, 1, gmd_busy_d_r, `LEMMA_PAIR.gmd_busy_a, 0)
+  `PIPE_LEMMA(gmd_busy, 1, gmd_busy_d_r, (`LEMMA_PAIR.gmd_busy_a || `LEMMA_PAIR.gmd_done_a), 0)
 
   // The compare sees equal values in every cycle
   a_rm_compare :
