@@ -17,6 +17,11 @@ model or its own expected values, the RTL assertions that guard the same behavio
 in every run, and the formal proofs of the section below. A proof column left empty
 means that no proof covers the feature yet.
 
+Two runs are too long for CI and have make targets of their own, outside ``make
+test``. ``make pair-campaign`` flips every flip-flop bit of the decoder pair, and
+``make ro-agree`` runs the RO agreement responses that ``top_ro_agree`` leaves out.
+Both run in Verilator only.
+
 Features
 ~~~~~~~~
 
@@ -43,11 +48,22 @@ Features
        third readout, each followed in the first cycle after reset by an ``AGE_CTRL``
        read, a ``STATUS`` read or a reconstruct push that sees the reset values, and
        a ``PWR_OFF`` of 2,000 written in the first cycle after reset that holds back
-       the next power-up. ``enroll``: a reset in the writes stops every PUF access
-       from the first reset cycle, and the first request after it waits for the
-       off-time. ``helper``: reset in a burst. ``gmd``, ``rsdec`` and ``rmdec``:
-       reset while a word is in flight. ``wram_macro``: reset under traffic and the
-       wipe after it
+       the next power-up. ``top_reset_mid``: reset held low for exactly one clock
+       edge in a read and in a complement write of SRAM readouts (a reconstruct
+       and the second readout of an enroll) and in the dwell of a reconstruct
+       (dwell 3,000), and ``top_ro_reset_mid``: the same in a gate and in a count
+       read of RO reconstructs. Every output that reset quiets is checked in the
+       first cycle after the edge, and in that cycle ``PWR_OFF`` is written with
+       2,000 (after an ``RO_CTRL`` write for the RO array) and a reconstruct is
+       pushed. It waits alone in the queue for the wipe, loads the model's root
+       and powers up no earlier than 2,000 cycles after the acknowledge fell.
+       ``top_pair_idle``: a reset at feed transfer 20 with a ``STATUS`` read in the
+       first cycle after it leaves no lockstep error. ``enroll``: a reset in the
+       writes stops every PUF access from the first reset cycle, and the first
+       request after it waits for the off-time. ``puf_ro_small``: ten one-cycle
+       resets, each followed by quiet outputs. ``helper``: reset in a burst.
+       ``gmd``, ``rsdec`` and ``rmdec``: reset while a word is in flight.
+       ``wram_macro``: reset under traffic and the wipe after it
      - ``a_quiet_in_reset``, ``a_enables_in_reset``, ``a_reset_stops``, the
        testbench's ``a_apb_reset_ready``, ``a_ahb_reset_idle``, ``a_puf_reset``
        (request, select, write enable and write data),
@@ -181,6 +197,43 @@ Features
      - ``a_fixed_latency``, ``a_sym_spacing``, ``a_sorted``,
        ``a_decoder_done_in_run``, ``a_erasure_count``
      -
+   * - Decoder pair
+     - ``pair``: 20 received words from the model, ten at a mean p_b of 0.15 and
+       ten at 0.22. Six of each level decode at trial 0 from the noise alone. In
+       the other four, 7, 9 or 11 symbols are pulled toward other code words or 9
+       are replaced by them, so that trial 1, 2 or 3 decides or the word decodes
+       wrongly. Each word is decoded from a clear through 44 feed transfers with
+       their symbol index and random gaps, a GMD start, 44 candidate reads at the
+       re-encode's spacing and a closing clear, with both decoder clocks gated as
+       in the block. Copy A's symbols and margins, the trial pass flags, the
+       failure flag and the decoded word equal the model's, and the lockstep error
+       stays low. The test then runs the fault campaign described below, and
+       ``make pair-campaign`` runs it over every bit
+     - ``a_flag_sticky``, ``a_flag_reset_only``, ``a_flag_on_difference``,
+       ``a_copy_b_feed``, ``a_copy_b_gmd``, ``a_rm_out_delay``,
+       ``a_gmd_out_delay``, the ``a_*_req_*`` clock request assertions, and the
+       testbench's ``a_no_error_without_fault``, ``a_cleared_by_reset_only`` and
+       ``a_no_fsm_error_without_fault``
+     - ``pair_lockstep``, ``ct_pair``
+   * - Encoder feed index and candidate reads
+     - ``encoder``: the feed index equals the symbol count at every transfer, and
+       ``o_cand_read`` pulses once per symbol, in symbol order and only in the
+       rebuild. The testbench drives noise on ``i_cand_symbol`` in every cycle
+       without a read, so a symbol taken without its read corrupts a lane.
+       ``top_pair_fault``: the encoder's symbol counter set back after transfer 12
+       (a repeated transfer) and forward after transfer 25 (a skipped one)
+     - ``a_feed_index_stable``, ``a_cand_read_rebuild``, ``a_index_checked`` of
+       the feed checks, and ``a_clear_after_reads`` in ``igp_top``
+     -
+   * - Helper tag compares
+     - ``helper``: the tag code reads ``CODE_GOOD`` on a matching tag and
+       ``CODE_BAD`` with one bit off in row 0, in rows 1 to 3 and in the last tag
+       bit, in every cycle from the start of a check to its done, and after reset
+       and clear. With one compare forced (the equality accumulator low, the
+       difference accumulator high, or the difference compare low on a wrong tag)
+       the code reads ``2'b00`` or ``2'b11``
+     - ``a_promote_codes_good`` of the dispatcher
+     -
    * - Reconstruct, tag and keys
      - ``top_reconstruct``: enroll, reconstruct and a derive for every port and
        through a non-exportable parent, each key fetched by its engine and equal to
@@ -251,39 +304,102 @@ Features
      - ``a_fatal_sticky``, ``a_fatal_cause_sticky``, ``a_fatal_zeroizes``,
        ``a_copies_agree``, ``a_state_onehot``
      -
+   * - Lockstep alert at the ports
+     - ``top_pair_fault``: inside a reconstruct window, a bit of copy A's decoded
+       word flipped at the last symbol that the re-encode reads, a bit of copy B's
+       at the next symbol it reads, copy B's trial pass flags flipped during the
+       feed, and a repeated and a skipped feed transfer, each after a reconstruct
+       that fills a slot. Each posts ``ERR_FAULT`` at the constant window end with
+       the fatal causes ``fault`` and ``lockstep`` and no other, with no fatal alert
+       before the result and ``o_alert_fatal`` within four cycles of it, an empty
+       vault within 64 cycles, error acknowledges on every port and slot and
+       refused pushes. After reset a reconstruct loads the model's root.
+       ``top_pair_idle``: with the decoder idle and its clocks stopped, copy B's
+       failure and trial pass flags, the lowest and highest bits of the last stage
+       of both compare registers and each bit of the lockstep flag raise
+       ``o_alert_fatal`` by the third cycle with ``lockstep`` as the only fatal
+       cause, an empty vault and no key on a port from the alert on. Copy B's
+       failure flag flipped in a reconstruct's readout does the same and ends the
+       command without a result. A flip of copy B's received word is overwritten by
+       the next reconstruct, which loads the model's root. A flip of either copy's
+       feed transfer count or of the first stage of either compare register makes
+       the next reconstruct post ``ERR_FAULT`` with the lockstep cause at the
+       constant window end. Zeroizes at feed transfer 20 and with the clear in the
+       cycle of copy A's GMD done or in one of the two cycles after it set no cause.
+       ``regs``: the lockstep flag in stage 1 gives ``ERR_FAULT`` with the
+       ``fault`` and ``lockstep`` causes, outside a window it raises the fatal
+       alert within two cycles of the flag with ``ALERT_CAUSE.lockstep`` alone, and
+       in a reconstruct's readout it ends the command without a result
+     - ``a_lockstep_cause``, ``a_lockstep_deferred``, ``a_fault_cause``,
+       ``a_rm_clock_at_feed``, ``a_gmd_clock_at_done``, ``a_gmd_clock_at_read``
+     - ``vault_zeroize`` (lockstep inputs free)
    * - Unit status (fail closed)
-     - ``regs``: its PUF model returns the unused codes 5, 6 and 7 in an enroll
-       readout and a reconstruct readout, and its helper model returns them on the
-       fetch, header, store, digest and tag check. Codes of the other unit's set
-       and vault checks outside the vault's set are returned as well. Each posts
+     - ``regs``: its PUF model returns the codes ``4'b0100``, ``4'b0000`` and
+       ``4'b1111``, which lie outside the unit's set, in an enroll readout and a
+       reconstruct readout, and its helper model returns them on the fetch,
+       header, store, digest and tag check. Codes of the other unit's set and
+       vault checks outside the vault's set are returned as well. Each posts
        ``ERR_FAULT``. A reconstruct clears the root, an enroll stops, a fault in the
        window keeps the window's length, and a derive starts neither the Keccak unit
        nor the vault. Each ``ERR_FAULT`` then sets the fatal cause ``fault`` within
        four cycles of the result, zeroizes, keeps the result, leaves the posting
        command out of ``DISCARDED`` and refuses later pushes. ``top_status_fault``:
-       the PUF status forced to 5, 6 and 7 in reconstructs and to 6 in an enroll
-       readout, and the helper status forced to 5, 6 and 7 in a record fetch and in
-       the enroll header, digest and tag steps and to 6 in a reconstruct's digest,
-       with 0 to 3 derives queued behind. Each gives ``ERR_FAULT`` with no root key
-       and no NVM write, ``o_alert_fatal`` within four cycles of ``RESULT`` showing
-       it, ``ALERT_CAUSE`` bit 18, an empty vault, ``DISCARDED`` equal to the queued
-       derives, every kind of push refused and an error acknowledge for every slot.
-       After a reset the next reconstruct passes
+       four-bit codes outside each unit's set (``4'b0000``, ``4'b1111``, ``UNIT_OK``
+       with one bit lost, and codes of the other unit only) forced into the PUF
+       status in reconstructs and in an enroll readout, and into the helper status
+       in a record fetch, in the enroll header, digest and tag steps and in a
+       reconstruct's digest, with 0 to 3 derives queued behind. Each gives
+       ``ERR_FAULT`` with no root key and no NVM write, ``o_alert_fatal`` within
+       four cycles of ``RESULT`` showing it, ``ALERT_CAUSE`` bit 18, an empty vault,
+       ``DISCARDED`` equal to the queued derives, every kind of push refused and an
+       error acknowledge for every slot, and every window of the test is 3,292
+       cycles. After a reset the next reconstruct passes. ``top_status_flip``:
+       every bit of the PUF status register flipped in the done cycle of a
+       reconstruct readout, every bit of the helper status register in the done
+       cycles of the fetch, the digest and the tag check, and one bit in each done
+       cycle of an enroll's seventh readout, header, digest, tag write and store.
+       Each posts ``ERR_FAULT`` with the ``fault`` cause alone, the digest and tag
+       check faults at a window of 3,292 cycles
      - ``a_puf_fault_posted``, ``a_helper_fault_posted``, ``a_read_fail_clears``,
        ``a_window_fault_no_promote``, ``a_derive_fault_no_start``,
        ``a_result_defined``, ``a_puf_status_known`` and ``a_hlp_status_known``
-       (switched off while a test forces a code)
+       (held off while a test forces or flips a code)
      -
    * - Timed window
      - ``top_window``: one window length for ``OK`` and ``ERR_TAG`` with engines and
        APB reads busy inside one window, at most 6,000 cycles, no entropy inside.
-       ``regs``: equal windows for ``OK``, ``ERR_DECODE`` and ``ERR_TAG`` from the
-       responder, and for ``ERR_FAULT`` from a digest or tag check status outside
-       the helper's set. ``encoder`` and ``helper``: schedules that depend on no data
+       ``regs``: a window of ``WINDOW_CYCLES`` - 3 cycles from the fetch done for
+       ``OK``, ``ERR_DECODE`` and ``ERR_TAG`` from the responder, and for every
+       ``ERR_FAULT`` of the window check below. ``encoder`` and ``helper``:
+       schedules that depend on no data. The decoder pair, window and status fault
+       tests hold every window to 3,292 cycles
      - ``a_window_decode``, ``a_window_kdf``, ``a_window_hmac``,
-       ``a_window_check``, ``a_window_post``, ``a_window_stage_order``, and the
+       ``a_window_check``, ``a_window_post``, ``a_count_in_window``, and the
        ``a_*_schedule`` assertions of the RM decoder, RS decoder and GMD sequencer
-     - ``ct_rmdec``, ``ct_rsdec``, ``ct_gmd``
+     - ``ct_rmdec``, ``ct_rsdec``, ``ct_gmd``, ``ct_pair``
+   * - Window check
+     - ``regs``: the behavioural units end each stage at its scheduled count.
+       ``ERR_FAULT`` at the same window length, a fatal alert within four cycles of
+       the result and idle units after the clean step follow for stage 1 one cycle
+       late and one early, stage 2 early, stage 3 late, the tag check five cycles
+       early, no done from the GMD sequencer, from the Keccak unit in stage 2 or 3
+       or from the tag check, a late stage with a GMD failure and a bad tag, the
+       tag code at ``2'b00`` and ``2'b11`` (also with a GMD failure), and the
+       schedule and window fault codes upset to ``2'b00`` and ``2'b11``.
+       ``top_window_code``: the tag, window fault and schedule codes, each forced
+       to ``2'b00`` and to ``2'b11`` from the end of stage 2 until the result, on a
+       good record and on one with a flipped tag bit, each after a reconstruct that
+       fills a slot. ``top_window_done``: each done of the four stages stopped, and
+       each delayed to one and to five cycles after the last done of its stage in
+       a reference run (the encoder, GMD, helper and Keccak dones of stage 1, the
+       Keccak and encoder dones of stage 2, the Keccak done of stage 3 and the
+       helper done of stage 4). Both top-level tests expect
+       ``ERR_FAULT`` with the ``fault`` cause alone at a window of 3,292 cycles,
+       and a reconstruct after the reset that loads the model's root
+     - ``a_one_stage``, ``a_promote_codes_good``, ``a_window_left_at_end``,
+       ``a_window_posts_at_end``, ``a_window_fault_no_promote``,
+       ``a_post_no_done``
+     -
    * - RO measurements
      - ``puf_ro`` and ``puf_ro_small`` run the RO front end alone against an array
        stub and a protocol checker in the testbench, with expected words, classes,
@@ -318,7 +434,11 @@ Features
        ``enroll_ro``: the RO accumulate and
        majority passes of the enrollment engine against the model's record rows
        and lanes. ``regs``: the RO registers and the RO enroll sequence.
-       ``helper``: the header written and checked per source
+       ``helper``: the header written and checked per source. ``top_ro_agree``:
+       devices at lambda 0.8273 and 0.0378, and a noisy device enrolled at 0.0378
+       and reconstructed at 1.70, give the model's record, compare words, status,
+       first passing GMD trial, vault and derived key for every response, with one
+       window length (see Window and agreement)
      - ``a_ro_one_readout``, ``a_gate_range``, ``a_source_stable`` and the RO
        assertions of ``igp_enroll``
      - ``apb_prdata`` (gate refusal)
@@ -329,6 +449,15 @@ Features
        behind a clock gate that its clock request keeps open through the off-time
      - ``a_gnt_onehot``, ``a_gnt_to_req``, ``a_no_gnt_wipe``, ``a_wipe_step``
      - ``wram_mux``
+
+Reset may be held low for a single clock edge, and ``top_reset_mid``,
+``top_ro_reset_mid`` and ``puf_ro_small`` do so. An assertion that spans a clock
+edge must then take ``i_rst_n`` into its antecedent as well as into ``disable iff``,
+because at that edge reset has already risen when the attempt starts while the
+antecedent still samples the state before reset. The assertions of the PUF
+sequencer, the encoder, the helper with its bus manager and record reader, the
+register file, the alert controller and the top level have this form. Those of the
+other units do not yet, and none of them fired in the one-cycle reset tests.
 
 Corner cases of the requirements
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -373,22 +502,293 @@ Corner cases of the requirements
 Window and agreement
 ~~~~~~~~~~~~~~~~~~~~
 
-Both tests run with ``AGE_CTRL`` at its reset value, so every readout writes the
-complement back before the window opens. The figures below are from ``make
-run-top_window`` and ``make run-top_agree`` on the RTL and tests of this commit.
+Both SRAM tests run with ``AGE_CTRL`` at its reset value, so every readout writes
+the complement back before the window opens. Note that ``top_agree`` holds the
+RTL to the model's status, vault and key only, and tallies the model's passing
+trial, while ``top_ro_agree`` also reads the first passing trial of copy A of the
+GMD sequencer through a peek in the fault hooks. It compares that trial with the
+model's for every response with a decode, the failing ones included, whose wrong
+candidate comes from trial 3 in both.
+
+The noisy RO devices are enrolled at lambda 0.0378 (noise sigma 0.028 MHz) with
+the reset thresholds (T1 to T3 of 123, 301 and 684) and the reset class 0 limit of
+563, and every reconstruct of them runs at lambda 1.70 (noise sigma 1.258 MHz) and
+gate exponent 10. The level was chosen with ``dv/top/sweep_ro_noise.py``, which
+enrolls devices at the nominal noise in the model and reconstructs each at a list
+of levels. Eight devices (seeds 501 to 508) with 25 reconstructs each gave the
+figures below, and you can repeat the sweep with::
+
+    python3 dv/top/sweep_ro_noise.py --lambdas 1.5,1.55,1.6,1.65,1.7,1.75 \
+        --seeds 501,502,503,504,505,506,507,508 --responses 25
+
+.. list-table:: Model sweep of the reconstruct noise
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Lambda
+     - Failed (``ERR_TAG``)
+     - First pass at trial 0, 1, 2, 3
+   * - 1.50
+     - 0.5%
+     - 193, 5, 1, 0
+   * - 1.55
+     - 1.5%
+     - 186, 8, 2, 1
+   * - 1.60
+     - 6.0%
+     - 170, 17, 1, 0
+   * - 1.65
+     - 12.0%
+     - 148, 18, 9, 1
+   * - 1.70
+     - 22.0%
+     - 122, 23, 7, 4
+   * - 1.75
+     - 37.5%
+     - 77, 28, 17, 3
+
+A coarser sweep of six devices with 20 reconstructs each gave no failure up to
+lambda 1.4, 50% at 1.8 and 99% at 2.1, and no health test failed at any level.
+Lambda 1.70 lies in the middle of the band of 5% to 30% failures and reaches every
+trial, so it is fixed as ``NOISY_LAMBDA`` in ``dv/top/gen_ro_top.py``.
+
+The RO agreement run holds 100 noisy, 500 stressed (lambda 0.8273) and 100 nominal
+(lambda 0.0378) responses from 38 devices. ``top_ro_agree`` runs 28 of them in CI:
+one device of each kind, reconstructed ten, ten and eight times. The generator
+requires the noisy CI device to fail at least one tag and to pass after trial 0 at
+least once, and the test requires the same of the RTL. ``make ro-agree`` runs the
+other 672 in Verilator, about 243 million cycles or two hours of one core.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 78
+   :widths: 26 74
 
    * - Test
      - Result
-   * - ``top_window``
+   * - ``make run-top_window``
      - 3,292 cycles for every window
-   * - ``top_agree``
+   * - ``make run-top_agree``
      - All 750 reconstructs agree with the model, and every window is 3,292 cycles.
        598 end with ``OK`` and 152 with ``ERR_TAG``. The drifted responses pass at
        GMD trials 0 to 3 in 52, 28, 12 and 6 cases, as in release 1.0
+   * - ``make run-top_ro_agree``
+     - All 28 responses agree with the model, with one window length. The noisy
+       device passes at trials 0 to 3 in 3, 1, 1 and 0 cases and fails its tag in 3
+   * - ``make ro-agree``, noisy devices
+     - All 92 responses agree with the model. They pass at trials 0 to 3 in 63, 3,
+       9 and 1 cases, and 16 fail their tag. With the CI part the 100 noisy
+       responses pass at trials 0 to 3 in 66, 4, 10 and 1 cases, and 19 fail
+   * - ``make ro-agree``, stressed and nominal devices
+     - Not yet run to the end in this release
+
+The ``top_agree`` figures come from its Verilator run, and its simulator run was
+not made in this release. The ``top_ro_agree`` figures come from its simulator
+run. Those runs and the run of the noisy devices of
+``make ro-agree`` were made on this release before the decoder pair's clock
+requests lost their compare-stage terms and gained copy A's done, the last changes
+of the RTL's logic.
+``top_window`` passed on the RTL with the window check and the decoder pair in
+place.
+
+Decoder pair fault campaign
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The decoder pair must turn every single upset of its flip-flops that changes what
+copy A hands to the block into a lockstep error. The ``pair`` test and ``make
+pair-campaign`` check this by flipping one flip-flop bit per run, with a deposit
+from the testbench on the named register.
+
+Flip-flop list
+^^^^^^^^^^^^^^
+
+``dv/unit/pair/list_flops.py`` elaborates ``igp_dec_pair`` twice. slang's syntax
+tree gives every variable written in an ``always_ff`` with its type, and Yosys
+(``read_slang``, ``proc``, ``opt_clean``) gives every flip-flop bit with the
+register it drives. The script fails when a flip-flop bit belongs to no listed
+register, when a listed register has no flip-flops or only some of its bits, when a
+declared width differs from the elaborated one, or when the two totals differ. The
+flops that Yosys builds for ``$past`` in assertions are not counted. Given a
+synthesis log (``PAIR_SYNTH_REPORT`` in make), it also compares the register bits
+that synthesis records for each copy with the bits listed under ``u_rm_a`` and
+``u_gmd_a`` and under copy B. The script writes the testbench's include with one
+case per register for the flip, the read and the write of an element, and the
+testbench checks ``$bits`` of every register against the list.
+
+.. list-table:: Flip-flops of the decoder pair at full size
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Part
+     - Registers
+     - Bits
+   * - Copy A (``u_rm_a``, ``u_gmd_a``)
+     - 69
+     - 5,812
+   * - Copy B (``u_rm_b``, ``u_gmd_b``)
+     - 69
+     - 5,812
+   * - Delay, compare and busy history registers
+     - 11
+     - 874
+   * - Feed checks (``u_check_a``, ``u_check_b``)
+     - 4
+     - 14
+   * - Lockstep flag (``u_flag.state_r``)
+     - 1
+     - 2
+   * - Total
+     - 154
+     - 12,514
+
+The busy history registers ``rm_busy_d_r`` and ``gmd_busy_d_r`` (4 bits) were added
+late in this release. The campaign figures below were measured before they came, on
+152 registers and 12,510 bits. At that revision a synthesis log of the pair recorded
+5,812 register bits for each copy (5,657 kept, 138 merged and 17 removed) and kept
+886 flip-flops outside the copies, the listed delay, compare, feed check and flag
+bits of that revision. It has not been compared with a synthesis log of the final
+pair.
+
+Runs
+^^^^
+
+Each word is first decoded without a fault and checked against the model. That run
+records copy A's outputs in every cycle and a snapshot of every listed flip-flop and
+of the testbench's driver every 16 cycles. A faulted run resets the pair, writes the
+last snapshot before its flip into every register and continues from there, so it
+does not replay the decode from the start. Every word also gets one run restored
+from a random snapshot without a flip, which must follow the fault-free run to its
+end with no difference. That run fails when a register is missing from the list.
+
+The flip is placed in a cycle from the first feed transfer to the last candidate
+read, and the flipped value is seen from that cycle on. The outputs compared with
+the fault-free run are the values that the block takes from copy A: its feed ready,
+RM busy, GMD busy and done in every cycle, the RM symbol and margin while its symbol
+valid is high, the failure and trial pass flags with done, and the candidate symbol
+in the cycles of a candidate read.
+
+.. list-table:: Classes of a faulted run
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Class
+     - Rule
+   * - Detected
+     - The lockstep error is set, and no compared output differed more than four
+       cycles before it
+   * - Masked
+     - No compared output differs, and the lockstep error stays low to the end of
+       the run
+   * - Silent
+     - A compared output differs, and the lockstep error is not set within four
+       cycles of the first difference
+
+A detected run ends with a clear, after which the lockstep error must still be set.
+A masked run ends early once every listed register and the driver match the
+fault-free snapshot of the same cycle, because the rest of the run is then the
+fault-free run. Silent runs are written to ``silent.txt`` in the test's build
+folder, and the runs, detections and silent runs of each register to
+``registers.txt``. Runs that flip the same bit in both copies in the same cycle are
+counted apart, and their detected share is a figure, not a target.
+
+``pair`` flips every register at least once and then bits drawn at random over the
+whole list, each in a cycle drawn from the whole window, or for one run in five from
+the cycles after the GMD sequencer's done. ``make pair-campaign`` flips every bit at
+least once and then random bits up to 20,000 runs, each in a cycle in which its
+register's value is still used. Both fail on a silent run, on a register (or, in
+``pair-campaign``, a bit) with no run, when no flip lands after the GMD done, or when
+a fault-free run differs from the model.
+
+Still-used cycles
+^^^^^^^^^^^^^^^^^
+
+The still-used cycles of a register element (one entry of an unpacked array, or the
+whole register) are taken from the fault-free run of the same word, between the
+first feed transfer and the last candidate read.
+
+* An element that changes in that window holds data of this decode from its first
+  change on, and only the closing clear removes it. Its still-used cycles run from
+  that first change to the last candidate read, so they hold every cycle in which
+  the value can still be read.
+* An element that keeps one value through the window (a flag, an error bit, a
+  counter bit or a word that stays zero) is read by the logic of its own instance
+  while that logic works. Its still-used cycles run from the first to the last
+  change of any register of the same instance (``u_gmd_a.u_dec``, for example) in
+  the window. The pair's own registers belong to the pair, which works over the
+  whole window.
+
+Changes made by the closing clear do not count. Note that the span of a changing
+element also holds cycles after the value's last read, so some flips in it are
+masked for that reason.
+
+You run the campaign with::
+
+    make BUILD=build/mine run-pair       # 2,000 runs, 300 double flips
+    make BUILD=build/mine pair-campaign  # 20,000 runs, 400 double flips
+    make BUILD=build/mine run-pair PAIR_SYNTH_REPORT=<synthesis log>
+
+``pair`` takes about 80 s of processor time in Verilator and about 50 s in the
+simulator. ``pair-campaign`` tracks every element in every fault-free cycle and
+takes about 15 minutes in Verilator.
+
+Results
+^^^^^^^
+
+.. list-table:: Decoder pair fault campaign, before the busy history registers
+   :header-rows: 1
+   :widths: 16 16 16 16 12 24
+
+   * - Run
+     - Detected of all runs
+     - Masked (ended early)
+     - Registers, bits flipped
+     - Flips after done
+     - Largest latency from the flip, from the first difference
+   * - ``make run-pair``, Verilator, seed 1
+     - 326 of 2,000
+     - 1,674 (1,222)
+     - 152 of 152, 1,843 of 12,510
+     - 497
+     - 2,704 and 3 cycles
+   * - ``make run-pair``, simulator, seed 1
+     - 348 of 2,000
+     - 1,652 (1,186)
+     - 152 of 152, 1,842 of 12,510
+     - 506
+     - 2,713 and 3 cycles
+   * - ``make pair-campaign``, seed 2
+     - 4,658 of 20,000
+     - 15,342 (11,548)
+     - 152 of 152, 12,510 of 12,510
+     - 2,848
+     - 2,711 and 3 cycles
+
+No run in the table was silent. Of the 300 double flips of ``make run-pair``, 65
+were detected in Verilator (21%) and 59 in the simulator (19%), and in 39 and 32 of
+the 300 copy A's outputs changed with no lockstep error. Of the 400 of ``make
+pair-campaign``, 79 were detected (19%), and in 60 the outputs changed with no
+error. A flip of the same bit in both copies in the
+same cycle meets copy B two cycles earlier in its work, and when the register holds
+its value for longer than that, both copies compute the same wrong output, which
+the compare cannot see. The two simulators draw different random numbers from the
+same seed, so their runs differ.
+
+The campaign row was measured before the still-used cycles of registers that keep
+one value were narrowed to their instance's working cycles, as described above.
+With that draw, and still before the busy history registers, ``make
+pair-campaign`` fails with one silent run. Copy A's GMD state register was flipped
+while the GMD clock was stopped in a pause between two candidate reads. Copy A
+raised ``o_gmd_done`` at once, because its outputs follow its state register
+directly, and the lockstep error rose only after the next candidate read opened the
+clock, 7 cycles after the first difference where the campaign allows 4. The
+copy's one-hot check flagged the state one cycle after the flip. The final RTL
+holds the GMD clock request high while copy A shows done, so that such a done
+reaches the compare at once (the assertion ``a_gmd_req_done``). A campaign run on
+the final RTL has not been reported, so the failure stands as a known issue until
+it is.
+
+With the busy history registers in place, and before copy A's done joined the GMD
+clock request, ``make run-pair`` passed in both simulators with 2,000 runs and no
+silent run. It has not been reported on the final RTL.
 
 Cover points
 ------------
@@ -532,16 +932,43 @@ property is never hit over the merged runs.
    * - ``c_ro_enroll_dispatch``
      - ``igp_dispatch``
      - An RO enroll leaves its one readout for the majority pass and the KDF
+   * - ``lockstep_cg`` (``outside``, ``in_window``)
+     - ``igp_dispatch_seq``
+     - The lockstep error rises outside a timed window, and inside one
+   * - ``forced_close_cg``
+     - ``igp_dispatch_seq``
+     - The window reaches its end count outside stage 4 and posts by itself
+   * - ``code_cg`` (``tag``, ``schedule``, ``fault``, each ``bad`` and
+       ``invalid``)
+     - ``igp_dispatch_seq``
+     - At the post at the end count, the tag code, the schedule code and the window
+       fault code, as the post decides on them, hold ``CODE_BAD``, and hold a value
+       that is neither ``CODE_GOOD`` nor ``CODE_BAD``
+   * - ``pair_cg.index_error``
+     - ``igp_dec_pair``
+     - The feed index check of either copy flags a transfer
+   * - ``pair_cg.clock_held_by_reads``
+     - ``igp_dec_pair``
+     - The GMD clock request is held by the candidate reads of the last two cycles
+       alone, with both GMD copies and the delayed busy flags idle, no symbol valid
+       and no delayed start
+   * - ``lockstep_cause_cg``
+     - ``igp_alert_pwr``
+     - ``ALERT_CAUSE.lockstep`` rises
 
-The RO points and ``fault_cg`` take their signals into flops of the cover module
-and cover those flops. Verilator 5.052 samples some signals of a ``cover property``
-after the clock edge has updated them and some before, and on a small model a plain
-``cover property`` of a combinational signal and a flop counted a cycle that never
-occurred. The flops hold no defined value before the first edge, so these points
-count nothing at that edge. ``fault_cg`` is a covergroup because ``regs`` and
-``top_status_fault`` post ``ERR_FAULT`` while ``$assertoff`` holds off two
-assertions, and Verilator 5.052 applies ``$assertoff`` to every assertion and
-``cover property`` of the model, whatever scope it names.
+Every cover point takes its signals into flops of its own cover module and covers
+those flops. Verilator 5.052 samples some signals of a ``cover property`` after the
+clock edge has updated them and some before, and on a small model a plain ``cover
+property`` of a combinational signal and a flop counted a cycle that never
+occurred. The flops hold no defined value before the first edge, so no point counts
+anything at that edge. A point that follows a reset (``c_reset_in_*``) records the
+command kind in the cycle before the first reset edge. ``fault_cg``,
+``lockstep_cause_cg``, ``pair_cg`` and the points of the window are covergroups,
+because the tests that reach them call ``$assertoff``, and Verilator 5.052 applies
+``$assertoff`` to every assertion and ``cover property`` of the model, whatever
+scope it names. In release 1.2 only the RO points and ``fault_cg`` had this form.
+The GMD points are bound by module, so both GMD copies of the decoder pair count
+towards them.
 
 Coverage
 --------
@@ -579,7 +1006,8 @@ names the file, the source text of the excluded statement (after an optional anc
 line, written ``anchor >> text``) and the kind of point, so the exclusion follows
 the statement when lines move. Only code that the design cannot reach, and
 simulation-only code, is excluded. The file holds 10 exclusions, and none was
-added for the anti-aging logic, the status maps or the RO source. The dispatcher's ``ERR_DECODE``
+added for the anti-aging logic, the status maps, the RO source, the decoder pair or
+the window check. The dispatcher's ``ERR_DECODE``
 arm needs no exclusion. The four-trial block never takes it, but ``regs`` reaches
 it through a behavioural GMD unit that reports a failed decode.
 
@@ -603,9 +1031,16 @@ it through a behavioural GMD unit that reports a failed decode.
 Figures
 ~~~~~~~
 
-The figures below were measured by ``make coverage`` on the RTL and tests of this
-commit. Points are counted once per source statement, whatever the number of
-instances and tests that reach them.
+The ``make coverage`` figures of release 1.3 are missing from this guide. The run
+on the final RTL has not been reported, and until the cover point of the GMD clock
+held by reads is bound to the final clock request of the decoder pair, no coverage
+build that holds the pair can elaborate. A run made early in this release, before
+the decoder pair and the window check were merged and with four tests failing on
+the new status codes, is not given either.
+
+The figures below were measured by ``make coverage`` on release 1.2. Points are
+counted once per source statement, whatever the number of instances and tests that
+reach them.
 
 .. list-table::
    :header-rows: 1
@@ -688,19 +1123,20 @@ unit tests, whose configuration is zero before the first readout. No test drives
 gate above 12. The upper arm is counted as a miss, not excluded, because a unit test
 can reach it by driving a gate of 13 to 15 into the front end.
 
-Every one of the 144 bins and cover properties is hit in the same run. The
-zeroize bins of the enroll, reconstruct and derive steps are hit by ``regs``, and
-those of the enroll read and store, the reconstruct fetch and decode and the derive
-run by the top-level tests too. ``top_ro_cover`` alone hits the RO zeroize points in
-the stop wait and the enroll gap, the RO reset points in the stop wait, the count
-reads and the enroll gap, the RO bias and stuck-word failures and the falling
-RO acknowledge timeout. ``top_ro_abort`` hits the zeroize points in a gate and in
-the count reads and the reset point in a gate. Its reset after the read of pair 31
-finds the front end between two groups of a reconstruct, which no point names.
+In release 1.2 every one of the 144 bins and cover properties was hit in the same
+run. The zeroize bins of the enroll, reconstruct and derive steps are hit by
+``regs``, and those of the enroll read and store, the reconstruct fetch and decode
+and the derive run by the top-level tests too. ``top_ro_cover`` alone hits the RO
+zeroize points in the stop wait and the enroll gap, the RO reset points in the stop
+wait, the count reads and the enroll gap, the RO bias and stuck-word failures and
+the falling RO acknowledge timeout. ``top_ro_abort`` hits the zeroize points in a
+gate and in the count reads and the reset point in a gate. Its reset after the read
+of pair 31 finds the front end between two groups of a reconstruct, which no point
+names.
 
-One ``make coverage JOBS=6`` of the 40 tests took 12 min 0 s on the 8-core build
-machine while other jobs loaded it, and used 39 min of processor time. A run with
-``JOBS=8`` on an idle machine was not measured.
+One ``make coverage JOBS=6`` of the 40 tests of release 1.2 took 12 min 0 s on the
+8-core build machine while other jobs loaded it, and used 39 min of processor time.
+A run with ``JOBS=8`` on an idle machine was not measured.
 
 Formal proofs
 -------------
@@ -722,17 +1158,29 @@ property in that form, and most of them define ``SYNTHESIS`` so that the RTL
 assertions stay out of the proof. read_slang has no ``$onehot``, so the copied RTL
 spells it with ``$countones``. Each proven property is also written as a
 concurrent assertion at the end of its module and runs in the simulator in the
-unit and top-level tests.
+unit and top-level tests. The two-pair timing proof ``ct_pair`` is the exception,
+because no single assertion can compare two pairs. The no-fault property of the
+decoder pair runs as ``a_no_error_without_fault`` in the pair testbench, which holds
+while no flip is armed.
 
-A ``prove`` task with ``abc pdr`` is unbounded. A ``prove`` task with ``smtbmc``
-is a k-induction, and the depth given is k, so it is unbounded as well once it
-passes. A ``cover`` task is a bounded search and states its depth. Every harness
-resets the design in its first cycle and leaves reset free afterwards unless the
-table says otherwise. One ``make formal`` with ``JOBS=4`` ran all 29 proof tasks in
-110 s while other jobs loaded the 8-core build machine, and the run times of the key
-cone check, the zeroize proof and the off-time proof come from that run. The run
-times of the other information flow and ordering proofs come from an earlier run of
-the 24 tasks then in place, which took 127 s with ``JOBS=4`` on the same machine.
+A ``prove`` task with ``abc pdr`` is unbounded. A ``prove`` task with ``smtbmc`` is
+a k-induction, and the depth given is k, so it is unbounded as well once it passes.
+A ``cover`` task is a bounded search and states its depth. Every harness resets the
+design in its first cycle and leaves reset free afterwards unless the table says
+otherwise. ``make formal`` holds 34 proof tasks in 16 proofs, five of them in the
+two decoder pair proofs of this release. The key cone check and every task of
+``pair_lockstep`` and ``ct_pair`` passed in a run of ``formal/run.py`` limited to
+those three proofs, with one job, on the RTL before copy A's done joined the GMD
+clock request, the last change of the decoder pair. The run times of the pair proofs
+come from that run. The key cone check took 121 s there on a loaded machine, close
+to the 180 s limit. Neither those proofs on the final RTL nor a full ``make formal``
+has been reported, and the 28 other tasks, which do not read the decoder pair, last
+passed before the pair's final clock requests. In release 1.2 one ``make formal``
+with ``JOBS=4`` ran the 29 tasks of that release in 110 s while other jobs loaded
+the 8-core build machine, and the run times of the zeroize proof and the off-time
+proof come from that run. The run times of the other information flow and ordering
+proofs come from an earlier run of the 24 tasks then in place, which took 127 s with
+``JOBS=4`` on the same machine.
 
 Constant time
 ~~~~~~~~~~~~~
@@ -781,6 +1229,21 @@ the symbols, margins and candidate symbols.
      - ``o_fail``, ``o_trial_pass``, ``o_cand_symbol``. At the small size the
        decoder's schedule assertions, which ``ct_rsdec`` proves. At full size all
        schedule assertions and the rank's sorting assertions.
+   * - ``ct_pair``
+     - Two ``igp_dec_pair`` at the small size of the decoder pair proofs below,
+       sharing the clock, reset, clear, feed valid, feed index, GMD start,
+       candidate index and candidate read, each with its own masked words and
+       classes
+     - ``o_feed_ready``, ``o_rm_busy``, ``o_gmd_busy``, ``o_gmd_done``,
+       ``o_rm_clk_req``, ``o_gmd_clk_req``, ``o_lockstep_err``, ``o_rm_fsm_err``,
+       ``o_gmd_fsm_err``, and the control registers of copy A and of the pair as
+       lemmas
+     - smtbmc with Bitwuzla, prove, k-induction, k = 4. Cover, depth 24,
+       reaches a symbol that differs between the pairs.
+     - 56 s and 105 s
+     - ``o_gmd_fail``, ``o_trial_pass``, ``o_cand_symbol``. The lockstep lemmas of
+       each pair are assumed, as ``pair_lockstep`` proves them under the same
+       input rules.
 
 The run times are those of ``make formal FORMAL_ONLY=ct_rmdec,ct_rsdec,ct_gmd
 JOBS=2``, in the order of the tasks named in the table.
@@ -821,13 +1284,80 @@ minutes. At full size they run in the unit tests and the top-level tests. The
 proofs compare port timing cycle by cycle and say nothing about power, glitches or
 the clock gates.
 
+``ct_pair`` is proven at the small size only, and it compares the clock requests
+and the pair's delayed busy flags as well. While the requests still held a clock
+whenever the two compare stages of its side differed, its ``prove`` task was
+undecided. Induction failed on
+``o_gmd_clk_req`` with a trace in which the candidate index moved without a read,
+so the request followed whether the decoded symbols at two indices were equal. The
+encoder moves the index with feed transfers and in the rebuild between reads, so
+the block does not exclude that case. The requests now depend on control flags
+only.
+
+Decoder pair
+~~~~~~~~~~~~
+
+The pair proofs read ``igp_dec_pair`` at the small size, with ``PAIR_DELAY`` 2. The
+RM decoder is RM(1,4) with ``VALUE_W`` 8 and ``MARGIN_BITS`` 7, and the GMD
+sequencer works over GF(2^4) with ``POLY`` 19, N = 12, T = 2, 3 trials of erasure
+step 2 and ``INDEX_W`` 4. The RM clock, the GMD clock and the flag clock are one
+ungated clock. The harness resets the pair in its first cycle and leaves reset and
+clear free afterwards. It states these input rules as assumptions:
+
+* A feed transfer is held, with its masked word, classes and index, until
+  ``o_feed_ready`` takes it, unless a clear drops it.
+* The feed index is the number of transfers taken since the last clear or reset
+  (``pair_lockstep`` task ``nofault`` and ``ct_pair`` only).
+* Nothing is fed and no word is started in the three cycles after a clear or
+  reset. The block meets this, because a clear ends a command or starts a
+  zeroize, and the work RAM wipe follows both.
+
+The rules on the GMD start and on candidate reads after done are not needed and
+not assumed. The copies' own assertions are left out, because they keep to the
+units' input rules, which ``ct_rmdec``, ``ct_rsdec`` and ``ct_gmd`` cover.
+
+Lockstep (``pair_lockstep``)
+
+.. list-table::
+   :widths: 22 78
+
+   * - Unit
+     - ``igp_dec_pair``
+   * - Size
+     - Small, as above
+   * - Property
+     - ``nofault``: under the input rules the lockstep flag never leaves
+       ``CODE_GOOD``. The proof carries lemmas that copy B holds the state of
+       copy A two cycles back (register by register, for the RM decoder, the GMD
+       sequencer, its RS decoder and the index check), that the delay lines and
+       compare stages hold the inputs and copy A outputs of the last two cycles,
+       and that both copies stay at their reset values after a clear until copy B
+       takes its first delayed input. ``sticky``: with the feed index free and the
+       compare's difference signal cut to a free input, so that the flag can be
+       set at any time, the flag stays set until reset, whatever the clear does.
+       This task also proves the pair's ``a_flag_sticky``, ``a_flag_reset_only``
+       and ``a_flag_on_difference``.
+   * - Engine
+     - smtbmc with Bitwuzla
+   * - Mode and bound
+     - Prove, k-induction, k = 4, for both tasks. Cover, depth 24, reaches a
+       copy B symbol that passes the compare and a flag set by a wrong feed index.
+   * - Run time
+     - 49 s, 12 s and about 25 s
+   * - Leaves out
+     - The clock gates. Every side runs on one clock, so the proof says nothing
+       about the clock requests keeping copy B running, which the ``igp_top``
+       assertions ``a_rm_clock_at_feed``, ``a_gmd_clock_at_done`` and
+       ``a_gmd_clock_at_read`` check in simulation. Faults, which the pair test
+       injects in simulation.
+
 Information flow, zeroize and ordering
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The claim that no key or response bit reaches ``o_prdata`` or ``o_hwdata`` is
 proved in three steps. The cone check on the whole block shows that no register
 holding a key, response bit, share, codeword, decoder value, entropy word or
-Keccak state is in the input cone of the APB outputs, once the four outcomes that
+Keccak state is in the input cone of the APB outputs, once the five outcomes that
 the specification makes readable are cut. It is structural, so it cannot miss a
 path, but it says nothing about what the cut outcomes and the control registers
 in the cone carry. For the AHB write data the check also cuts the helper's
@@ -853,12 +1383,14 @@ Key and response cone (``key_cone``)
    * - Size
      - Full size
    * - Property
-     - With the tag match, the GMD failure, the PUF status and the health alert cut
-       where their units drive them, neither the RO read data input ``i_ro_rdata``
-       nor any of 52 listed registers is in the input cone of ``o_prdata``,
-       ``o_pready``, ``o_pslverr`` or ``o_irq``: root and slot keys, Keccak state,
-       key, message and tag registers, the codeword, the encoder lanes and feed, the
-       RM decoder feed and FHT buffers, the GMD and RS decoder values, the PUF
+     - With the tag code, the GMD failure, the lockstep error, the PUF status and
+       the health alert cut where their units drive them, neither the RO read data
+       input ``i_ro_rdata`` nor any of 71 listed registers is in the input cone of
+       ``o_prdata``, ``o_pready``, ``o_pslverr`` or ``o_irq``: root and slot keys,
+       Keccak state, key, message and tag registers, the codeword, the encoder
+       lanes and feed, the RM decoder feed and FHT buffers and the GMD and RS
+       decoder values of both decoder copies, the pair's feed and compare delay
+       registers, the PUF
        readout and shares with their ones count and classes, the enrollment counts
        and response, the entropy word, the mask generator, the work RAM read
        register, and the RO front end's counts, differences, sums, compare results,
@@ -879,9 +1411,9 @@ Key and response cone (``key_cone``)
    * - Mode and bound
      - Structural, unbounded
    * - Run time
-     - 45 s
+     - 121 s with one job on a loaded machine, 45 s in release 1.2
    * - Leaves out
-     - What the four cut outcomes carry (each is a result code or alert cause of
+     - What the five cut outcomes carry (each is a result code or alert cause of
        the specification), timing that reaches the outputs through control registers
        (the cone holds the control registers of every unit, and the constant-time
        proofs cover the decoders), the sideload key ports, which carry keys by
@@ -893,6 +1425,15 @@ Key and response cone (``key_cone``)
        the check cannot tell such a row from an offset row, because the helper takes
        record rows by design (``top_ro`` compares the stored record with the
        model's).
+
+The lockstep error is cut because it is readable by design, as
+``ALERT_CAUSE.lockstep`` and through ``ERR_FAULT``. It compares every output of
+both decoder copies, so without the cut the whole decoder would be in the cone.
+The check failed on this release's RTL while the decoder pair's clock requests
+held a clock whenever the two compare stages of its side differed, because those
+stages hold copy A's symbols, margins and candidate symbols. The decoded data then
+reached the clock enables and, through the gated clocks, the APB outputs. With
+the requests on control flags only, it passes without a cut of the clock requests.
 
 The check was run on copies of the RTL with one leak planted in each, and failed on
 every leak but the one into the PUF status: ``o_prdata`` ORed with an
@@ -974,8 +1515,8 @@ Zeroize (``vault_zeroize``)
        to spare. While the flag is set, no sideload port carries a non-zero key, every
        sideload acknowledge is an error acknowledge and every clock enable is high.
        The start pulse marks the first flag cycle. The zeroize request, the state
-       check inputs and the posted ``ERR_FAULT`` input of ``igp_alert_pwr`` are all
-       free, so the flag may rise from any of them.
+       check inputs, the posted ``ERR_FAULT`` input and the lockstep inputs of
+       ``igp_alert_pwr`` are all free, so the flag may rise from any of them.
    * - Engine
      - ``abc pdr``, and smtbmc with Yices for the cover task
    * - Mode and bound
@@ -1176,7 +1717,7 @@ the count to its maximum, the proof failed, the last two on ``a_count_ahead``.
 Mutants
 -------
 
-The mutant table ``dv/mutants/table.csv`` holds 50 deliberate test bugs. Each is a
+The mutant table ``dv/mutants/table.csv`` holds 63 deliberate test bugs. Each is a
 one-line fault that ``make mutants`` plants in a copy of the committed tree, never in
 the product, and each row names the test that must catch it. ``draw.py`` drew the
 lines once with ``shuf`` and a fixed random source, half from control logic
@@ -1184,11 +1725,19 @@ lines once with ``shuf`` and a fixed random source, half from control logic
 fault from a fixed operator list. Later draws only add rows, and a row leaves the
 table only when its line is gone or it does not build. A draw can be limited to the
 lines changed since a revision in chosen files. Rows M33 to M40 were drawn that way
-over the anti-aging logic, and rows M41 to M52 over the RO logic of this release
-with::
+over the anti-aging logic, rows M41 to M52 over the RO logic of release 1.2, and
+rows M54 to M65 over the decoder pair, window check and status code lines of this
+release with::
 
-    python3 dv/mutants/draw.py --since 7d8bfda --files rtl/puf rtl/enroll rtl/regs \
-        rtl/helper/igp_helper.sv rtl/alert/igp_alert_pwr.sv --count 12 --control 6
+    python3 dv/mutants/draw.py --since 5f0f0ae --files rtl/pair \
+        rtl/regs/igp_window_check.sv rtl/regs/igp_dispatch_seq.sv \
+        rtl/encoder/igp_encoder.sv rtl/helper/igp_helper.sv \
+        rtl/alert/igp_alert_pwr.sv rtl/top/igp_top.sv rtl/puf/igp_puf_seq.sv \
+        --count 12 --control 6
+
+M53 was written by hand and not drawn (see Release 1.3 rows below). ``draw.py``
+skips every line of an assertion that stands outside the ``SYNTHESIS`` guard, and
+the condition of an elaboration check that ends in ``$error`` or ``$fatal``.
 
 ``dv/mutants/README.rst`` keeps the history of every row that left, moved or
 survived, and the draw commands of the earlier rows. You run the enabled rows with
@@ -1209,7 +1758,7 @@ catches nothing. At most two rows may be waived, each with its reason in the tab
      - Tests
    * - ``alert``
      - 1
-     - 1
+     - 2
      - ``regs``
    * - ``common``
      - 1
@@ -1225,19 +1774,23 @@ catches nothing. At most two rows may be waived, each with its reason in the tab
      - ``enroll``, ``enroll_ro``
    * - ``helper``
      - 0
-     - 2
+     - 4
      - ``helper``
    * - ``keccak``
      - 2
      - 0
      - ``keccak``
+   * - ``pair``
+     - 1
+     - 2
+     - ``pair``
    * - ``puf``
      - 8
-     - 8
-     - ``enroll``, ``puf_ro_small``
+     - 9
+     - ``enroll``, ``puf_ro_small``, ``top_wipe``
    * - ``regs``
-     - 6
-     - 0
+     - 11
+     - 1
      - ``regs``
    * - ``rmdec``
      - 1
@@ -1360,10 +1913,11 @@ sound array, whose shares must recombine to the model's compare words with statu
 ``OK``, and an array with one dead oscillator, which must end with the model's
 health failure. The mutant fails the sound array's status check.
 
-``make mutants`` in ``.ci/run`` on a clean clone of this release ran all 50 rows:
-48 were caught, and M15 and M22 survived as waived. An earlier run had left M05,
-M17 and M24 unbuilt on a top-level testbench that did not build at its revision,
-and M49, M51 and M52 uncaught before the checks described here were added.
+``make mutants`` in ``.ci/run`` on a clean clone of release 1.2 ran all 50 rows of
+that release: 48 were caught, and M15 and M22 survived as waived. An earlier run
+had left M05, M17 and M24 unbuilt on a top-level testbench that did not build at its
+revision, and M49, M51 and M52 uncaught before the checks described here were
+added.
 
 M15 and M22 are waived as equivalent. M15 leaves two done bits of the dispatcher
 set for one more cycle, into the posting state, which reads neither of them. M22
@@ -1378,3 +1932,122 @@ sequencer's done, after a start that clears it again, so neither changes a resul
 The handshake's assertions ``a_clear_drops`` and ``a_reset_drops`` now also require
 the flag to be low after a clear or a reset, and both rows fail them in the enroll
 test.
+
+Release 1.3 rows
+~~~~~~~~~~~~~~~~
+
+The decoder pair, the window check and the four-bit status codes moved 22 rows
+without changing their text. Every row now names the line it resolves to, so
+``run.py --check --all`` finds each one at its own line. The mutant guide lists the
+moves under Release 1.3.
+
+M53 is a directed row, written to check that the response wipe test sees an RO
+front end register that keeps its value after the response clear. It keeps
+``bits_r`` of ``igp_puf_ro`` when a word moves on or a clear arrives, so the last
+word of a readout stays in the build register through the wipe, while every word
+stays correct. Its test is ``top_wipe``, which caught it through the RO front end's
+assertion ``a_idle_zero`` during the RO enroll, before the test's own RO wipe check
+was reached. With the design assertions switched off in the same build, the wipe
+check reported it at the first RO command, with the build register still set 1,718
+cycles after the last response lane where the bound is 6, while the SRAM commands
+before it passed their wipe checks.
+
+The pool of the release 1.3 draw held 46 control and 17 data lines out of 998
+changed lines. The draw took five rows from the window check and the dispatcher,
+three from the decoder pair, two from the helper's tag compare, one from the window
+check's fault expression and one from the alert controller's lockstep cause.
+
+.. list-table:: Release 1.3 mutants
+   :header-rows: 1
+   :widths: 8 10 10 34 38
+
+   * - Row
+     - Kind
+     - Test
+     - Fault
+     - Result
+   * - M53
+     - data
+     - ``top_wipe``
+     - ``bits_r`` of the RO front end kept through the clear
+     - Caught by ``a_idle_zero``, and by the RO wipe check with assertions off
+   * - M54
+     - control
+     - ``regs``
+     - The window fault output fires while the schedule code is good
+     - Caught
+   * - M55
+     - control
+     - ``regs``
+     - The end count no longer marks the schedule bad when stage 4 has not ended
+     - Caught
+   * - M56
+     - control
+     - ``regs``
+     - Stage 1 ends on the step enable alone
+     - Caught
+   * - M57
+     - control
+     - ``regs``
+     - The post at the end count does not end the step
+     - Survived its first run (see below)
+   * - M58
+     - control
+     - ``regs``
+     - Stage 2 waits for the Keccak and encoder done bits as one mask
+     - Caught
+   * - M59
+     - control
+     - ``pair``
+     - The RM compare stages stay at their reset value out of reset
+     - Caught
+   * - M60
+     - data
+     - ``pair``
+     - The feed index error of copy A is set by reset
+     - Caught
+   * - M61
+     - data
+     - ``pair``
+     - The RM clock request stays high
+     - Survived on the earlier RTL, line gone
+   * - M62
+     - data
+     - ``helper``
+     - The difference compare ORs the tag bits where it XORs them
+     - Caught
+   * - M63
+     - data
+     - ``regs``
+     - The lockstep flag posts a fault only with a tag code outside its set
+     - Caught
+   * - M64
+     - data
+     - ``regs``
+     - The lockstep cause is never set
+     - Caught
+   * - M65
+     - data
+     - ``helper``
+     - The difference bit starts each tag check set
+     - Caught
+
+M57 is the twin of the waived M15 at the post of a reconstruct. Without the end of
+the step, the dispatcher keeps its record of the done bits seen in the window for
+one more cycle, into the posting state, which reads none of them and clears the
+record itself, so no output changes. No third waiver is allowed. The dispatcher now
+asserts that a step which posts leaves no done bit behind (``a_post_no_done``),
+which both M57 and M15 break. A check of the same rule in a scratch copy of the
+``regs`` test passed on the design and failed both M57 and M15. The runs of M57 and
+M15 against the committed assertion have not been reported, and M15 keeps its waiver
+until they are.
+
+M61 survived its run on the RTL before the decoder pair's clock requests lost their
+compare-stage terms. A request stuck high changes no decoded value, compare or flag,
+and no test checks that the requests fall when the pair has nothing to do. The line
+of M61 then left the design. ``run.py --check --all`` reports it as gone on the
+final RTL, and by the rule above the row leaves the table, but the gap it showed
+remains for the final requests.
+
+Of the moved rows, M03, M05, M09, M10, M11 and M14 were caught again. A ``make
+mutants`` run of all 63 rows on the final RTL has not been reported.
