@@ -10,6 +10,12 @@ Not built or not run yet
 * Gate-level simulation runs without timing annotation. Only ``top_reconstruct``
   and the reset test run on the netlists (``make gate``, ``make gate-routed``),
   because the fault test reaches names that a netlist does not keep.
+* ``make ro-agree`` was started on this release and did not finish before the
+  release was cut. Its noisy part (92 of the 100 noisy responses, the other 8 run
+  in CI) agreed with the model on every status, key, first passing trial and compare
+  word. Its 580 stressed and nominal responses last ran on release 1.2, where all
+  agreed. The decoder pair does not change what copy A decodes, but this release has
+  no full run of them.
 * The kit's KLayout DRC deck has not been run in full on the merged layout (only its
   front-end tables, on an earlier layout), and its LVS not at all. DRC rests on the
   router's own check (``make pnr``).
@@ -156,11 +162,16 @@ Limits of the tests
   and unused-signal warnings on them.
 * In Verilator, the fault test's ``$assertoff`` of one dispatcher assertion switches
   off every assertion for about 9 cycles around the injected fault.
-* ``top_status_fault`` and the ``regs`` test switch off the dispatcher's two
-  unit-status assertions while they force an unused code, because those assertions
-  fire on it by design. Verilator ignores the scope of ``$assertoff``, so there every
-  assertion is off for about 600 to 2,000 cycles around each forced code. The
-  simulator switches off only the dispatcher's.
+* The fault tests hold off the design assertions that their injected fault trips by
+  design, from the fault to the reset that follows it (the testbench guide lists
+  them): the dispatcher's two unit-status assertions in ``top_status_fault``,
+  ``top_status_flip`` and ``regs``, the GMD sequencers' ``a_no_symbol_in_trials``
+  for the repeated feed transfer of ``top_pair_fault``, and ``a_clear_in_time``,
+  ``a_gmd_clock_at_done`` and one work RAM handshake assertion in
+  ``top_window_done``. Verilator ignores the scope of ``$assertoff``, so there every
+  assertion, the testbench's port checks included, is off over those cycles. The
+  simulator keeps the rest on. The ``pair`` test holds off the pair's own assertions
+  in its faulted runs.
 * ``top_agree`` programs ``PWR_OFF`` to 16 cycles, below the SRAM model's retention
   of 200 cycles. Its readouts are thousands of cycles apart, so no power-up meets a
   retained array, and the SRAM model would fail the run if one did.
@@ -168,12 +179,10 @@ Limits of the tests
   for signals wider than 64 bits (``dv/idle/toggle_fix.h``), which uses internal
   names of that version. A probe signal in the idle testbench fails the test if the
   correction stops applying.
-* No response of the RO agreement run fails. At the stressed noise its enrolls use
-  thresholds recomputed for that noise and a class 0 limit of 1,126, because at the
-  reset limit every stressed enroll fails the class 0 test, and with those classes
-  every reconstruct decodes at GMD trial 0. The run therefore checks status, keys,
-  records and compare words, but not which responses fail, and it reaches no GMD
-  trial after the first.
+* The RO agreement run reaches its failed decodes only at the noisy level, and each
+  of them fails its tag with the trial 3 candidate. No RO agreement response fails a
+  health test. The RTL's first passing trial is read inside copy A of the GMD
+  sequencer, not at the ports, so the test depends on that sequencer's signal names.
 * The upper arm of the gate clamp in the RO front end is never reached, because the
   register file refuses a gate above 12. It is counted as a missed branch.
 * The RO front end decides a read from the powered level of the cycle before it, so
@@ -188,3 +197,38 @@ Limits of the tests
 * The SRAM model reads the two parameters of the dissertation's Section 3.1 as an
   unbiased array (mean zero) with a spread set by the target error rate. Biased
   arrays are not modelled.
+* The decoder pair proofs run every side of the pair on one ungated clock, so they
+  say nothing about the clock requests keeping copy B running. The ``igp_top``
+  assertions on the decoder clocks and the ``pair`` test, which gates both clocks as
+  the top level does, check that in simulation.
+* The pair's no-fault proof assumes that nothing is fed and no word is started in the
+  three cycles after a clear or reset. The block meets this because a clear ends a
+  command or starts a zeroize, and no assertion in ``igp_top`` checks it. The
+  two-pair timing proof takes the lockstep lemmas of each pair as assumptions, which
+  the lockstep proof proves under the same input rules.
+* The ``pair`` test in CI flips every register of the pair but only about 1,840 of
+  its 12,514 flip-flop bits. ``make pair-campaign`` flips every bit, outside CI. Its
+  still-used cycles are an approximation from the fault-free trace: a register that
+  changes counts as used from its first change to the last candidate read, which
+  includes some dead cycles.
+* A flip of copy A's GMD state register to done while the GMD clock is stopped
+  between two candidate reads was found by ``make pair-campaign`` to reach the
+  compare 7 cycles after the output changed, over the campaign's limit of 4 (the
+  copy's one-hot check flags it in the next cycle). The GMD clock is now kept on for
+  two cycles after copy A shows done. The campaign on the final RTL did not draw that
+  flip in a pause again, and no directed run of it was made on the final RTL.
+* Silent runs are judged only on the outputs in the cycles in which the block takes
+  them (symbol and margin while valid, failure and pass flags with done, the
+  candidate symbol on a read). The same bit flipped in both copies in the same cycle
+  changed a copy A output without a lockstep error in 59 of 400 such runs of ``make
+  pair-campaign``, because a value held longer than two cycles goes wrong in both
+  copies alike. This is reported as a figure, not a target.
+* Assertions of the form "reset disabled, antecedent, then a consequent one edge
+  later" were corrected for a reset held for exactly one edge in the PUF sequencer,
+  the queues, the dispatcher, the encoder, the helper manager and the alert
+  controller. The same form remains in other units (work RAM, entropy port,
+  enrollment engine, decoders, Keccak unit, vault, decoder pair), where the one-cycle
+  reset tests fire none of them.
+* The equivalence check allows merged registers, so it does not show that copy B is
+  still present. The synthesis copy check does, and it relies on the decoder modules
+  being kept whole.
