@@ -227,8 +227,9 @@ Limits of the tests
   later" were corrected for a reset held for exactly one edge in the PUF sequencer,
   the queues, the dispatcher, the encoder, the helper manager and the alert
   controller. The same form remains in other units (work RAM, entropy port,
-  enrollment engine, decoders, Keccak unit, vault, decoder pair), where the one-cycle
-  reset tests fire none of them.
+  enrollment engine, decoders, Keccak unit, vault, decoder pair). The one-cycle
+  reset tests in mid-readout fire none of them, and no test holds reset for one
+  edge in mid-decode.
 * The equivalence check allows merged registers, so it does not show that copy B is
   still present. The synthesis copy check does, and it relies on the decoder modules
   being kept whole.
