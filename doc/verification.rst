@@ -206,8 +206,9 @@ Features
        their symbol index and random gaps, a GMD start, 44 candidate reads at the
        re-encode's spacing and a closing clear, with both decoder clocks gated as
        in the block. Copy A's symbols and margins, the trial pass flags, the
-       failure flag and the decoded word equal the model's, and the lockstep error
-       stays low. The test then runs the fault campaign described below, and
+       failure flag and the decoded word equal the model's, the lockstep error
+       stays low, and each decoder clock is requested while either copy of its side
+       is busy, in the faulted runs too. The test then runs the fault campaign described below, and
        ``make pair-campaign`` runs it over every bit
      - ``a_flag_sticky``, ``a_flag_reset_only``, ``a_flag_on_difference``,
        ``a_copy_b_feed``, ``a_copy_b_gmd``, ``a_rm_out_delay``,
@@ -1040,13 +1041,14 @@ build that holds the pair can elaborate. A run made early in this release, befor
 the decoder pair and the window check were merged and with four tests failing on
 the new status codes, is not given either.
 
-A partial report of ``make coverage`` over the 43 of 48 tests that had ended, on the
+A partial report of ``make coverage`` over the 46 of 48 tests that had ended, on the
 RTL before the decoder pair's clock requests lost their compare-stage terms, gave
-the figures below. Every new bin of the decoder pair and the window was hit, and so
-were ``status_cg`` for ``ERR_FAULT`` and ``fault_cg``, which the four failing tests
-of the early run had missed. The points still missing in it are hit only by
-``top_ro_cover`` and ``top_ro_health``, which had not ended. The points never
-reached were those of release 1.2, and no exclusion was added.
+the figures below and hit 155 of the 156 bins and cover properties. Every new bin of
+the decoder pair and the window was hit, and so were ``status_cg`` for
+``ERR_FAULT`` and ``fault_cg``, which the four failing tests of the early run had
+missed. The one point still missing, ``c_ro_health_class0``, is hit only by
+``top_ro_health``, which had not ended. The points never reached were those of
+release 1.2, and no exclusion was added.
 
 .. list-table:: Partial coverage, before the final clock requests of the decoder pair
    :header-rows: 1
@@ -1064,7 +1066,7 @@ reached were those of release 1.2, and no exclusion was added.
    * - ``alert``
      - 4 of 4
      - 14 of 14
-   * - Whole block, 43 of 48 tests
+   * - Whole block, 46 of 48 tests
      - 528 of 539 (98.0%)
      - 991 of 992 (99.9%)
 
@@ -2080,8 +2082,10 @@ reason. In a working pair one GMD copy is busy alone only in copy B's first cycl
 which the delayed start covers, and in its last two, which the busy history covers,
 so the request is unchanged in every fault-free run. After an upset the compare sees
 the busy flags differ without a clock, so the result, lockstep and silent-run checks
-pass as well. The ``pair`` test checks neither that a request is high while either
-copy is busy nor that it falls once the pair is idle, and both rows show that gap.
+pass as well. The ``pair`` test now checks that each request is high while either
+copy of its side is busy, which M66 breaks, and its run against that check has not
+been reported. No test checks that a request falls once the pair is idle, which is
+the gap M61 showed.
 
 Of the 22 moved rows, 20 were caught again, and M15 and M22 survived as waived. Of
 the new rows every one but M57 and M66 was caught. M56 and M58 were also run with
