@@ -207,9 +207,9 @@ Features
        re-encode's spacing and a closing clear, with both decoder clocks gated as
        in the block. Copy A's symbols and margins, the trial pass flags, the
        failure flag and the decoded word equal the model's, the lockstep error
-       stays low, and each decoder clock is requested while either copy of its side
-       is busy, in the faulted runs too. The test then runs the fault campaign described below, and
-       ``make pair-campaign`` runs it over every bit
+       stays low, and each decoder clock is requested while either copy of its
+       side is busy, in the faulted runs too. The test then runs the fault campaign
+       described below, and ``make pair-campaign`` runs it over every bit
      - ``a_flag_sticky``, ``a_flag_reset_only``, ``a_flag_on_difference``,
        ``a_copy_b_feed``, ``a_copy_b_gmd``, ``a_rm_out_delay``,
        ``a_gmd_out_delay``, the ``a_*_req_*`` clock request assertions, and the
