@@ -696,7 +696,9 @@ the cycles after the GMD sequencer's done. ``make pair-campaign`` flips every bi
 least once and then random bits up to 20,000 runs, each in a cycle in which its
 register's value is still used. Both fail on a silent run, on a register (or, in
 ``pair-campaign``, a bit) with no run, when no flip lands after the GMD done, or when
-a fault-free run differs from the model.
+a fault-free run differs from the model. Both also fail when a decoder clock request
+is low while a copy of its side is busy, a check that came after the runs of the
+table below.
 
 Still-used cycles
 ^^^^^^^^^^^^^^^^^
