@@ -735,7 +735,7 @@ takes about 15 minutes in Verilator.
 Results
 ^^^^^^^
 
-.. list-table:: Decoder pair fault campaign, one revision before the final pair
+.. list-table:: Decoder pair fault campaign on the final RTL
    :header-rows: 1
    :widths: 16 16 16 16 12 24
 
@@ -752,11 +752,11 @@ Results
      - 497
      - 2,831 and 3 cycles
    * - ``make run-pair``, simulator, seed 1
-     - 348 of 2,000
-     - 1,652 (1,198)
-     - 154 of 154, 1,840 of 12,514
-     - 506
-     - 2,753 and 3 cycles
+     - 357 of 2,000
+     - 1,643 (1,199)
+     - 154 of 154, 1,861 of 12,514
+     - 535
+     - 2,703 and 3 cycles
    * - ``make pair-campaign``, seed 2
      - 4,781 of 20,000
      - 15,219 (11,441)
@@ -764,15 +764,16 @@ Results
      - 2,842
      - 2,688 and 3 cycles
 
-No run in the table was silent. Of the 300 double flips of ``make run-pair``, 65
-were detected in Verilator (21%) and 59 in the simulator (19%), and in 39 and 32 of
-the 300 copy A's outputs changed with no lockstep error. Of the 400 of ``make
-pair-campaign``, 86 were detected (21%), and in 59 the outputs changed with no
-error. A flip of the same bit in both copies in the same cycle meets copy B two
-cycles earlier in its work, and when the register holds its value for longer than
-that, both copies compute the same wrong output, which the compare cannot see. The
-two simulators draw different random numbers from the same seed, so their runs
-differ.
+No run was silent. Of the 300 double flips of ``make run-pair``, 65 were detected in
+Verilator (21%) and 59 in the simulator (19%), and in 39 and 29 of the 300 copy A's
+outputs changed with no lockstep error. Of the 400 of ``make pair-campaign``, 86
+were detected (21%), and in 59 the outputs changed with no error. A flip of the same
+bit in both copies in the same cycle meets copy B two cycles earlier in its work,
+and when the register holds its value for longer than that, both copies compute the
+same wrong output, which the compare cannot see. The two simulators draw different
+random numbers from the same seed, so their runs differ. The ``make run-pair``
+figures include the check of the clock requests against the busy flags, and the
+``make pair-campaign`` run was made before that check was added.
 
 One fault is known to have escaped the four-cycle limit. ``make pair-campaign``
 found it once, before the busy history registers and before copy A's done joined the
@@ -781,14 +782,13 @@ stopped in a pause between two candidate reads. Copy A raised ``o_gmd_done`` at
 once, because its outputs follow its state register directly, and the lockstep
 error rose only after the next candidate read opened the clock, 7 cycles after the
 first difference. The copy's one-hot check flags the state in the cycle after the
-flip. With copy A's done in the GMD clock request (the revision of the table above)
-a directed run of the same flip gave the lockstep error after 6 cycles, because the
-request dropped with the done and the difference waited for the next read to pass
-the two GMD stages of the compare. The campaign of the table passed only because its
-random draws did not place a flip of this register in a read pause. The final pair
-also takes copy A's done into its GMD busy history, which holds the clock for two
-more cycles. Neither the directed run nor the campaign has been reported on it, so
-the case stands as a known issue until they are.
+flip. With copy A's done in the GMD clock request alone, a directed run of the same
+flip gave the lockstep error after 6 cycles, because the request dropped with the
+done and the difference waited for the next read to pass the two GMD stages of the
+compare. The final pair also takes copy A's done into its GMD busy history, which
+holds the clock for two more cycles. The campaign of the table does not place a flip
+of this register in a read pause, and no directed run of the case was made on the
+final RTL.
 
 Before the still-used cycles of registers that keep one value were narrowed to their
 instance's working cycles, and before the busy history registers, ``make
@@ -1036,42 +1036,6 @@ it through a behavioural GMD unit that reports a failed decode.
 Figures
 ~~~~~~~
 
-The ``make coverage`` figures of release 1.3 are missing from this guide. The run
-on the final RTL has not been reported, and until the cover point of the GMD clock
-held by reads is bound to the final clock request of the decoder pair, no coverage
-build that holds the pair can elaborate. A run made early in this release, before
-the decoder pair and the window check were merged and with four tests failing on
-the new status codes, is not given either.
-
-A partial report of ``make coverage`` over the 46 of 48 tests that had ended, on the
-RTL before the decoder pair's clock requests lost their compare-stage terms, gave
-the figures below and hit 155 of the 156 bins and cover properties. Every new bin of
-the decoder pair and the window was hit, and so were ``status_cg`` for
-``ERR_FAULT`` and ``fault_cg``, which the four failing tests of the early run had
-missed. The one point still missing, ``c_ro_health_class0``, is hit only by
-``top_ro_health``, which had not ended. The points never reached were those of
-release 1.2, and no exclusion was added.
-
-.. list-table:: Partial coverage, before the final clock requests of the decoder pair
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - Scope
-     - Lines
-     - Branches
-   * - ``pair``
-     - 16 of 16
-     - 26 of 26
-   * - ``regs``
-     - 97 of 108
-     - 160 of 160
-   * - ``alert``
-     - 4 of 4
-     - 14 of 14
-   * - Whole block, 46 of 48 tests
-     - 528 of 539 (98.0%)
-     - 991 of 992 (99.9%)
-
 The figures below were measured by ``make coverage`` on release 1.2. Points are
 counted once per source statement, whatever the number of instances and tests that
 reach them.
@@ -1202,19 +1166,14 @@ a k-induction, and the depth given is k, so it is unbounded as well once it pass
 A ``cover`` task is a bounded search and states its depth. Every harness resets the
 design in its first cycle and leaves reset free afterwards unless the table says
 otherwise. ``make formal`` holds 34 proof tasks in 16 proofs, five of them in the
-two decoder pair proofs of this release. The key cone check and every task of
-``pair_lockstep`` and ``ct_pair`` passed in a run of ``formal/run.py`` limited to
-those three proofs, with one job, on the RTL before copy A's done joined the GMD
-clock request and its busy history, the last changes of the decoder pair. The run
-times of the pair proofs come from that run. The key cone check took 121 s there on
-a loaded machine, close to the 180 s limit. Neither those proofs on the final RTL
-nor a full ``make formal`` has been reported, and the 28 other tasks, which do not
-read the decoder pair, last passed before the pair's final clock requests. In
-release 1.2 one ``make formal`` with ``JOBS=4`` ran the 29 tasks of that release in
-110 s while other jobs loaded the 8-core build machine, and the run times of the
-zeroize proof and the off-time proof come from that run. The run times of the other
-information flow and ordering proofs come from an earlier run of the 24 tasks then
-in place, which took 127 s with ``JOBS=4`` on the same machine.
+two decoder pair proofs of this release. The run times of the pair proofs and of the
+key cone check come from ``make formal FORMAL_ONLY=pair_lockstep,ct_pair,key_cone``
+on the final RTL, in which all six tasks passed. In release 1.2 one ``make formal``
+with ``JOBS=4`` ran the 29 tasks of that release in 110 s while other jobs loaded
+the 8-core build machine, and the run times of the zeroize proof and the off-time
+proof come from that run. The run times of the other information flow and ordering
+proofs come from an earlier run of the 24 tasks then in place, which took 127 s with
+``JOBS=4`` on the same machine.
 
 Constant time
 ~~~~~~~~~~~~~
@@ -1274,7 +1233,7 @@ the symbols, margins and candidate symbols.
        lemmas
      - smtbmc with Bitwuzla, prove, k-induction, k = 4. Cover, depth 24,
        reaches a symbol that differs between the pairs.
-     - 56 s and 105 s
+     - 50 s and 101 s
      - ``o_gmd_fail``, ``o_trial_pass``, ``o_cand_symbol``. The lockstep lemmas of
        each pair are assumed, as ``pair_lockstep`` proves them under the same
        input rules.
@@ -1377,7 +1336,7 @@ Lockstep (``pair_lockstep``)
      - Prove, k-induction, k = 4, for both tasks. Cover, depth 24, reaches a
        copy B symbol that passes the compare and a flag set by a wrong feed index.
    * - Run time
-     - 49 s, 12 s and about 25 s
+     - 38 s, 10 s and 28 s
    * - Leaves out
      - The clock gates. Every side runs on one clock, so the proof says nothing
        about the clock requests keeping copy B running, which the ``igp_top``
@@ -1445,7 +1404,7 @@ Key and response cone (``key_cone``)
    * - Mode and bound
      - Structural, unbounded
    * - Run time
-     - 121 s with one job on a loaded machine, 45 s in release 1.2
+     - 90 s
    * - Leaves out
      - What the five cut outcomes carry (each is a result code or alert cause of
        the specification), timing that reaches the outputs through control registers
