@@ -1913,8 +1913,10 @@ had left M05, M17 and M24 unbuilt on a top-level testbench that did not build at
 revision, and M49, M51 and M52 uncaught before the checks described here were
 added.
 
-M15 and M22 are waived as equivalent. M15 leaves two done bits of the dispatcher
-set for one more cycle, into the posting state, which reads neither of them. M22
+In release 1.2 M15 and M22 were waived as equivalent. M15 leaves two done bits of
+the dispatcher set for one more cycle, into the posting state, which reads neither
+of them. It is caught in this release (see Release 1.3 rows), and only M22 keeps its
+waiver. M22
 changes a flag of the alert controller that never decides the end of a zeroize,
 because the work RAM raises its wipe flag in the cycle after the zeroize starts.
 Neither was proved equivalent by a tool. An equivalence run on M15 with the
@@ -2024,33 +2026,29 @@ check's fault expression and one from the alert controller's lockstep cause.
      - control
      - ``pair``
      - The GMD clock request needs both GMD copies busy where either will do
-     - Survived (see below)
+     - Survived its first run (see below)
 
-M57 is the twin of the waived M15 at the post of a reconstruct. Without the end of
-the step, the dispatcher keeps its record of the done bits seen in the window for
-one more cycle, into the posting state, which reads none of them and clears the
-record itself, so no output changes. No third waiver is allowed. The dispatcher now
-asserts that a step which posts leaves no done bit behind (``a_post_no_done``),
-which both M57 and M15 break. A check of the same rule in a scratch copy of the
-``regs`` test passed on the design and failed both M57 and M15. The runs of M57 and
-M15 against the committed assertion have not been reported, and M15 keeps its waiver
-until they are.
+M57 is the twin of M15 at the post of a reconstruct. Without the end of the step,
+the dispatcher keeps its record of the done bits seen in the window for one more
+cycle, into the posting state, which reads none of them and clears the record
+itself, so no output changes. No third waiver is allowed. The dispatcher now asserts
+that a step which posts leaves no done bit behind (``a_post_no_done``), which both
+M57 and M15 break. Through that assertion the ``regs`` test catches M15 on the final
+RTL, so M15 lost its waiver. A check of the same rule in a scratch copy of the
+``regs`` test failed M57 as well, and the unchanged design passed it.
 
 M61 held the RM clock request high. It survived its run, because a request stuck
 high changes no decoded value, compare or flag, and its line then left the design
-with the compare-stage terms of the clock requests. M66 survived for the reverse
-reason. In a working pair one GMD copy is busy alone only in copy B's first cycles,
-which the delayed start covers, and in its last two, which the busy history covers,
-so the request is unchanged in every fault-free run. After an upset the compare sees
-the busy flags differ without a clock, so the result, lockstep and silent-run checks
-pass as well. The ``pair`` test now checks that each request is high while either
-copy of its side is busy, which M66 breaks, and its run against that check has not
-been reported. No test checks that a request falls once the pair is idle, which is
-the gap M61 showed.
+with the compare-stage terms of the clock requests. M66 survived its first run for
+the reverse reason. In a working pair one GMD copy is busy alone only in copy B's
+first cycles, which the delayed start covers, and in its last two, which the busy
+history covers, so the request is unchanged in every fault-free run. After an upset
+the compare sees the busy flags differ without a clock, so the result, lockstep and
+silent-run checks pass as well. The ``pair`` test now also checks that each request
+is high while either copy of its side is busy, which M66 breaks. No test checks that
+a request falls once the pair is idle, which is the gap M61 showed.
 
-Of the 22 moved rows, 20 were caught again, and M15 and M22 survived as waived. Of
-the new rows every one but M57 and M66 was caught. M56 and M58 were also run with
-the design assertions off, and the ``regs`` responder then reported a Keccak start
-while busy ten cycles after the assertion. The last runs of M59, M60 and M66 were
-made one revision before the final decoder pair, and a ``make mutants`` run of the
-whole table on the final RTL has not been reported.
+Of the 22 moved rows, 20 were caught again, and M15 and M22 survived as waived in
+their first run. Of the new rows every one but M57 and M66 was caught in its first
+run. M56 and M58 were also run with the design assertions off, and the ``regs``
+responder then reported a Keccak start while busy ten cycles after the assertion.
