@@ -369,8 +369,9 @@ it.
      - The compare is between registers and needs no clock, and the lockstep flag
        sits on the ungated clock. A flip of an internal register of a frozen copy is
        found at the next decode or overwritten first, as the specification states.
-     - ``top_pair_idle`` flips copy B's output registers, the compare registers and
-       each bit of the lockstep flag while idle (fatal by the third cycle), copy B's
-       received word (overwritten by the next reconstruct, which passes) and copy
-       A's transfer count (caught in the next window). ``make py-idle_power``
-       counts the toggles with both copies idle.
+     - ``top_pair_idle`` flips copy B's output registers, the last compare stage
+       and each bit of the lockstep flag while idle (fatal by the third cycle),
+       copy B's received word (overwritten by the next reconstruct, which passes),
+       the first compare stage and either copy's transfer count (each caught in the
+       next window). ``make py-idle_power`` counts the toggles with both copies
+       idle. ``pair_lockstep`` proves that the flag is cleared only by reset.
