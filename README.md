@@ -113,10 +113,17 @@ make formal     # SymbiYosys proofs at small and full sizes
 make mutants    # deliberate one-line RTL faults, each against its test
 make synth      # synthesis and timing at the slow and fast corners (not in CI)
 make pnr        # synthesis and layout of the whole block (not in CI)
-make equiv      # synthesized and routed netlists against the RTL (not in CI)
+make synth-copies # show that the synthesis check refuses a merged decoder copy (not in CI)
+make equiv      # synthesized netlist against the RTL, routed against synthesized (not in CI)
 make gate       # gate-level simulation of the synthesized netlist (not in CI)
-make ro-agree   # the RO agreement responses that CI leaves out, about an hour in Verilator (not in CI)
+make pair-campaign # flip every flip-flop bit of the decoder pair, about 20,000 runs in Verilator (not in CI)
+make ro-agree   # the RO agreement responses that CI leaves out, about two hours in Verilator (not in CI)
 ```
+
+CI runs the decoder pair's fault campaign over every register (`pair`, 2,000 runs)
+and a fixed part of the RO agreement run (`top_ro_agree`, 28 responses). The
+campaign over every bit and the rest of the RO agreement run are the two separate
+targets above.
 
 `.ci/run` installs the Python packages into `build/venv` and runs lint, elab, test,
 coverage, formal and mutants. The team's own simulator, synthesis, layout and
@@ -160,10 +167,14 @@ The block was laid out whole, not at reduced size or unit by unit. `make synth`,
 ## Known issues
 
 The full list, with reasons, is in [doc/known_issues.rst](doc/known_issues.rst). In
-short: `ERR_DECODE` cannot occur with the four GMD trials, the PUF write data expose
-each word's Hamming weight as the health test's count already does, the RO front
-end holds counts and sums unmasked, the RO thresholds rest on a stated frequency
-scale, no RO agreement response fails, the kit's own DRC and LVS
-decks are not run on the layout, gate-level simulation runs without timing
-annotation, the share mask generator is not a cryptographic generator, and some
-proofs run at small sizes only or leave parts out, as the verification guide says.
+short: `ERR_DECODE` cannot occur with the four GMD trials, the decoder pair does not
+cover faults before the feed splits or after copy A's outputs nor faults common to
+both copies on the shared clocks and reset, a lockstep error reveals that a fault
+was detected, the window count is one plain register, a lost stage 2 done delays the
+response wipe to the window's end, the PUF write data expose each word's Hamming
+weight as the health test's count already does, the RO front end holds counts and
+sums unmasked, the RO thresholds rest on a stated frequency scale, `make ro-agree`
+did not finish on this release, the kit's own DRC and LVS decks are not run on the
+layout, gate-level simulation runs without timing annotation, the share mask
+generator is not a cryptographic generator, and some proofs run at small sizes only
+or leave parts out, as the verification guide says.
