@@ -142,24 +142,29 @@ clock gate for synthesis and layout.
 |---|---|---|---|
 | Reconstruction failure probability at mean p_b 0.15 | at most 1e-9 | 6.5e-20 (no RM symbol error in 20,000 symbols, 95% bound 3/20,000) | `make py-reliability` |
 | RO reconstruction failure probability at lambda 0.0378, 16-measurement enroll | at most 1e-9 | 6.5e-20 at e = 12 and at e = 10 (no RM symbol error in 20,000 model symbols, 95% bound); at the stressed lambda 0.8273 (mean bit error 0.228), 2 symbol errors and 1.2e-17, a figure and not a target | `make py-reliability` |
-| Timed window, last record beat to posted result | at most 6,000 cycles, constant | 3,292 cycles for every response, record and outcome tried | `make run-top_window` |
+| Timed window, last record beat to posted result | at most 6,000 cycles, constant | 3,292 cycles for every response, record and outcome tried, and for every fault of the decoder pair, window check and status tests, each of which ends at that length with `ERR_FAULT` | `make run-top_window`, `make run-top_pair_fault`, `make run-top_window_done` |
 | Window of every agreement reconstruct | one length, at most 6,000 cycles | 3,292 cycles in all 750 | `make run-top_agree` |
-| Window of RO reconstructs | the SRAM window, one length | 3,292 cycles for the five SRAM and four RO reconstructs of `top_window` (two pass, two end `ERR_TAG`) and for all 600 RO agreement reconstructs | `make run-top_window`, `make ro-agree` |
-| RO agreement of RTL and model | 500 responses at mean bit error 0.22, 100 at lambda 0.0378, gate e = 10 | all 600 agree on status, key, vault and the 176 compare words of each reconstruct, and the 32 enrolled records agree on every bit and class. 20 of them run in CI, the other 580 outside it. No response fails: at the stressed noise the enrolls use thresholds recomputed for that noise and a class 0 limit of 1,126, and every decode passes at GMD trial 0 | `make run-top_ro_agree` (CI), `make ro-agree` |
+| Window of RO reconstructs | the SRAM window, one length | 3,292 cycles for the five SRAM and four RO reconstructs of `top_window` (two pass, two end `ERR_TAG`) and for the 28 RO reconstructs of `top_ro_agree` | `make run-top_window`, `make run-top_ro_agree` |
+| RO agreement of RTL and model | 500 responses at mean bit error 0.22, 100 at lambda 0.0378 and 100 enrolled at lambda 0.0378 and reconstructed at lambda 1.70, gate e = 10 | in CI, 28 responses from three devices agree on status, key, vault, first passing GMD trial and the 176 compare words of each reconstruct, the 8 noisy ones passing at trials 0 to 2 (3, 1 and 1) or ending `ERR_TAG` (3), as the model says. The other 672 run outside CI: of them, 92 noisy responses agreed (63, 3, 9 and 1 at trials 0 to 3, 16 `ERR_TAG`) before the run was stopped unfinished. The 580 stressed and nominal ones last ran in release 1.2, where all agreed | `make run-top_ro_agree` (CI), `make ro-agree` |
 | RTL and model agreement | 500 responses at p_b 0.22 | 500 at 0.22 and 250 drifted to mean p_b 0.36, every status and key equal. First pass at GMD trial 0 to 3 in 552, 28, 12 and 6 responses, 152 decodes wrong and ended `ERR_TAG`, as the model says | `make run-top_agree` |
 | Anti-aging stress balance | every cell at its complement at least as long as at its power-up value | 0 of 5,632 cells unbalanced in every readout of an enroll (16 readouts) and of the reconstructs; request high exactly 2H + dwell in every readout (H 551 cycles in a reconstruct, at most 880 in an enroll) | `make run-top_age` |
 | Off-time after every power-down | next power-up only after `PWR_OFF` cycles with the acknowledge low | kept after a normal end, a falling-acknowledge timeout, a zeroize in the writes and in the dwell, and resets in the writes; every following reconstruct loads the model's root with the SRAM's retention below `PWR_OFF` | `make run-top_age_abort` |
-| Idle flop toggles over 10,000 cycles | under 5% | 0 of 17,444 flop bits, the RO front end included | `make py-idle_power` |
+| Idle flop toggles over 10,000 cycles | under 5% | 0 of 24,400 flop bits, both decoder copies included | `make py-idle_power` |
 | Response wipe after the last response lane of the KDF | registers and rows zero within the bounds of the specification | reconstruct: registers zero from cycle 3, rows from cycle 179; enroll: 6 and 250, and the first NVM write at cycle 1,070 | `make run-top_wipe` |
 | RM decoder throughput | 56 cycles per symbol | 56 cycles, back to back | `make run-rmdec` |
 | GMD sequencer, last symbol to done | constant, inside the window | 361 cycles, constant | `make run-gmd` |
+| Decoder pair fault campaign | no silent run, every register flipped in CI and every bit in the separate target | CI: 2,000 runs over all 154 registers, 350 detected, 0 silent (Verilator). Separate target: 20,000 runs over all 12,514 flip-flop bits in cycles in which each value is still used, 4,781 detected, 15,219 masked, 0 silent. A detected difference sets the lockstep error at most 3 cycles after copy A's output first differs | `make run-pair`, `make pair-campaign` |
+| Same bit flipped in both copies in the same cycle | a figure, not a target | 86 of 400 detected (21%), 59 changed a copy A output without a lockstep error | `make pair-campaign` |
+| Lockstep error at the ports | `ERR_FAULT` at the window's end inside it, fatal at once outside | every flip of copy A or copy B in a window, and a repeated or skipped feed transfer, gives `ERR_FAULT` at 3,292 cycles with the `lockstep` cause, an empty vault and refused commands; idle flips of copy B, the last compare stage and the flag raise the fatal alert by the third cycle | `make run-top_pair_fault`, `make run-top_pair_idle` |
+| Decision codes, window length check and status codes | never `OK` on a fault, no hang | each tag match, window fault and schedule code bit forced, each window done stopped or delayed, and every bit of both unit status registers flipped at its handoff gives `ERR_FAULT` | `make run-top_window_code`, `make run-top_window_done`, `make run-top_status_flip` |
+| One-cycle reset in mid-readout | ports quiet, access in the first cycle after, next reconstruct loads the key | in the SRAM reads, complement writes and dwell and in an RO gate and count read, with assertions on | `make run-top_reset_mid`, `make run-top_ro_reset_mid` |
 | Line and branch coverage of the RTL | at least 90% each | lines 503 of 514 (97.9%), branches 951 of 952 (99.9%), 144 of 144 cover points hit, the RO classes, ties, health failures, abort points and source mismatch included | `make coverage` |
 | Formal proofs | every proof passes | 29 proof tasks in 14 proofs pass: constant time of the RM decoder, RS decoder and GMD sequencer (induction, small and full size), vault zeroize, sideload arbiter, queues, work RAM mux, AHB manager, APB read data with the RO gate bound, helper write data, the power handshake's off-time (induction), the RO measurement rule at two groups of two and four pairs (induction), and the key cone (APB, AHB and PUF write data, with the RO read data and RO registers as sources) and zeroize wiring checks | `make formal` |
-| Mutants | 30 rows, caught or waived (at most two); later draws only add rows | 50 rows (12 added over the RO and fatal fault lines, 6 of them in control logic; 25 control rows in all): 48 caught by their tests, M15 and M22 waived as equivalent with their reasons | `make mutants` |
-| Synthesis, slow corner, before layout | setup not negative | 102,038 cells, setup slack 0.04 ns (layout estimate), 0.358 ns by ideal clock in the RO pair sums, 11 clock gates, no latch | `make synth` |
-| Layout of the whole block, slow and fast corners | all nets routed, no DRC violation, no negative slack | 133,002 nets routed, 0 DRC and 0 antenna violations; setup 0.257 and 1.424 ns, hold 0.599 and 0.124 ns; minimum and maximum delays on all 1,412 port bits, the RO ports included | `make pnr` |
-| Equivalence of netlists and RTL | proved | synthesized and routed netlists equivalent | `make equiv` |
-| Gate-level simulation | one top-level test, known control outputs from X | `top_reconstruct` passes on the synthesized and the routed netlist; every control output known after reset, the RO outputs included | `make gate`, `make gate-routed` |
+| Mutants | 30 rows, caught or waived (at most two); later draws only add rows | 63 rows (12 drawn over the decoder pair and window check lines, 7 of them in control logic, one of which replaced a row whose line was removed, and one directed row that keeps an RO front end register through the response wipe): 62 caught by their tests, M22 waived as equivalent with its reason | `make mutants` |
+| Synthesis, slow corner, before layout | setup not negative | 137,682 cells, setup slack 0.25 ns (layout estimate) and 0.807 ns (ideal clock), 11 clock gates, no latch; decoder copies A and B 34,618 cells and 5,657 flip-flops each, none merged across them; RO pair sum adder 4.740 ns | `make synth` |
+| Layout of the whole block, slow and fast corners | all nets routed, no DRC violation, no negative slack | 178,346 nets routed, 0 DRC and 0 antenna violations; setup 1.051 and 1.773 ns, hold 0.576 and 0.148 ns; die grown to 2,113.8 um square at the same 55% utilization | `make pnr` |
+| Equivalence of netlists and RTL | proved | synthesized netlist equivalent to the RTL, routed netlist equivalent to the synthesized netlist register by register, both from the RTL in the tree by its digest | `make equiv` |
+| Gate-level simulation | one top-level test, known control outputs from X | `top_reconstruct` passes on the synthesized and the routed netlist; every control output known after reset | `make gate`, `make gate-routed` |
 
 The block was laid out whole, not at reduced size or unit by unit. `make synth`,
 `make pnr`, `make equiv` and `make gate` are not part of CI.
