@@ -1168,7 +1168,8 @@ design in its first cycle and leaves reset free afterwards unless the table says
 otherwise. ``make formal`` holds 34 proof tasks in 16 proofs, five of them in the
 two decoder pair proofs of this release. The run times of the pair proofs and of the
 key cone check come from ``make formal FORMAL_ONLY=pair_lockstep,ct_pair,key_cone``
-on the final RTL, in which all six tasks passed. In release 1.2 one ``make formal``
+on the final RTL, in which all six tasks passed. One ``make formal`` with ``JOBS=3``
+on the final RTL passed all 34 tasks. In release 1.2 one ``make formal``
 with ``JOBS=4`` ran the 29 tasks of that release in 110 s while other jobs loaded
 the 8-core build machine, and the run times of the zeroize proof and the off-time
 proof come from that run. The run times of the other information flow and ordering

@@ -159,7 +159,7 @@ clock gate for synthesis and layout.
 | Decision codes, window length check and status codes | never `OK` on a fault, no hang | each tag match, window fault and schedule code bit forced, each window done stopped or delayed, and every bit of both unit status registers flipped at its handoff gives `ERR_FAULT` | `make run-top_window_code`, `make run-top_window_done`, `make run-top_status_flip` |
 | One-cycle reset in mid-readout | ports quiet, access in the first cycle after, next reconstruct loads the key | in the SRAM reads, complement writes and dwell and in an RO gate and count read, with assertions on | `make run-top_reset_mid`, `make run-top_ro_reset_mid` |
 | Line and branch coverage of the RTL | at least 90% each | lines 503 of 514 (97.9%), branches 951 of 952 (99.9%), 144 of 144 cover points hit, the RO classes, ties, health failures, abort points and source mismatch included | `make coverage` |
-| Formal proofs | every proof passes | 29 proof tasks in 14 proofs pass: constant time of the RM decoder, RS decoder and GMD sequencer (induction, small and full size), vault zeroize, sideload arbiter, queues, work RAM mux, AHB manager, APB read data with the RO gate bound, helper write data, the power handshake's off-time (induction), the RO measurement rule at two groups of two and four pairs (induction), and the key cone (APB, AHB and PUF write data, with the RO read data and RO registers as sources) and zeroize wiring checks | `make formal` |
+| Formal proofs | every proof passes | 34 proof tasks in 16 proofs pass: constant time of the RM decoder, RS decoder and GMD sequencer (induction, small and full size) and of the decoder pair (two pairs, induction, small size), the pair's lockstep flag (never set without a fault, cleared only by reset, induction), vault zeroize, sideload arbiter, queues, work RAM mux, AHB manager, APB read data with the RO gate bound, helper write data, the power handshake's off-time (induction), the RO measurement rule (induction), and the key cone (the lockstep error readable by design) and zeroize wiring checks | `make formal` |
 | Mutants | 30 rows, caught or waived (at most two); later draws only add rows | 63 rows (12 drawn over the decoder pair and window check lines, 7 of them in control logic, one of which replaced a row whose line was removed, and one directed row that keeps an RO front end register through the response wipe): 62 caught by their tests, M22 waived as equivalent with its reason | `make mutants` |
 | Synthesis, slow corner, before layout | setup not negative | 137,682 cells, setup slack 0.25 ns (layout estimate) and 0.807 ns (ideal clock), 11 clock gates, no latch; decoder copies A and B 34,618 cells and 5,657 flip-flops each, none merged across them; RO pair sum adder 4.740 ns | `make synth` |
 | Layout of the whole block, slow and fast corners | all nets routed, no DRC violation, no negative slack | 178,346 nets routed, 0 DRC and 0 antenna violations; setup 1.051 and 1.773 ns, hold 0.576 and 0.148 ns; die grown to 2,113.8 um square at the same 55% utilization | `make pnr` |
