@@ -1036,7 +1036,8 @@ it through a behavioural GMD unit that reports a failed decode.
 Figures
 ~~~~~~~
 
-The figures below were measured by ``make coverage`` on release 1.2. Points are
+The figures below were measured by ``make coverage`` in the CI run of the release 1.3
+RTL (48 tests). Points are
 counted once per source statement, whatever the number of instances and tests that
 reach them.
 
@@ -1050,7 +1051,7 @@ reach them.
      - Points never reached
    * - ``alert``
      - 4 of 4
-     - 12 of 12
+     - 14 of 14
      -
    * - ``common``
      - 34 of 34
@@ -1076,13 +1077,17 @@ reach them.
      - 41 of 41
      - 54 of 54
      -
+   * - ``pair``
+     - 18 of 18
+     - 28 of 28
+     -
    * - ``puf``
-     - 76 of 76
+     - 79 of 79
      - 197 of 198
      - The upper clamp of the gate exponent in ``igp_puf_ro`` (see below)
    * - ``regs``
-     - 91 of 102
-     - 148 of 148
+     - 97 of 108
+     - 160 of 160
      - The ten arms of ``puf_result``, ``helper_result`` and ``derive_result`` in
        ``igp_dispatch_seq`` (see below) and the ``default`` arm of the dispatcher
        state decoder, which only a corrupted state reaches
@@ -1103,8 +1108,8 @@ reach them.
      - 40 of 40
      -
    * - Whole block
-     - 503 of 514 (97.9%)
-     - 951 of 952 (99.9%)
+     - 530 of 541 (98.0%)
+     - 993 of 994 (99.9%)
      -
 
 Verilator 5.052 never counts a ``case`` arm that ends in ``return``. The status
@@ -1121,8 +1126,9 @@ unit tests, whose configuration is zero before the first readout. No test drives
 gate above 12. The upper arm is counted as a miss, not excluded, because a unit test
 can reach it by driving a gate of 13 to 15 into the front end.
 
-In release 1.2 every one of the 144 bins and cover properties was hit in the same
-run. The zeroize bins of the enroll, reconstruct and derive steps are hit by
+Every one of the 156 bins and cover properties was hit in the same run, the 144 of
+release 1.2 in their flopped form and the twelve new points of the decoder pair and
+the window check included (release 1.2 hit its 144 in the same way). The zeroize bins of the enroll, reconstruct and derive steps are hit by
 ``regs``, and those of the enroll read and store, the reconstruct fetch and decode
 and the derive run by the top-level tests too. ``top_ro_cover`` alone hits the RO
 zeroize points in the stop wait and the enroll gap, the RO reset points in the stop

@@ -158,7 +158,7 @@ clock gate for synthesis and layout.
 | Lockstep error at the ports | `ERR_FAULT` at the window's end inside it, fatal at once outside | every flip of copy A or copy B in a window, and a repeated or skipped feed transfer, gives `ERR_FAULT` at 3,292 cycles with the `lockstep` cause, an empty vault and refused commands; idle flips of copy B, the last compare stage and the flag raise the fatal alert by the third cycle | `make run-top_pair_fault`, `make run-top_pair_idle` |
 | Decision codes, window length check and status codes | never `OK` on a fault, no hang | each tag match, window fault and schedule code bit forced, each window done stopped or delayed, and every bit of both unit status registers flipped at its handoff gives `ERR_FAULT` | `make run-top_window_code`, `make run-top_window_done`, `make run-top_status_flip` |
 | One-cycle reset in mid-readout | ports quiet, access in the first cycle after, next reconstruct loads the key | in the SRAM reads, complement writes and dwell and in an RO gate and count read, with assertions on | `make run-top_reset_mid`, `make run-top_ro_reset_mid` |
-| Line and branch coverage of the RTL | at least 90% each | lines 503 of 514 (97.9%), branches 951 of 952 (99.9%), 144 of 144 cover points hit, the RO classes, ties, health failures, abort points and source mismatch included | `make coverage` |
+| Line and branch coverage of the RTL | at least 90% each | lines 530 of 541 (98.0%), branches 993 of 994 (99.9%), 156 of 156 cover points hit, the decoder pair, lockstep error in and outside a window, forced window close and every decision code value included | `make coverage` |
 | Formal proofs | every proof passes | 34 proof tasks in 16 proofs pass: constant time of the RM decoder, RS decoder and GMD sequencer (induction, small and full size) and of the decoder pair (two pairs, induction, small size), the pair's lockstep flag (never set without a fault, cleared only by reset, induction), vault zeroize, sideload arbiter, queues, work RAM mux, AHB manager, APB read data with the RO gate bound, helper write data, the power handshake's off-time (induction), the RO measurement rule (induction), and the key cone (the lockstep error readable by design) and zeroize wiring checks | `make formal` |
 | Mutants | 30 rows, caught or waived (at most two); later draws only add rows | 63 rows (12 drawn over the decoder pair and window check lines, 7 of them in control logic, one of which replaced a row whose line was removed, and one directed row that keeps an RO front end register through the response wipe): 62 caught by their tests, M22 waived as equivalent with its reason | `make mutants` |
 | Synthesis, slow corner, before layout | setup not negative | 137,682 cells, setup slack 0.25 ns (layout estimate) and 0.807 ns (ideal clock), 11 clock gates, no latch; decoder copies A and B 34,618 cells and 5,657 flip-flops each, none merged across them; RO pair sum adder 4.740 ns | `make synth` |
