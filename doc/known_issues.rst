@@ -10,6 +10,12 @@ Not built or not run yet
 * Gate-level simulation runs without timing annotation. Only ``top_reconstruct``
   and the reset test run on the netlists (``make gate``, ``make gate-routed``),
   because the fault test reaches names that a netlist does not keep.
+* CI does not stay within about half an hour. On a clean clone, on the 8-core
+  build machine while other jobs loaded it for the first 20 minutes, the release 1.3
+  run took 34 minutes for lint, elab and ``make test``, 20 for ``make coverage`` and
+  2 for ``make formal`` before the mutants started. The long runs are the RO tests
+  (``top_ro_health``, ``top_ro_agree``) in both simulators and under coverage, and the
+  Verilator build of each mutant. No run was moved out of CI in this release.
 * ``make ro-agree`` was started on this release and did not finish before the
   release was cut. Its noisy part (92 of the 100 noisy responses, the other 8 run
   in CI) agreed with the model on every status, key, first passing trial and compare
