@@ -155,8 +155,8 @@ clock gate for synthesis and layout.
 | GMD sequencer, last symbol to done | constant, inside the window | 361 cycles, constant | `make run-gmd` |
 | Decoder pair fault campaign | no silent run, every register flipped in CI and every bit in the separate target | CI: 2,000 runs over all 154 registers, 350 detected, 0 silent (Verilator). Separate target: 20,000 runs over all 12,514 flip-flop bits in cycles in which each value is still used, 4,781 detected, 15,219 masked, 0 silent. A detected difference sets the lockstep error at most 3 cycles after copy A's output first differs | `make run-pair`, `make pair-campaign` |
 | Same bit flipped in both copies in the same cycle | a figure, not a target | 86 of 400 detected (21%), 59 changed a copy A output without a lockstep error | `make pair-campaign` |
-| Lockstep error at the ports | `ERR_FAULT` at the window's end inside it, fatal at once outside | every flip of copy A or copy B in a window, and a repeated or skipped feed transfer, gives `ERR_FAULT` at 3,292 cycles with the `lockstep` cause, an empty vault and refused commands; idle flips of copy B, the last compare stage and the flag raise the fatal alert by the third cycle | `make run-top_pair_fault`, `make run-top_pair_idle` |
-| Decision codes, window length check and status codes | never `OK` on a fault, no hang | each tag match, window fault and schedule code bit forced, each window done stopped or delayed, and every bit of both unit status registers flipped at its handoff gives `ERR_FAULT` | `make run-top_window_code`, `make run-top_window_done`, `make run-top_status_flip` |
+| Lockstep error at the ports | `ERR_FAULT` at the window's end inside it, fatal at once outside | the tested flips of copy A and copy B in a window (copy A's decoded word during the stage 2 reads among them) and a repeated or skipped feed transfer each give `ERR_FAULT` at 3,292 cycles with the `lockstep` cause, an empty vault and refused commands; idle flips of copy B, the last compare stage and the flag raise the fatal alert by the third cycle | `make run-top_pair_fault`, `make run-top_pair_idle` |
+| Decision codes, window length check and status codes | never `OK` on a fault, no hang | each tag match, window fault and schedule code bit forced, each window done stopped or delayed, and every bit of both unit status registers flipped at the reconstruct handoffs (one bit at each enroll handoff) gives `ERR_FAULT` | `make run-top_window_code`, `make run-top_window_done`, `make run-top_status_flip` |
 | One-cycle reset in mid-readout | ports quiet, access in the first cycle after, next reconstruct loads the key | in the SRAM reads, complement writes and dwell and in an RO gate and count read, with assertions on | `make run-top_reset_mid`, `make run-top_ro_reset_mid` |
 | Line and branch coverage of the RTL | at least 90% each | lines 530 of 541 (98.0%), branches 993 of 994 (99.9%), 156 of 156 cover points hit, the decoder pair, lockstep error in and outside a window, forced window close and every decision code value included | `make coverage` |
 | Formal proofs | every proof passes | 34 proof tasks in 16 proofs pass: constant time of the RM decoder, RS decoder and GMD sequencer (induction, small and full size) and of the decoder pair (two pairs, induction, small size), the pair's lockstep flag (never set without a fault, cleared only by reset, induction), vault zeroize, sideload arbiter, queues, work RAM mux, AHB manager, APB read data with the RO gate bound, helper write data, the power handshake's off-time (induction), the RO measurement rule (induction), and the key cone (the lockstep error readable by design) and zeroize wiring checks | `make formal` |
