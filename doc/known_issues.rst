@@ -12,8 +12,8 @@ Not built or not run yet
   because the fault test reaches names that a netlist does not keep.
 * CI does not stay within about half an hour. On a clean clone, on the 8-core
   build machine while other jobs loaded it for the first 20 minutes, the release 1.3
-  run took 34 minutes for lint, elab and ``make test``, 20 for ``make coverage`` and
-  2 for ``make formal`` before the mutants started. The long runs are the RO tests
+  run took 79 minutes in all: 34 for lint, elab and ``make test``, 20 for ``make
+  coverage``, 2 for ``make formal`` and 24 for the 63 mutant rows. The long runs are the RO tests
   (``top_ro_health``, ``top_ro_agree``) in both simulators and under coverage, and the
   Verilator build of each mutant. No run was moved out of CI in this release.
 * ``make ro-agree`` was started on this release and did not finish before the
