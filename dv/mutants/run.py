@@ -1,8 +1,12 @@
 #!/usr/bin/env python3
 """Run each mutant of the table against its test, on a copy of the tree.
 
-A mutant is killed only when its test builds and then fails (a check or the
-testbench's cycle watchdog). A build error or a wall-clock time-out kills nothing.
+A mutant is killed only when its test builds and then fails (a check, an assertion
+or the testbench's cycle watchdog). A build error or a wall-clock time-out kills
+nothing. Each row runs its test in the team's simulator first, which needs no build,
+and counts as killed there only when a check failed in simulation time; any other
+ending runs the test in Verilator, as before. The copy is removed after its run and
+the row's logs are kept as ROW.log beside results.csv.
 """
 import argparse
 import concurrent.futures
@@ -68,32 +72,75 @@ def apply(dest, row):
     return True
 
 
-def run_one(row, build_root, python, timeout):
+def save_log(build_root, ident, parts, head=100, tail=100):
+    """Keep the start and end of each log of one row beside the results, then the copy can go."""
+    with open(os.path.join(build_root, f"{ident}.log"), "w") as handle:
+        for title, text in parts:
+            lines = text.split("\n")
+            if len(lines) > head + tail:
+                lines = lines[:head] + [f"... {len(lines) - head - tail} lines left out ..."] + lines[-tail:]
+            handle.write(f"===== {title}\n" + "\n".join(lines) + "\n")
+
+
+def read(path):
+    return open(path, errors="replace").read() if os.path.exists(path) else ""
+
+
+def run_one(row, build_root, python, timeout, keep):
+    """Outcome of one row: killed in the simulator or in Verilator, survived, or no kill."""
     dest = os.path.join(build_root, row["id"])
     make_copy(dest)
     if not apply(dest, row):
-        return "line gone"
+        shutil.rmtree(dest, ignore_errors=True)
+        return "line gone", ""
     test = row["test"]
     env = dict(os.environ)
     base = ["make", "--no-print-directory", "-C", dest, f"PYTHON={python}", "BUILD=build"]
+    logs = []
+    outcome, where = None, ""
     try:
         gen = subprocess.run(base + [f"gen-{test}"], capture_output=True, text=True, timeout=timeout, env=env)
+        logs.append(("gen", gen.stdout + gen.stderr))
         if gen.returncode != 0:
-            return "no build"
-        build = subprocess.run(base + [f"vbuild-{test}"], capture_output=True, text=True,
-                               timeout=timeout, env=env)
-        if build.returncode != 0:
-            return "no build"
-        result = subprocess.run(base + [f"vlt-{test}"], capture_output=True, text=True,
-                                timeout=timeout, env=env)
+            outcome = "no build"
+        else:
+            # The team's simulator first: it needs no build. Only a check that failed
+            # in simulation time counts; anything else goes on to Verilator.
+            try:
+                sim = subprocess.run(base + [f"sim-{test}"], capture_output=True, text=True,
+                                     timeout=timeout, env=env)
+                sim_log = os.path.join(dest, "build", test, "sim.log")
+                logs.append(("simulator", read(sim_log)))
+                judged = subprocess.run([python, os.path.join(ROOT, "tools", "sim_verdict.py"), sim_log,
+                                         str(sim.returncode)], capture_output=True, text=True)
+                logs.append(("simulator verdict", judged.stdout))
+                if judged.returncode == 0:
+                    outcome, where = "killed", "simulator"
+            except subprocess.TimeoutExpired:
+                logs.append(("simulator", "wall-clock time-out"))
+            if outcome is None:
+                build = subprocess.run(base + [f"vbuild-{test}"], capture_output=True, text=True,
+                                       timeout=timeout, env=env)
+                logs.append(("Verilator shared build", build.stdout + build.stderr))
+                if build.returncode != 0:
+                    outcome = "no build"
+                else:
+                    result = subprocess.run(base + [f"vlt-{test}"], capture_output=True, text=True,
+                                            timeout=timeout, env=env)
+                    log = result.stdout + result.stderr
+                    logs.append(("Verilator", log + read(os.path.join(dest, "build", test, "vlt.log"))))
+                    if "FAIL (build)" in log or "FAIL (shared build" in log:
+                        outcome = "no build"
+                    elif result.returncode != 0:
+                        outcome, where = "killed", "Verilator"
+                    else:
+                        outcome = "survived"
     except subprocess.TimeoutExpired:
-        return "time-out"
-    log = result.stdout + result.stderr
-    if "FAIL (build)" in log or "FAIL (shared build" in log:
-        return "no build"
-    if result.returncode != 0:
-        return "killed"
-    return "survived"
+        outcome = "time-out"
+    save_log(build_root, row["id"], logs)
+    if not keep:
+        shutil.rmtree(dest, ignore_errors=True)
+    return outcome, where
 
 
 def main():
@@ -105,6 +152,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=int(os.environ.get("JOBS", "4")),
                         help="rows run at once, JOBS from the environment or make if not given")
     parser.add_argument("--check", action="store_true", help="only find each row's line in the committed tree")
+    parser.add_argument("--keep", action="store_true", help="keep each row's copy of the tree after its run")
     parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
 
@@ -147,19 +195,21 @@ def main():
     for row in rows:
         print(f"mutants: {row['id']} {row['file']}:{row['line']} against {row['test']}", flush=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        outcomes = list(pool.map(lambda row: run_one(row, args.build, args.python, args.timeout), rows))
-    for row, outcome in zip(rows, outcomes):
+        outcomes = list(pool.map(lambda row: run_one(row, args.build, args.python, args.timeout, args.keep),
+                                 rows))
+    for row, (outcome, where) in zip(rows, outcomes):
         waived = row.get("waiver", "").strip()
         ok = outcome == "killed" or (outcome == "survived" and waived)
         failures += 0 if ok else 1
-        results.append((row["id"], outcome))
+        results.append((row["id"], outcome, where))
         note = f" (waived: {waived})" if waived and outcome == "survived" else ""
+        note += f" in {where}" if where else ""
         print(f"mutants: {row['id']} {outcome}{note}", flush=True)
 
     with open(os.path.join(args.build, "results.csv"), "w") as handle:
-        for ident, outcome in results:
-            handle.write(f"{ident},{outcome}\n")
-    killed = sum(1 for _, outcome in results if outcome == "killed")
+        for ident, outcome, where in results:
+            handle.write(f"{ident},{outcome},{where}\n")
+    killed = sum(1 for _, outcome, _ in results if outcome == "killed")
     waived = len(results) - killed - failures
     print(f"mutants: {killed} killed, {waived} waived, {failures} not caught")
     return 1 if failures else 0
