@@ -1750,6 +1750,14 @@ A row counts as caught only when its test builds and then fails on a check, an
 assertion or the testbench's cycle watchdog. A build error or a wall-clock time-out
 catches nothing. At most two rows may be waived, each with its reason in the table.
 
+Each row runs its test in the simulator first, because that needs no build. The row
+is caught there only when the sources compiled and a failure was reported at a
+simulation time. Any other ending (a pass, a compile error, a crash or a time-out)
+runs the same test in Verilator, as every row ran before. ``results.csv`` names the
+simulator that caught each row, and ``ROW.log`` beside it keeps the start and end of
+each log of the row. The copy of the tree is removed after its run, so the runs need
+the disk of only as many copies as run at once.
+
 .. list-table:: Mutants (``make mutants``)
    :header-rows: 1
 
