@@ -47,10 +47,23 @@ elab:
 # Self-checking tests, each in the simulator and in Verilator
 JOBS ?= 4
 VSHARES = $(sort $(foreach t,$(TESTS),$($(t)_VSHARE)))
+
+# Start the longest runs first, so that the last ones to start are short
+TEST_FIRST := top_ro_agree top_ro_health regs top_agree pair idle top_ro top_wipe puf_ro_small wram_macro
+TEST_ORDER  = $(foreach t,$(TEST_FIRST),$(filter $(t),$(TESTS))) $(filter-out $(TEST_FIRST),$(TESTS))
+
+# One graph for the whole run: each test's two simulator runs wait only for its own
+# inputs and, in Verilator, for its shared build, so builds overlap the runs
+ifdef TEST_GRAPH
+$(foreach t,$(TESTS),$(eval sim-$(t) vlt-$(t): gen-$(t)))
+$(foreach t,$(TESTS),$(if $($(t)_VSHARE),$(eval vlt-$(t): vshare-$($(t)_VSHARE))))
+endif
+
 test:
 	@rm -rf $(BUILD)/results; mkdir -p $(BUILD)/results
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix vshare-,$(VSHARES)) ; true
-	@$(MAKE) --no-print-directory -k -j$(JOBS) VSHARE_BUILT=1 $(addprefix py-,$(PYTESTS)) $(addprefix run-,$(TESTS)) ; true
+	@rm -f $(foreach t,$(TESTS),$(BUILD)/$(t)/coverage.dat)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) TEST_GRAPH=1 VSHARE_BUILT=1 \
+	  $(foreach t,$(TEST_ORDER),vlt-$(t) sim-$(t)) $(addprefix py-,$(PYTESTS)) ; true
 	@$(PYTHON) dv/scripts/summary.py $(BUILD)/results $(addprefix py-,$(PYTESTS)) $(foreach t,$(TESTS),sim-$(t) vlt-$(t))
 
 # Python checks: PYTESTS += NAME with NAME_CMD
@@ -70,6 +83,7 @@ run-%:
 gen-%:
 	@mkdir -p $(BUILD)/$*
 	@$(PYTHON) dv/scripts/flatten_f.py $(CURDIR) $($*_FLIST) > $(BUILD)/$*/files.f
+	@$(call VLT_COVER_LIST,$*)
 	$(if $($*_GEN),$($*_GEN),@true)
 
 sim-%:
@@ -96,7 +110,8 @@ vlt-%:
 	@mkdir -p $(BUILD)/$*/vlt $(BUILD)/results
 	@$(if $($*_VSHARE),test -x $(BUILD)/vshare/$($*_VSHARE)/vlt/sim || \
 	  (echo "vlt-$*: FAIL (shared build $($*_VSHARE) missing)"; echo 1 > $(CURDIR)/$(BUILD)/results/vlt-$*; exit 1),\
-	  echo "vlt-$*: building $($*_TOP) in Verilator"; cd $(BUILD)/$* && $(VERILATOR) $(VLT_FLAGS) $($*_VFLAGS) \
+	  echo "vlt-$*: building $($*_TOP) in Verilator"; cd $(BUILD)/$* && \
+	  $(VERILATOR) $(VLT_FLAGS) $($*_VFLAGS) $(call VLT_COVER_ARGS,$*) \
 	  -f files.f --top-module $($*_TOP) -Mdir vlt -o sim > vlt_build.log 2>&1 || (tail -n 30 vlt_build.log; \
 	  echo 1 > $(CURDIR)/$(BUILD)/results/vlt-$*; echo "vlt-$*: FAIL (build)"; exit 1))
 	@cd $(BUILD)/$* && $(if $($*_VSHARE),$(CURDIR)/$(BUILD)/vshare/$($*_VSHARE)/vlt/sim,./vlt/sim) \
@@ -110,7 +125,7 @@ clean:
 # Deliberate test bugs: each enabled row of dv/mutants/table.csv must be caught by its test
 .PHONY: mutants mutants-all
 mutants:
-	@$(PYTHON) dv/mutants/run.py --python $(PYTHON) --build $(BUILD)/mutants
+	@$(PYTHON) dv/mutants/run.py --python $(PYTHON) --build $(BUILD)/mutants --jobs $(JOBS)
 
 mutants-all:
-	@$(PYTHON) dv/mutants/run.py --python $(PYTHON) --build $(BUILD)/mutants --all
+	@$(PYTHON) dv/mutants/run.py --python $(PYTHON) --build $(BUILD)/mutants --jobs $(JOBS) --all

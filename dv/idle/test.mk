@@ -18,4 +18,4 @@ idle_power_CMD = $(PYTHON) dv/idle/count_toggles.py $(BUILD)/idle/idle_toggle.da
   --verilator $(VERILATOR) --scope $(idle_TOP).u_dut --clock $(idle_TOP).clk \
   --cycles 10000 --probe $(idle_TOP).wide_probe --limit 0.05 --exclude-module igp_ram_sp
 
-py-idle_power: run-idle
+py-idle_power: $(if $(TEST_GRAPH),vlt-idle,run-idle)
