@@ -15,10 +15,35 @@ $(foreach t,$(TESTS),$(eval $(t)_FLIST += dv/coverage/cover.f))
 $(foreach v,$(sort $(foreach t,$(TESTS),$($(t)_VSHARE))),$(eval VSHARE_$(v)_FLIST += dv/coverage/cover.f))
 endif
 
+# With TEST_COVERAGE=1, make test builds the Verilator models of the covered tests
+# with the same points, and make coverage then reports the data of those runs. The
+# simulator's file lists stay without the cover modules.
+VLT_COVER_FLAGS := --coverage-line --coverage-user
+VLT_COVER_LIST = true
+ifdef TEST_COVERAGE
+ifndef IGP_COVERAGE
+VLT_COVER_ARGS = $(if $(filter $(1),$(COV_TESTS)),$(VLT_COVER_FLAGS) -f cover_files.f)
+VLT_COVER_LIST = $(if $(filter $(1),$(COV_TESTS)),\
+  $(PYTHON) dv/scripts/flatten_f.py $(CURDIR) dv/coverage/cover.f > $(BUILD)/$(1)/cover_all.f && \
+  grep -vxF -f $(BUILD)/$(1)/files.f $(BUILD)/$(1)/cover_all.f > $(BUILD)/$(1)/cover_files.f,true)
+$(foreach v,$(COV_VSHARES),$(eval VSHARE_$(v)_FLIST += dv/coverage/cover.f))
+$(foreach v,$(COV_VSHARES),$(eval VSHARE_$(v)_VFLAGS += $(VLT_COVER_FLAGS)))
+endif
+endif
+
 # Start the longest runs first
 COV_ORDER = $(filter top_agree,$(COV_TESTS)) $(filter-out top_agree,$(COV_TESTS))
 
 .PHONY: coverage
+ifdef TEST_COVERAGE
+coverage:
+	@rm -rf $(COV_BUILD)/annotate; mkdir -p $(COV_BUILD)
+	@echo "coverage: reading the Verilator runs of make test in $(BUILD)"
+	@$(PYTHON) dv/coverage/report.py --flist rtl/igp.f --exclusions dv/coverage/exclusions.txt \
+	  --cover-dir rtl --cover-dir dv/coverage --min $(COV_MIN) --results $(BUILD)/results \
+	  --merged $(COV_BUILD)/merged.dat --annotate $(COV_BUILD)/annotate \
+	  $(foreach t,$(COV_TESTS),$(t)=$(BUILD)/$(t)/coverage.dat)
+else
 coverage:
 	@rm -rf $(COV_BUILD)/results $(COV_BUILD)/annotate; mkdir -p $(COV_BUILD)/results
 	@rm -f $(foreach t,$(COV_TESTS),$(COV_BUILD)/$(t)/coverage.dat)
@@ -34,3 +59,4 @@ coverage:
 	  --cover-dir rtl --cover-dir dv/coverage --min $(COV_MIN) --results $(COV_BUILD)/results \
 	  --merged $(COV_BUILD)/merged.dat --annotate $(COV_BUILD)/annotate \
 	  $(foreach t,$(COV_TESTS),$(t)=$(COV_BUILD)/$(t)/coverage.dat)
+endif
