@@ -24,6 +24,10 @@ module tb_igp_dec_pair;
   localparam int unsigned TRACE_W = 1 + 1 + 1 + SYMBOL_W + MARGIN_BITS + 1 + 1 + 1 + TRIALS + SYMBOL_W;
   localparam int unsigned INPUTS_W = 3 + 2 * INDEX_W + 1 + 3 * POINTS;
   localparam int unsigned SHOWN_CASES = 20;
+  localparam int DELAY = igp_pkg::PAIR_DELAY;
+  localparam int unsigned GMD_FLAGS_W = 3 + TRIALS;
+  localparam string STATE_REGISTER = "u_gmd_a.u_state.state_r";
+  localparam int NEVER = -1000;
 
   `include "flip_targets.svh"
 
@@ -124,6 +128,8 @@ module tb_igp_dec_pair;
   int ref_first_feed;
   int ref_done;
   int ref_last_read;
+  int ref_first_read;
+  bit gmd_stopped[MAX_CYCLES];
   int first_change[FLIP_ELEMENTS];
   int scope_first[FLIP_SCOPES];
   int scope_last[FLIP_SCOPES];
@@ -161,6 +167,25 @@ module tb_igp_dec_pair;
   logic [TRACE_W-1:0] diff_expected;
   logic [TRACE_W-1:0] diff_seen;
 
+  // Directed deposits: a whole value instead of a flip, and copy A's GMD flags as the
+  // block takes them at the rising edge
+  bit flip_deposit;
+  logic [FLIP_ELEMENT_MAX-1:0] deposit_value;
+  bit edge_compare;
+  logic [GMD_FLAGS_W-1:0] edge_flags;
+  int state_register;
+  logic [FLIP_ELEMENT_MAX-1:0] done_state;
+
+  // Last cycle of each clock request term in the fault-free run
+  int rm_history_at;
+  int rm_live_at;
+  int rm_feed_at;
+  int gmd_history_at;
+  int gmd_live_at;
+  int gmd_input_at;
+  bit rm_was_idle;
+  bit gmd_was_idle;
+
   // Results
   int errors;
   int checks;
@@ -182,6 +207,17 @@ module tb_igp_dec_pair;
   int bit_base[FLIP_REGISTERS];
   bit bit_hit[FLIP_BITS];
   int silent_fd;
+  int idle_rm_cycles;
+  int idle_rm_gaps;
+  int idle_gmd_cycles;
+  int idle_gmd_gaps;
+  int idle_request_high;
+  int pause_runs;
+  int pause_detected;
+  int pause_masked;
+  int pause_escaped;
+  int pause_latency_max;
+  int pause_rate_words[int];
 
   task automatic fail(string text);
     errors++;
@@ -210,6 +246,56 @@ module tb_igp_dec_pair;
       cand_read ? cand_symbol : {SYMBOL_W{1'b0}}
     };
   endfunction
+
+  // Copy A's GMD flags, placed as in used_outputs
+  function automatic logic [GMD_FLAGS_W-1:0] gmd_flags();
+    return {gmd_busy, gmd_done, gmd_done ? {gmd_fail, trial_pass} : {(1 + TRIALS) {1'b0}}};
+  endfunction
+
+  // Each request term holds its request for a number of cycles after the cycle in which
+  // it is seen: none for a busy copy B or a symbol valid, DELAY for copy A's busy or done
+  // through the busy history, and DELAY - 1 for a feed, start or read through the delay
+  // registers, which already hold it in the cycle of the transfer.
+  task automatic check_idle_requests();
+    bit rm_idle;
+    bit gmd_idle;
+    string text;
+
+    // Note the last cycle of each term
+    if (rm_busy) rm_history_at = sample;
+    if (u_dut.u_rm_b.o_busy) rm_live_at = sample;
+    if (feed_valid) rm_feed_at = sample;
+    if (gmd_busy || gmd_done) gmd_history_at = sample;
+    if (u_dut.u_gmd_b.o_busy || u_dut.u_rm_a.o_sym_valid || u_dut.u_rm_b.o_sym_valid) gmd_live_at = sample;
+    if (gmd_start || cand_read) gmd_input_at = sample;
+
+    rm_idle = sample > rm_history_at + DELAY && sample > rm_live_at && sample > rm_feed_at + DELAY - 1;
+    gmd_idle = sample > gmd_history_at + DELAY && sample > gmd_live_at && sample > gmd_input_at + DELAY - 1;
+
+    // Check both requests low in idle
+    if (rm_idle) begin
+      idle_rm_cycles++;
+      if (!rm_was_idle) idle_rm_gaps++;
+      if (rm_clk_req) begin
+        idle_request_high++;
+        text = $sformatf("word %0d cycle %0d: RM clock request high in idle, copy A busy last in %0d, copy B in %0d, feed in %0d",
+                         current_word, sample, rm_history_at, rm_live_at, rm_feed_at);
+        if (idle_request_high <= SHOWN_CASES) fail(text);
+      end
+    end
+    if (gmd_idle) begin
+      idle_gmd_cycles++;
+      if (!gmd_was_idle) idle_gmd_gaps++;
+      if (gmd_clk_req) begin
+        idle_request_high++;
+        text = $sformatf("word %0d cycle %0d: GMD clock request high in idle, copy A busy or done last in %0d, copy B busy or a symbol in %0d, start or read in %0d",
+                         current_word, sample, gmd_history_at, gmd_live_at, gmd_input_at);
+        if (idle_request_high <= SHOWN_CASES) fail(text);
+      end
+    end
+    rm_was_idle = rm_idle;
+    gmd_was_idle = gmd_idle;
+  endtask
 
   // Check that each gate is requested while either copy of its side is busy, in the
   // faulted runs too, where one copy can be busy alone
@@ -336,7 +422,8 @@ module tb_igp_dec_pair;
 
       // Flip the target in its cycle
       if (faulted && !fault_armed && sample == flip_cycle) begin
-        flip_bit(flip_register, flip_bit_index);
+        if (flip_deposit) element_write(flip_register, 0, deposit_value);
+        else flip_bit(flip_register, flip_bit_index);
         if (flip_partner_register >= 0) flip_bit(flip_partner_register, flip_bit_index);
         fault_armed = 1'b1;
       end
@@ -359,6 +446,8 @@ module tb_igp_dec_pair;
           if (sample < MAX_CYCLES) trace[sample] = outputs;
           if (gmd_done) ref_done = sample;
           if (cand_read) ref_last_read = sample;
+          if (cand_read && ref_first_read < 0) ref_first_read = sample;
+          check_idle_requests();
           if (u_dut.u_rm_a.o_sym_valid) begin
             if (rm_outputs_seen < N) begin
               check($sformatf("RM symbol %0d", rm_outputs_seen), u_dut.u_rm_a.o_sym,
@@ -370,6 +459,7 @@ module tb_igp_dec_pair;
           end
           if (gmd_done) begin
             done_seen++;
+            done_state = element_value(state_register, 0);
             check("trial pass flags", trial_pass, word_pass[current_word]);
             check("decode failure", gmd_fail, word_fail[current_word]);
           end
@@ -396,6 +486,16 @@ module tb_igp_dec_pair;
             end
           end
         end else if (faulted) begin
+
+          // Take a GMD flag that the block saw at the last edge as a difference of the cycle
+          // before, because a deposit on the negative edge can be gone by this sample
+          if (edge_compare && first_diff < 0 && sample > flip_cycle && sample <= ref_length &&
+              edge_flags != trace[sample-1][SYMBOL_W+:GMD_FLAGS_W]) begin
+            first_diff = sample - 1;
+            diff_expected = trace[sample-1];
+            diff_seen = '0;
+            diff_seen[SYMBOL_W+:GMD_FLAGS_W] = edge_flags;
+          end
           if (first_diff < 0 && (sample >= ref_length || outputs != trace[sample])) begin
             first_diff = sample;
             diff_expected = sample < ref_length ? trace[sample] : '0;
@@ -566,6 +666,16 @@ module tb_igp_dec_pair;
     ref_first_feed = -1;
     ref_done = -1;
     ref_last_read = -1;
+    ref_first_read = -1;
+    rm_history_at = NEVER;
+    rm_live_at = NEVER;
+    rm_feed_at = NEVER;
+    gmd_history_at = NEVER;
+    gmd_live_at = NEVER;
+    gmd_input_at = NEVER;
+    rm_was_idle = 1'b0;
+    gmd_was_idle = 1'b0;
+    done_state = '0;
     rm_outputs_seen = 0;
     done_seen = 0;
     snapshots = 0;
@@ -609,6 +719,12 @@ module tb_igp_dec_pair;
     return $urandom_range(high, low);
   endfunction
 
+  // A run is detected when the lockstep error comes within SILENT_WINDOW cycles of the
+  // first output difference, and masked when no output differs
+  function automatic bit run_detected();
+    return error_at >= 0 && (first_diff < 0 || error_at <= first_diff + SILENT_WINDOW);
+  endfunction
+
   task automatic faulted_run(int w, int target, int position, int cycle, int partner);
     int latency;
     string text;
@@ -629,7 +745,7 @@ module tb_igp_dec_pair;
 
     if (partner >= 0) begin
       double_runs++;
-      if (error_at >= 0 && (first_diff < 0 || error_at <= first_diff + SILENT_WINDOW)) begin
+      if (run_detected()) begin
         double_detected++;
       end else if (first_diff >= 0) begin
         double_silent++;
@@ -641,7 +757,7 @@ module tb_igp_dec_pair;
     bit_hit[bit_base[target] + position] = 1'b1;
     if (cycle > ref_done) after_done++;
 
-    if (error_at >= 0 && (first_diff < 0 || error_at <= first_diff + SILENT_WINDOW)) begin
+    if (run_detected()) begin
       detected++;
       register_detected[target]++;
       latency = error_at - cycle;
@@ -664,6 +780,82 @@ module tb_igp_dec_pair;
         shown++;
       end
     end
+  endtask
+
+  // Deposit copy A's GMD state register to done in cycles in which the GMD clock is
+  // stopped between two candidate reads, once as a flip of the done bit alone and once as
+  // the whole done state. Every pause of the word is hit in its first, middle and last
+  // stopped cycle.
+  task automatic pause_deposits(int w);
+    int pause_start[$];
+    int pause_end[$];
+    int cycles[$];
+    int done_bit;
+    int cycle;
+    string text;
+
+    // Find the pauses of the fault-free run
+    for (int s = ref_first_read + 1; s < ref_last_read && s < MAX_CYCLES; s++) begin
+      if (gmd_stopped[s] && !gmd_stopped[s-1]) pause_start.push_back(s);
+      if (gmd_stopped[s] && !gmd_stopped[s+1]) pause_end.push_back(s);
+    end
+    if (pause_start.size() < 3 || pause_start.size() != pause_end.size()) begin
+      fail($sformatf("word %0d has %0d pauses between candidate reads, at least 3 are needed", w,
+                     pause_start.size()));
+      return;
+    end
+
+    // Take the done state from the fault-free run
+    done_bit = -1;
+    for (int b = 0; b < flip_bits[state_register]; b++) if (done_state[b]) done_bit = b;
+    if (done_state == '0 || (done_state & (done_state - 1)) != '0) begin
+      fail($sformatf("word %0d: GMD done state %0h is not one-hot", w, done_state));
+      return;
+    end
+
+    $assertoff(0, u_dut);
+    for (int p = 0; p < pause_start.size(); p++) begin
+      cycles = '{pause_start[p], (pause_start[p] + pause_end[p]) / 2, pause_end[p]};
+      foreach (cycles[c]) begin
+        for (int variant = 0; variant < 2; variant++) begin
+          cycle = cycles[c];
+          restore_from = cycle / SNAPSHOT_STEP;
+          if (restore_from >= snapshots) restore_from = snapshots - 1;
+          faulted = 1'b1;
+          edge_compare = 1'b1;
+          flip_deposit = variant == 1;
+          deposit_value = done_state;
+          flip_register = state_register;
+          flip_bit_index = done_bit;
+          flip_cycle = cycle;
+          flip_partner_register = -1;
+          run_word(w);
+          faulted = 1'b0;
+          edge_compare = 1'b0;
+          flip_deposit = 1'b0;
+
+          pause_runs++;
+          if (error_at >= 0 && !lockstep_err) fail($sformatf("lockstep error of word %0d gone after the clear", w));
+          if (run_detected()) begin
+            pause_detected++;
+            if (first_diff >= 0 && error_at - first_diff > pause_latency_max) begin
+              pause_latency_max = error_at - first_diff;
+            end
+          end else if (first_diff < 0 && !hung) begin
+            pause_masked++;
+          end else begin
+            pause_escaped++;
+            text = $sformatf(
+                "pause escape: word %0d (p_b 0.%0d), %s of %s in cycle %0d (pause %0d of %0d, cycles %0d to %0d), first difference in cycle %0d, expected %h, seen %h, lockstep error in cycle %0d%s",
+                w, word_rate[w], variant ? $sformatf("deposit of %0h", done_state) : $sformatf("flip of bit %0d", done_bit),
+                STATE_REGISTER, cycle, p + 1, pause_start.size(), pause_start[p], pause_end[p], first_diff,
+                diff_expected, diff_seen, error_at, hung ? ", run hung" : "");
+            fail(text);
+          end
+        end
+      end
+    end
+    pause_rate_words[word_rate[w]]++;
   endtask
 
   // A run restored from a snapshot without a flip must follow the fault-free run to its end
@@ -786,6 +978,18 @@ module tb_igp_dec_pair;
     latency_flip_max = 0;
     latency_diff_max = 0;
     shown = 0;
+    idle_rm_cycles = 0;
+    idle_rm_gaps = 0;
+    idle_gmd_cycles = 0;
+    idle_gmd_gaps = 0;
+    idle_request_high = 0;
+    pause_runs = 0;
+    pause_detected = 0;
+    pause_masked = 0;
+    pause_escaped = 0;
+    pause_latency_max = 0;
+    flip_deposit = 1'b0;
+    edge_compare = 1'b0;
     run_active = 1'b0;
     recording = 1'b0;
     faulted = 1'b0;
@@ -801,7 +1005,9 @@ module tb_igp_dec_pair;
     silent_fd = $fopen("silent.txt", "w");
 
     // Check the flip list against the elaborated widths
+    state_register = -1;
     for (int r = 0; r < FLIP_REGISTERS; r++) begin
+      if (flip_name[r] == STATE_REGISTER) state_register = r;
       bit_base[r] = (r == 0) ? 0 : bit_base[r - 1] + flip_bits[r - 1];
       register_runs[r] = 0;
       register_detected[r] = 0;
@@ -809,6 +1015,7 @@ module tb_igp_dec_pair;
       check($sformatf("width of %s", flip_name[r]), declared_bits(r), flip_bits[r]);
       if (flip_partner[r] >= 0) paired.push_back(r);
     end
+    if (state_register < 0) $fatal(1, "pair: %s is not in the flip list", STATE_REGISTER);
     for (int b = 0; b < FLIP_BITS; b++) bit_hit[b] = 1'b0;
     if (every_bit && total < FLIP_BITS) total = FLIP_BITS;
     if (total > 0 && total < FLIP_REGISTERS) total = FLIP_REGISTERS;
@@ -824,6 +1031,7 @@ module tb_igp_dec_pair;
     for (int w = 0; w < num_words; w++) begin
       fault_free(w, every_bit);
       restore_run(w);
+      pause_deposits(w);
       per_word = (total - next) / (num_words - w);
       extra = (doubles - planned) / (num_words - w);
       for (int i = 0; i < per_word; i++) begin
@@ -873,6 +1081,10 @@ module tb_igp_dec_pair;
       $display("pair: largest detection latency %0d cycles from the flip, %0d from the first output difference",
                latency_flip_max, latency_diff_max);
     end
+    $display("pair: clock requests low in idle: RM in %0d cycles of %0d gaps, GMD in %0d cycles of %0d gaps, %0d cycles high",
+             idle_rm_cycles, idle_rm_gaps, idle_gmd_cycles, idle_gmd_gaps, idle_request_high);
+    $display("pair: GMD done deposited in read pauses: %0d runs, detected %0d, masked %0d, escaped %0d, largest latency %0d cycles from the first difference",
+             pause_runs, pause_detected, pause_masked, pause_escaped, pause_latency_max);
     if (double_runs > 0) begin
       $display("pair: same bit in both copies in the same cycle: %0d runs, %0d detected (%0d%%), %0d with a copy A output changed and no lockstep error",
                double_runs, double_detected, 100 * double_detected / double_runs, double_silent);
@@ -881,10 +1093,25 @@ module tb_igp_dec_pair;
     if (every_bit && bits_covered != FLIP_BITS) fail($sformatf("%0d bits were never flipped", FLIP_BITS - bits_covered));
     if (total > 0 && after_done == 0) fail("no flip landed after the decode's done");
     if (silent != 0) fail($sformatf("%0d silent runs", silent));
+    if (idle_rm_gaps == 0 || idle_gmd_gaps == 0) fail("no idle gap of the RM or the GMD side was checked");
+    if (idle_request_high > SHOWN_CASES) fail($sformatf("%0d idle cycles with a clock request high", idle_request_high));
+    if (pause_rate_words.num() < 2) fail($sformatf("read pause deposits ran at %0d p_b levels, 2 needed", pause_rate_words.num()));
+    if (pause_escaped != 0) fail($sformatf("%0d read pause deposits escaped", pause_escaped));
 
     if (errors != 0) $fatal(1, "TEST FAILED: %0d of %0d checks", errors, checks);
-    $display("TEST PASSED: %0d checks, %0d runs", checks, runs + double_runs);
+    $display("TEST PASSED: %0d checks, %0d runs, %0d idle request checks, %0d read pause deposits", checks,
+             runs + double_runs, idle_rm_cycles + idle_gmd_cycles, pause_runs);
     $finish;
+  end
+
+  // Note at each rising edge whether the GMD clock runs and which GMD flags the block takes.
+  // This process is declared last because the simulator seeds each process in declaration
+  // order, and an earlier one would change the campaign's random draws for a given seed.
+  always @(posedge clk) begin
+    if (run_active && sample > 0 && sample <= MAX_CYCLES) begin
+      if (recording) gmd_stopped[sample-1] = !gmd_enable;
+      edge_flags = gmd_flags();
+    end
   end
 
 endmodule
