@@ -252,10 +252,9 @@ module tb_igp_dec_pair;
     return {gmd_busy, gmd_done, gmd_done ? {gmd_fail, trial_pass} : {(1 + TRIALS) {1'b0}}};
   endfunction
 
-  // Each request term holds its request for a number of cycles after the cycle in which
-  // it is seen: none for a busy copy B or a symbol valid, DELAY for copy A's busy or done
-  // through the busy history, and DELAY - 1 for a feed, start or read through the delay
-  // registers, which already hold it in the cycle of the transfer.
+  // A term holds its request for DELAY cycles after copy A's busy or done (busy history),
+  // for DELAY - 1 after a feed, start or read (the delay registers hold it from the cycle
+  // of the transfer on), and for none after copy B's busy or a symbol valid
   task automatic check_idle_requests();
     bit rm_idle;
     bit gmd_idle;
@@ -444,6 +443,12 @@ module tb_igp_dec_pair;
         if (drive == D_FEED && taken && ref_first_feed < 0 && recording) ref_first_feed = sample;
         if (recording) begin
           if (sample < MAX_CYCLES) trace[sample] = outputs;
+
+          // The rising edge probe must see what the falling edge sampled before it
+          if (sample > 0 && sample <= MAX_CYCLES && edge_flags != trace[sample-1][SYMBOL_W+:GMD_FLAGS_W]) begin
+            fail($sformatf("GMD flags %h at the rising edge after cycle %0d, %h sampled", edge_flags, sample - 1,
+                           trace[sample-1][SYMBOL_W+:GMD_FLAGS_W]));
+          end
           if (gmd_done) ref_done = sample;
           if (cand_read) ref_last_read = sample;
           if (cand_read && ref_first_read < 0) ref_first_read = sample;
@@ -493,7 +498,7 @@ module tb_igp_dec_pair;
               edge_flags != trace[sample-1][SYMBOL_W+:GMD_FLAGS_W]) begin
             first_diff = sample - 1;
             diff_expected = trace[sample-1];
-            diff_seen = '0;
+            diff_seen = trace[sample-1];
             diff_seen[SYMBOL_W+:GMD_FLAGS_W] = edge_flags;
           end
           if (first_diff < 0 && (sample >= ref_length || outputs != trace[sample])) begin
@@ -782,10 +787,8 @@ module tb_igp_dec_pair;
     end
   endtask
 
-  // Deposit copy A's GMD state register to done in cycles in which the GMD clock is
-  // stopped between two candidate reads, once as a flip of the done bit alone and once as
-  // the whole done state. Every pause of the word is hit in its first, middle and last
-  // stopped cycle.
+  // Deposit copy A's GMD done in the read pauses, as a flip of the done bit and as the
+  // whole done state
   task automatic pause_deposits(int w);
     int pause_start[$];
     int pause_end[$];
@@ -794,7 +797,7 @@ module tb_igp_dec_pair;
     int cycle;
     string text;
 
-    // Find the pauses of the fault-free run
+    // Find the stopped GMD clock cycles between reads
     for (int s = ref_first_read + 1; s < ref_last_read && s < MAX_CYCLES; s++) begin
       if (gmd_stopped[s] && !gmd_stopped[s-1]) pause_start.push_back(s);
       if (gmd_stopped[s] && !gmd_stopped[s+1]) pause_end.push_back(s);
@@ -805,7 +808,7 @@ module tb_igp_dec_pair;
       return;
     end
 
-    // Take the done state from the fault-free run
+    // Take the done state of the fault-free run
     done_bit = -1;
     for (int b = 0; b < flip_bits[state_register]; b++) if (done_state[b]) done_bit = b;
     if (done_state == '0 || (done_state & (done_state - 1)) != '0) begin
@@ -813,6 +816,7 @@ module tb_igp_dec_pair;
       return;
     end
 
+    // Hit each pause in its first, middle and last stopped cycle
     $assertoff(0, u_dut);
     for (int p = 0; p < pause_start.size(); p++) begin
       cycles = '{pause_start[p], (pause_start[p] + pause_end[p]) / 2, pause_end[p]};
@@ -834,6 +838,7 @@ module tb_igp_dec_pair;
           edge_compare = 1'b0;
           flip_deposit = 1'b0;
 
+          // Judge the run as a campaign run
           pause_runs++;
           if (error_at >= 0 && !lockstep_err) fail($sformatf("lockstep error of word %0d gone after the clear", w));
           if (run_detected()) begin
@@ -846,10 +851,12 @@ module tb_igp_dec_pair;
           end else begin
             pause_escaped++;
             text = $sformatf(
-                "pause escape: word %0d (p_b 0.%0d), %s of %s in cycle %0d (pause %0d of %0d, cycles %0d to %0d), first difference in cycle %0d, expected %h, seen %h, lockstep error in cycle %0d%s",
+                "pause escape: word %0d (p_b 0.%0d), %s of %s in cycle %0d (pause %0d of %0d, cycles %0d to %0d), first difference in cycle %0d, expected %h, seen %h, %s",
                 w, word_rate[w], variant ? $sformatf("deposit of %0h", done_state) : $sformatf("flip of bit %0d", done_bit),
                 STATE_REGISTER, cycle, p + 1, pause_start.size(), pause_start[p], pause_end[p], first_diff,
-                diff_expected, diff_seen, error_at, hung ? ", run hung" : "");
+                diff_expected, diff_seen,
+                hung ? "run hung" : error_at < 0 ? $sformatf("no lockstep error within %0d cycles", SILENT_WINDOW) :
+                $sformatf("lockstep error in cycle %0d", error_at));
             fail(text);
           end
         end
