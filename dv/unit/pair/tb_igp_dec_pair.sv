@@ -167,11 +167,10 @@ module tb_igp_dec_pair;
   logic [TRACE_W-1:0] diff_expected;
   logic [TRACE_W-1:0] diff_seen;
 
-  // Directed deposits: a whole value instead of a flip, and copy A's GMD flags as the
-  // block takes them at the rising edge
+  // Directed deposits of a whole value, and copy A's GMD flags as the block takes them at
+  // the rising edge
   bit flip_deposit;
   logic [FLIP_ELEMENT_MAX-1:0] deposit_value;
-  bit edge_compare;
   logic [GMD_FLAGS_W-1:0] edge_flags;
   int state_register;
   logic [FLIP_ELEMENT_MAX-1:0] done_state;
@@ -492,9 +491,10 @@ module tb_igp_dec_pair;
           end
         end else if (faulted) begin
 
-          // Take a GMD flag that the block saw at the last edge as a difference of the cycle
-          // before, because a deposit on the negative edge can be gone by this sample
-          if (edge_compare && first_diff < 0 && sample > flip_cycle && sample <= ref_length &&
+          // Take a GMD flag that the block saw at the last rising edge as a difference of the
+          // cycle before. A flip on the falling edge can open the clock and be gone again
+          // by this sample, and the lockstep error would then have no difference to time.
+          if (first_diff < 0 && sample > flip_cycle && sample > 0 && sample <= ref_length &&
               edge_flags != trace[sample-1][SYMBOL_W+:GMD_FLAGS_W]) begin
             first_diff = sample - 1;
             diff_expected = trace[sample-1];
@@ -826,7 +826,6 @@ module tb_igp_dec_pair;
           restore_from = cycle / SNAPSHOT_STEP;
           if (restore_from >= snapshots) restore_from = snapshots - 1;
           faulted = 1'b1;
-          edge_compare = 1'b1;
           flip_deposit = variant == 1;
           deposit_value = done_state;
           flip_register = state_register;
@@ -835,7 +834,6 @@ module tb_igp_dec_pair;
           flip_partner_register = -1;
           run_word(w);
           faulted = 1'b0;
-          edge_compare = 1'b0;
           flip_deposit = 1'b0;
 
           // Judge the run as a campaign run
@@ -996,7 +994,6 @@ module tb_igp_dec_pair;
     pause_escaped = 0;
     pause_latency_max = 0;
     flip_deposit = 1'b0;
-    edge_compare = 1'b0;
     run_active = 1'b0;
     recording = 1'b0;
     faulted = 1'b0;
