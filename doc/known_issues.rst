@@ -206,7 +206,19 @@ Limits of the tests
 * The decoder pair proofs run every side of the pair on one ungated clock, so they
   say nothing about the clock requests keeping copy B running. The ``igp_top``
   assertions on the decoder clocks and the ``pair`` test, which gates both clocks as
-  the top level does, check that in simulation.
+  the top level does, check that in simulation. The ``pair`` test also checks that
+  each request falls once its side is idle.
+* The ``pair`` campaign compares copy A's RM outputs and candidate symbol only at
+  the falling edge, after the flip of that edge has been made but before it has
+  reached the outputs. A difference in them is seen one cycle after the block takes
+  it, so the latency from the first difference can read one cycle short, and a
+  change that lasts less than a cycle is not seen at all. Such a run counts as
+  detected when the lockstep error comes, with no latency from a difference. Only
+  the GMD flags are also compared at the rising edge.
+* The idle check of the clock requests runs only in fault-free decodes, and only in
+  the idle gaps that the test's decode shape has. The RM side is never idle between
+  two feeds, because the RM decoder is still busy when the next feed comes. No
+  top-level test checks that the requests fall in the block.
 * The pair's no-fault proof assumes that nothing is fed and no word is started in the
   three cycles after a clear or reset. The block meets this because a clear ends a
   command or starts a zeroize, and no assertion in ``igp_top`` checks it. The
@@ -221,8 +233,9 @@ Limits of the tests
   between two candidate reads was found by ``make pair-campaign`` to reach the
   compare 7 cycles after the output changed, over the campaign's limit of 4 (the
   copy's one-hot check flags it in the next cycle). The GMD clock is now kept on for
-  two cycles after copy A shows done. The campaign on the final RTL did not draw that
-  flip in a pause again, and no directed run of it was made on the final RTL.
+  two cycles after copy A shows done, and ``make run-pair`` deposits the fault in
+  every read pause, where every run is detected within 3 cycles. The deposits are
+  made only in the read pauses, not in other cycles in which the GMD clock stops.
 * Silent runs are judged only on the outputs in the cycles in which the block takes
   them (symbol and margin while valid, failure and pass flags with done, the
   candidate symbol on a read). The same bit flipped in both copies in the same cycle

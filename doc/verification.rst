@@ -208,8 +208,10 @@ Features
        in the block. Copy A's symbols and margins, the trial pass flags, the
        failure flag and the decoded word equal the model's, the lockstep error
        stays low, and each decoder clock is requested while either copy of its
-       side is busy, in the faulted runs too. The test then runs the fault campaign
-       described below, and ``make pair-campaign`` runs it over every bit
+       side is busy, in the faulted runs too. In the fault-free decodes each
+       request must also be low in every idle cycle. The test then deposits copy
+       A's GMD done in the pauses between candidate reads and runs the fault
+       campaign described below, and ``make pair-campaign`` runs it over every bit
      - ``a_flag_sticky``, ``a_flag_reset_only``, ``a_flag_on_difference``,
        ``a_copy_b_feed``, ``a_copy_b_gmd``, ``a_rm_out_delay``,
        ``a_gmd_out_delay``, the ``a_*_req_*`` clock request assertions, and the
@@ -728,9 +730,96 @@ You run the campaign with::
     make BUILD=build/mine pair-campaign  # 20,000 runs, 400 double flips
     make BUILD=build/mine run-pair PAIR_SYNTH_REPORT=<synthesis log>
 
-``pair`` takes about 80 s of processor time in Verilator and about 50 s in the
-simulator. ``pair-campaign`` tracks every element in every fault-free cycle and
+``pair`` takes about 50 s of processor time in Verilator and about 10 to 15 s in
+the simulator, without the builds, on a shared machine. ``pair-campaign`` tracks every element in every fault-free cycle and
 takes about 15 minutes in Verilator.
+
+Clock requests in idle
+^^^^^^^^^^^^^^^^^^^^^^
+
+Each decoder clock request must fall once its side has no more work, so that an
+upset or a design change that holds a gate open is seen. In every fault-free
+decode the testbench notes the last cycle in which each term of the request (see
+Clock requests in the design guide) was seen and how long it holds the request:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 20 35
+
+   * - Term
+     - Request
+     - Holds the request for
+   * - Copy A busy (RM), copy A busy or done (GMD)
+     - both
+     - The cycle and the two cycles after, through the busy history
+   * - Copy B busy, symbol valid of either RM copy
+     - own side
+     - The cycle only
+   * - Feed valid (RM), GMD start or candidate read (GMD)
+     - own side
+     - The cycle of the transfer and the cycle after, through the delay registers
+
+A cycle after the last hold of every term of a side is an idle cycle of that side,
+and its request must be low in it. Idle cycles run until the next feed, start or
+candidate read. The check runs in every cycle of the fault-free decodes, not in the
+faulted runs. With the words of ``pair``, the RM side is idle before the start and
+from its last symbol to the closing clear, because the RM decoder is still busy
+when the next feed comes. The GMD side is idle before the start, in the five pauses
+of the candidate reads (while the re-encode waits for a permutation) and after the
+last read. The test fails when a request is high in an idle cycle, or when no idle
+cycle of either side was checked.
+
+Done in a read pause
+^^^^^^^^^^^^^^^^^^^^
+
+A flip of copy A's GMD state register to done while the GMD clock is stopped between
+two candidate reads once escaped the four-cycle limit (see the end of Results). The
+test deposits this fault directly for every word. The pauses are the runs of cycles
+between the first and the last candidate read in which the fault-free GMD clock does
+not run. The fault is placed in the first, the middle and the last stopped cycle of
+every pause, in two forms: a flip of the done bit alone (the upset that escaped),
+and a deposit of the whole done state. The done state is taken from the fault-free
+run of the word. Each run starts from the last snapshot and is judged as a faulted
+run of the campaign. Copy A's GMD flags are compared at the rising edge as well as
+at the falling edge in every faulted run, because a flip on the falling edge can
+open the clock and be gone again before the next falling edge sample. A run passes
+when it is detected within four cycles of the first output difference, or when no
+output differs.
+
+.. list-table:: Idle and read pause checks of ``make run-pair``, seed 1
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Check
+     - Verilator
+     - Simulator
+   * - Idle cycles with the RM request low
+     - 11,711 in 40 gaps
+     - 11,711 in 40 gaps
+   * - Idle cycles with the GMD request low
+     - 2,660 in 140 gaps
+     - 2,660 in 140 gaps
+   * - Done deposited in a read pause
+     - 600 runs, 600 detected
+     - 600 runs, 600 detected
+   * - Largest latency of a pause run from the first difference
+     - 3 cycles
+     - 3 cycles
+
+``make pair-campaign`` (seed 2, 64 words) runs the same checks on its own words. It
+checked 37,509 RM idle cycles in 128 gaps and 8,512 GMD idle cycles in 448 gaps, and
+all 1,920 of its pause runs were detected, 3 cycles after the first difference at
+most. Its campaign figures are those of the table in Results.
+
+Both checks were shown to fail on copies of the RTL that are not committed. With the
+GMD clock request ORed with a constant 1 (the line of mutant M66), the test failed on
+2,660 idle cycles with the request high. With the RM request ORed with a constant 1,
+it failed on 11,711 idle cycles. With copy A's done taken out of the GMD busy
+history, 200 of the 600 pause runs escaped (the flip of the done bit in the first
+and the middle cycle of each pause) with no lockstep error within four cycles, while
+the 2,000 random runs of the same test had no silent run. Without the rising edge
+compare, all 600 pause runs on that copy counted as detected, because the done
+lasted half a cycle and no difference was seen to time the late lockstep error from.
 
 Results
 ^^^^^^^
@@ -786,9 +875,9 @@ flip. With copy A's done in the GMD clock request alone, a directed run of the s
 flip gave the lockstep error after 6 cycles, because the request dropped with the
 done and the difference waited for the next read to pass the two GMD stages of the
 compare. The final pair also takes copy A's done into its GMD busy history, which
-holds the clock for two more cycles. The campaign of the table does not place a flip
-of this register in a read pause, and no directed run of the case was made on the
-final RTL.
+holds the clock for two more cycles. ``make run-pair`` now deposits this fault in
+every read pause of every word (see Done in a read pause), and every such run on the
+final RTL is detected 3 cycles after the first output difference.
 
 Before the still-used cycles of registers that keep one value were narrowed to their
 instance's working cycles, and before the busy history registers, ``make
