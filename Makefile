@@ -111,8 +111,8 @@ vlt-%:
 	@$(if $($*_VSHARE),test -x $(BUILD)/vshare/$($*_VSHARE)/vlt/sim || \
 	  (echo "vlt-$*: FAIL (shared build $($*_VSHARE) missing)"; echo 1 > $(CURDIR)/$(BUILD)/results/vlt-$*; exit 1),\
 	  echo "vlt-$*: building $($*_TOP) in Verilator"; cd $(BUILD)/$* && \
-	  $(VERILATOR) $(VLT_FLAGS) $($*_VFLAGS) $(call VLT_COVER_ARGS,$*) \
-	  -f files.f --top-module $($*_TOP) -Mdir vlt -o sim > vlt_build.log 2>&1 || (tail -n 30 vlt_build.log; \
+	  $(VERILATOR) $(VLT_FLAGS) $($*_VFLAGS) \
+	  -f files.f $(call VLT_COVER_ARGS,$*) --top-module $($*_TOP) -Mdir vlt -o sim > vlt_build.log 2>&1 || (tail -n 30 vlt_build.log; \
 	  echo 1 > $(CURDIR)/$(BUILD)/results/vlt-$*; echo "vlt-$*: FAIL (build)"; exit 1))
 	@cd $(BUILD)/$* && $(if $($*_VSHARE),$(CURDIR)/$(BUILD)/vshare/$($*_VSHARE)/vlt/sim,./vlt/sim) \
 	  +verilator+seed+$(or $($*_SEED),1) +verilator+rand+reset+2 $($*_ARGS) > vlt.log 2>&1; \
