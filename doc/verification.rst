@@ -1077,7 +1077,20 @@ It builds each distinct testbench once with ``--coverage-line`` and
 ``--coverage-user`` under ``$(BUILD)/cov``, one shared build for every top-level
 test and one build for each unit test, runs every test of ``make test`` in Verilator
 with the same seeds and inputs, and merges the data files with
-``verilator_coverage``. The idle power test is left out because it runs its own
+``verilator_coverage``.
+
+CI measures the same figures without running the tests twice::
+
+    make test TEST_COVERAGE=1 JOBS=8
+    make coverage TEST_COVERAGE=1
+
+With ``TEST_COVERAGE=1``, ``make test`` builds the Verilator model of every covered
+test with the same flags and cover modules, and each Verilator run leaves its data
+file in the test's folder. The simulator's file lists do not get the cover modules.
+``make coverage TEST_COVERAGE=1`` then only reads the data of those runs and the
+results of ``make test`` in ``$(BUILD)/results``, and it fails on a missing data
+file or a failed run as above. ``make test`` deletes the data files of earlier runs
+before it starts, so data from another revision is never read. The idle power test is left out because it runs its own
 toggle-coverage build over an idle window. ``dv/coverage/report.py`` then folds the
 points of every instance of a source line into one, prints the figures of each unit
 folder and of the whole block, lists every point never reached, and prints the count
