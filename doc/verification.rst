@@ -1858,7 +1858,11 @@ simulation time. Any other ending (a pass, a compile error, a crash or a time-ou
 runs the same test in Verilator, as every row ran before. ``results.csv`` names the
 simulator that caught each row, and ``ROW.log`` beside it keeps the start and end of
 each log of the row. The copy of the tree is removed after its run, so the runs need
-the disk of only as many copies as run at once.
+the disk of only as many copies as run at once. The tables below name the check that
+caught each row in Verilator when the row was first run. In the simulator the first
+failure of a row can come from another check, and its log names it. Of the 63 rows,
+61 are caught in the simulator. M66 passes there and is caught in Verilator, and M22
+is waived.
 
 .. list-table:: Mutants (``make mutants``)
    :header-rows: 1

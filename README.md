@@ -153,14 +153,14 @@ clock gate for synthesis and layout.
 | Response wipe after the last response lane of the KDF | registers and rows zero within the bounds of the specification | reconstruct: registers zero from cycle 3, rows from cycle 179; enroll: 6 and 250, and the first NVM write at cycle 1,070 | `make run-top_wipe` |
 | RM decoder throughput | 56 cycles per symbol | 56 cycles, back to back | `make run-rmdec` |
 | GMD sequencer, last symbol to done | constant, inside the window | 361 cycles, constant | `make run-gmd` |
-| Decoder pair fault campaign | no silent run, every register flipped in CI and every bit in the separate target | CI: 2,000 runs over all 154 registers, 350 detected, 0 silent (Verilator). Separate target: 20,000 runs over all 12,514 flip-flop bits in cycles in which each value is still used, 4,781 detected, 15,219 masked, 0 silent. A detected difference sets the lockstep error at most 3 cycles after copy A's output first differs | `make run-pair`, `make pair-campaign` |
+| Decoder pair fault campaign | no silent run, every register flipped in CI and every bit in the separate target | CI: 2,000 runs over all 154 registers, 350 detected, 0 silent (Verilator). Separate target: 20,000 runs over all 12,514 flip-flop bits in cycles in which each value is still used, 4,781 detected, 15,219 masked, 0 silent. A detected difference sets the lockstep error at most 3 cycles after copy A's output first differs. CI also finds both decoder clock requests low in all 14,371 idle cycles of its fault-free decodes, and all 600 deposits of copy A's GMD done in the pauses between candidate reads detected within 3 cycles | `make run-pair`, `make pair-campaign` |
 | Same bit flipped in both copies in the same cycle | a figure, not a target | 86 of 400 detected (21%), 59 changed a copy A output without a lockstep error | `make pair-campaign` |
 | Lockstep error at the ports | `ERR_FAULT` at the window's end inside it, fatal at once outside | the tested flips of copy A and copy B in a window (copy A's decoded word during the stage 2 reads among them) and a repeated or skipped feed transfer each give `ERR_FAULT` at 3,292 cycles with the `lockstep` cause, an empty vault and refused commands; idle flips of copy B, the last compare stage and the flag raise the fatal alert by the third cycle | `make run-top_pair_fault`, `make run-top_pair_idle` |
 | Decision codes, window length check and status codes | never `OK` on a fault, no hang | each tag match, window fault and schedule code bit forced, each window done stopped or delayed, and every bit of both unit status registers flipped at the reconstruct handoffs (one bit at each enroll handoff) gives `ERR_FAULT` | `make run-top_window_code`, `make run-top_window_done`, `make run-top_status_flip` |
 | One-cycle reset in mid-readout | ports quiet, access in the first cycle after, next reconstruct loads the key | in the SRAM reads, complement writes and dwell and in an RO gate and count read, with assertions on | `make run-top_reset_mid`, `make run-top_ro_reset_mid` |
 | Line and branch coverage of the RTL | at least 90% each | lines 530 of 541 (98.0%), branches 993 of 994 (99.9%), 156 of 156 cover points hit, the decoder pair, lockstep error in and outside a window, forced window close and every decision code value included | `make coverage` |
 | Formal proofs | every proof passes | 34 proof tasks in 16 proofs pass: constant time of the RM decoder, RS decoder and GMD sequencer (induction, small and full size) and of the decoder pair (two pairs, induction, small size), the pair's lockstep flag (never set without a fault, cleared only by reset, induction), vault zeroize, sideload arbiter, queues, work RAM mux, AHB manager, APB read data with the RO gate bound, helper write data, the power handshake's off-time (induction), the RO measurement rule (induction), and the key cone (the lockstep error readable by design) and zeroize wiring checks | `make formal` |
-| Mutants | 30 rows, caught or waived (at most two); later draws only add rows | 63 rows (12 drawn over the decoder pair and window check lines, 7 of them in control logic, one of which replaced a row whose line was removed, and one directed row that keeps an RO front end register through the response wipe): 62 caught by their tests, M22 waived as equivalent with its reason | `make mutants` |
+| Mutants | 30 rows, caught or waived (at most two); later draws only add rows | 63 rows (12 drawn over the decoder pair and window check lines, 7 of them in control logic, one of which replaced a row whose line was removed, and one directed row that keeps an RO front end register through the response wipe): 62 caught by their tests (61 in the simulator, M66 only in Verilator), M22 waived as equivalent with its reason | `make mutants` |
 | Synthesis, slow corner, before layout | setup not negative | 137,682 cells, setup slack 0.25 ns (layout estimate) and 0.807 ns (ideal clock), 11 clock gates, no latch; decoder copies A and B 34,618 cells and 5,657 flip-flops each, none merged across them; RO pair sum adder 4.740 ns | `make synth` |
 | Layout of the whole block, slow and fast corners | all nets routed, no DRC violation, no negative slack | 178,346 nets routed, 0 DRC and 0 antenna violations; setup 1.051 and 1.773 ns, hold 0.576 and 0.148 ns; die grown to 2,113.8 um square at the same 55% utilization | `make pnr` |
 | Equivalence of netlists and RTL | proved | synthesized netlist equivalent to the RTL, routed netlist equivalent to the synthesized netlist register by register, both from the RTL in the tree by its digest | `make equiv` |
