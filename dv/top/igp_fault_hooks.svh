@@ -4,9 +4,9 @@
   // uses: the vault and dispatcher state flops, the unit status registers, the
   // decoder pair's registers, the window's decision codes and done nets, the
   // encoder's symbol counter, the wipe flag, the work RAM array, the registers that
-  // hold the response and the Keccak unit's mode and lane handshake. The fault tests
-  // force or peek through it, and the response wipe peeks are published for every
-  // test.
+  // hold the response, the Keccak unit's mode and lane handshake and the clock gate
+  // enables of the decoder pair. The fault tests force or peek through it, and the
+  // response wipe peeks are published for every test.
   igp_fault_if fault (.clk(clk));
 
   localparam int unsigned DISPATCH_CHECK_HOLD = 8;
@@ -512,4 +512,99 @@
     fault.cand_read = u_dut.cand_read;
     fault.datapath_clear = u_dut.datapath_clear;
     fault.flag_state = u_dut.u_pair.u_flag.state_r;
+  end
+
+  // Decoder clocks in idle
+
+  // Check the RM and GMD gate enables from IDLE_CLOCK_SETTLE cycles after the result
+  // push of every command that started the GMD sequencer until the next command is
+  // written or popped, or a zeroize, reset or fault request comes. The settle time
+  // covers the post step's clear in the cycle after the push, the PAIR_DELAY cycles
+  // for which the pair holds a clock request after its last use, and one cycle for
+  // the gate latch.
+  localparam int unsigned IDLE_CLOCK_SETTLE = 1 + PAIR_DELAY + 1;
+
+  bit clock_decode = 1'b0;
+  int unsigned clock_rm_high = 0;
+  int unsigned clock_gmd_high = 0;
+  bit clock_armed = 1'b0;
+  int unsigned clock_result = 0;
+  int unsigned clock_requests = 0;
+  int unsigned clock_cycles = 0;
+  int unsigned clock_rm_open = 0;
+  int unsigned clock_gmd_open = 0;
+  int unsigned clock_first_open = 0;
+
+  // Close an open idle stretch and check it
+  task automatic close_idle_clocks(string reason);
+    string what;
+    clock_armed = 1'b0;
+    fault.clock_stretches++;
+    fault.clock_checked += clock_cycles;
+    what = $sformatf("idle clocks after the result of cycle %0d", clock_result);
+    $display("[%0d] %s: %0d cycles checked up to the %s", ctl.cycle, what, clock_cycles, reason);
+    if (clock_rm_open != 0 || clock_gmd_open != 0)
+      $display("[%0d] %s: first enabled gate in cycle %0d, %0d cycles after the result",
+               ctl.cycle, what, clock_first_open, clock_first_open - clock_result);
+    igp_check::equal({what, ": cycles with the RM gate enabled"}, clock_rm_open, 0);
+    igp_check::equal({what, ": cycles with the GMD gate enabled"}, clock_gmd_open, 0);
+  endtask
+
+  always @(negedge clk) begin
+    if (fault.clock_watch !== 1'b1) begin
+      if (clock_armed) close_idle_clocks("end of the watch");
+    end else if (ctl.rst_n !== 1'b1 || u_dut.zeroize_active === 1'b1) begin
+      if (clock_armed) close_idle_clocks("reset or zeroize");
+      clock_decode = 1'b0;
+      clock_rm_high = 0;
+      clock_gmd_high = 0;
+    end else begin
+      logic rm_enable;
+      logic gmd_enable;
+      rm_enable = u_dut.cg_en[CG_RM];
+      gmd_enable = u_dut.cg_en[CG_GMD];
+
+      // End the stretch, or check one idle cycle
+      if (clock_armed) begin
+        if (apb.psel === 1'b1 && apb.pwrite === 1'b1 &&
+            (apb.paddr === REG_CMD || apb.paddr === REG_ZEROIZE))
+          close_idle_clocks("next command write");
+        else if (u_dut.u_regs.cmd_pop === 1'b1) close_idle_clocks("next command pop");
+        else if (fault.requests != clock_requests) close_idle_clocks("next fault request");
+        else if (ctl.cycle >= clock_result + IDLE_CLOCK_SETTLE) begin
+          if ((rm_enable !== 1'b0 || gmd_enable !== 1'b0) && clock_rm_open == 0 &&
+              clock_gmd_open == 0)
+            clock_first_open = ctl.cycle;
+          if (rm_enable !== 1'b0) clock_rm_open++;
+          if (gmd_enable !== 1'b0) clock_gmd_open++;
+          clock_cycles++;
+        end
+      end
+
+      // Follow the decode, counting the enables that no clear raised
+      if (u_dut.gmd_start === 1'b1) clock_decode = 1'b1;
+      if (u_dut.datapath_clear !== 1'b1) begin
+        if (rm_enable === 1'b1) clock_rm_high++;
+        if (gmd_enable === 1'b1) clock_gmd_high++;
+      end
+      if (u_dut.u_regs.res_push === 1'b1) begin
+        if (clock_decode) begin
+          if (clock_armed) close_idle_clocks("next result");
+          fault.clock_decodes++;
+          igp_check::require($sformatf("result of cycle %0d: RM gate never enabled in its decode",
+                                       ctl.cycle), clock_rm_high != 0);
+          igp_check::require($sformatf("result of cycle %0d: GMD gate never enabled in its decode",
+                                       ctl.cycle), clock_gmd_high != 0);
+          clock_armed = 1'b1;
+          clock_result = ctl.cycle;
+          clock_requests = fault.requests;
+          clock_cycles = 0;
+          clock_rm_open = 0;
+          clock_gmd_open = 0;
+        end
+        clock_decode = 1'b0;
+        clock_rm_high = 0;
+        clock_gmd_high = 0;
+      end
+    end
   end

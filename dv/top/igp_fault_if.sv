@@ -63,6 +63,13 @@ interface igp_fault_if (
   // First passing GMD trial of the last decode, -1 until the test's next decode passes
   int          first_trial;
 
+  // Idle watch of the decoder clocks, on while clock_watch is set: the decodes seen,
+  // the idle stretches closed after their results and the cycles checked in them
+  logic        clock_watch;
+  int unsigned clock_decodes;
+  int unsigned clock_stretches;
+  int unsigned clock_checked;
+
   initial begin
     action = 0;
     requests = 0;
@@ -100,5 +107,9 @@ interface igp_fault_if (
     datapath_clear = 1'b0;
     flag_state = '0;
     first_trial = -1;
+    clock_watch = 1'b0;
+    clock_decodes = 0;
+    clock_stretches = 0;
+    clock_checked = 0;
   end
 endinterface

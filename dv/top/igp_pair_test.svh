@@ -48,6 +48,16 @@
   localparam int unsigned ZEROIZE_FEED_TRANSFER = 20;
   localparam int unsigned READOUT_FLIP_DELAY = 100;
 
+  // Stop the idle watch of the decoder clocks and require that it checked something
+  task automatic check_idle_clocks();
+    fault.clock_watch = 1'b0;
+    repeat (2) @(negedge ctl.clk);
+    $display("[%0d] idle clocks: %0d decodes, %0d idle stretches, %0d cycles checked", ctl.cycle,
+             fault.clock_decodes, fault.clock_stretches, fault.clock_checked);
+    igp_check::require("idle clocks: a decode seen", fault.clock_decodes != 0);
+    igp_check::require("idle clocks: an idle cycle checked", fault.clock_checked != 0);
+  endtask
+
   // Per-cycle log of the running command, as the design sees it
   int unsigned enc_pulses[$];
   int unsigned gmd_pulses[$];

@@ -55,6 +55,7 @@ class igp_top_test;
     env.ent.load(entropy_file);
     $display("[%0d] test %s starts", ctl.cycle, name);
     env.reset();
+    if ($test$plusargs("idle_clocks")) fault.clock_watch = 1'b1;
     case (name)
       "enroll": test_enroll();
       "reconstruct": test_reconstruct();
@@ -88,6 +89,7 @@ class igp_top_test;
       "ro_reset_mid": test_ro_reset_mid();
       default: $fatal(1, "unknown test %s", name);
     endcase
+    if (fault.clock_watch === 1'b1) check_idle_clocks();
     $display("sideload: %0d acknowledges checked, %0d of them lone, longest wait %0d others",
              env.sl_acks_checked, env.sl_lone_checked, env.sl_longest_wait);
     igp_check::equal("mismatches", igp_check::errors, 0);

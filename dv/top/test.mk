@@ -18,13 +18,15 @@ top_$(1)_SEED  := 1
 top_$(1)_VSHARE := top
 endef
 
+# A test given +idle_clocks also checks that the decoder clock gates stay closed from
+# the result of every decode to the next command
 $(eval $(call top_test,enroll,400000))
-$(eval $(call top_test,reconstruct,300000))
+$(eval $(call top_test,reconstruct,300000,,+idle_clocks))
 $(eval $(call top_test,flip,200000))
 $(eval $(call top_test,health,300000))
 $(eval $(call top_test,power,200000))
 $(eval $(call top_test,bus,200000))
-$(eval $(call top_test,window,1200000))
+$(eval $(call top_test,window,1200000,,+idle_clocks))
 $(eval $(call top_test,zeroize,400000))
 # Anti-aging holds each readout's request for 2H + dwell cycles and the off-time
 # is back at 256 cycles, so the zeroize sweep runs for about 1,020,000 cycles
@@ -43,7 +45,7 @@ $(eval $(call top_test,status_fault,400000))
 # reset and a reconstruct that loads the root. The runs end near 69,000, 186,000,
 # 161,000, 304,000 and 366,000 cycles, the last with five enrolls.
 $(eval $(call top_test,pair_fault,200000))
-$(eval $(call top_test,pair_idle,400000))
+$(eval $(call top_test,pair_idle,400000,,+idle_clocks))
 $(eval $(call top_test,window_code,400000))
 $(eval $(call top_test,window_done,600000))
 $(eval $(call top_test,status_flip,800000))
