@@ -217,8 +217,12 @@ Limits of the tests
   the GMD flags are also compared at the rising edge.
 * The idle check of the clock requests runs only in fault-free decodes, and only in
   the idle gaps that the test's decode shape has. The RM side is never idle between
-  two feeds, because the RM decoder is still busy when the next feed comes. No
-  top-level test checks that the requests fall in the block.
+  two feeds, because the RM decoder is still busy when the next feed comes. At the
+  top level, ``top_pair_idle``, ``top_reconstruct`` and ``top_window`` check the two
+  gate enables only from a decode's result to the next command, stretches of 4 to
+  31 cycles except one of 517, so a gate that opens by mistake long after a decode
+  would mostly go unseen. The check reads the enables, not the gated clocks, so the
+  test enable input and the latch cell are not covered by it.
 * The pair's no-fault proof assumes that nothing is fed and no word is started in the
   three cycles after a clear or reset. The block meets this because a clear ends a
   command or starts a zeroize, and no assertion in ``igp_top`` checks it. The

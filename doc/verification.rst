@@ -449,7 +449,9 @@ Features
      - ``wram_macro``: every client, wipe requests in traffic and read data kept
        through a wipe, on a model of the SRAM macro's pins. ``idle``: fewer than 5%
        of flops toggle over 10,000 idle cycles. ``enroll`` runs the PUF sequencer
-       behind a clock gate that its clock request keeps open through the off-time
+       behind a clock gate that its clock request keeps open through the off-time.
+       ``top_pair_idle``, ``top_reconstruct`` and ``top_window``: the RM and GMD
+       gate enables are low after every decode until the next command
      - ``a_gnt_onehot``, ``a_gnt_to_req``, ``a_no_gnt_wipe``, ``a_wipe_step``
      - ``wram_mux``
 
@@ -768,6 +770,82 @@ when the next feed comes. The GMD side is idle before the start, in the five pau
 of the candidate reads (while the re-encode waits for a permutation) and after the
 last read. The test fails when a request is high in an idle cycle, or when no idle
 cycle of either side was checked.
+
+Decoder clock gates in idle
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The unit test ``pair`` checks the decoder pair's two clock requests, and the
+top-level tests given ``+idle_clocks`` check the gates that those requests drive.
+The testbench reads the enables of units ``CG_RM`` and ``CG_GMD`` in ``igp_top``
+at every falling edge, which is the value that the gate latch passes to the next
+rising edge. A command counts as a decode when the GMD sequencer was started
+between its start and its result push. From the fourth cycle after that push, both
+enables must be low in every cycle until the next command is written to ``CMD`` or
+``ZEROIZE`` or taken from the queue, or until a zeroize, a reset or a fault request
+of the testbench comes. Every enable is forced on in a zeroize and in reset, so
+those end the check.
+
+The bound of four cycles is made up of the clear that the post step sends in the
+cycle after the push, the ``PAIR_DELAY`` (2) cycles for which the pair holds a
+clock request after its last use, and one cycle for the gate latch. In the passing
+runs of ``top_pair_idle`` and ``top_window`` each enable was high in one cycle only
+after the push, the cycle of the clear, and low from the second cycle on, so the
+bound has two cycles of margin.
+
+Each decode must also have raised both enables in at least one cycle without a
+clear, so a probe that reads a constant fails. The test fails when an enable is high
+in a checked cycle, when no decode was seen, or when no cycle was checked.
+
+.. list-table:: Idle gate checks, seed 1, both simulators
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Target
+     - Decodes
+     - Idle stretches
+     - Cycles checked
+   * - ``make run-top_pair_idle``
+     - 25
+     - 25
+     - 651
+   * - ``make run-top_reconstruct``
+     - 1
+     - 1
+     - 31
+   * - ``make run-top_window``
+     - 9
+     - 9
+     - 565
+
+Most stretches are short, because the tests write the next command soon after
+reading the result. In ``top_pair_idle`` 21 stretches hold 31 cycles each and
+four hold none, because an ``ERR_FAULT`` result starts its fatal zeroize in the
+cycle after the push. In ``top_window`` eight stretches hold 4 to 10 cycles and one
+holds 517.
+
+The check was shown to fail on copies of the RTL that are not committed:
+
+.. list-table:: Idle gate check on altered RTL
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Change in ``igp_top``
+     - Simulator
+     - Verilator
+   * - GMD wake term ORed with ``1'b1``
+     - Fails in ``top_pair_idle`` (14 stretches), ``top_reconstruct`` (1) and
+       ``top_window`` (9)
+     - Fails in ``top_pair_idle`` and ``top_reconstruct`` at the first stretch
+   * - RM wake term ORed with ``1'b1``
+     - Fails in ``top_pair_idle`` (15 stretches), ``top_reconstruct`` (1) and
+       ``top_window`` (9)
+     - Fails in ``top_pair_idle`` and ``top_reconstruct`` at the first stretch
+
+Without the check, ``top_reconstruct`` and ``top_window`` pass on both altered
+copies. ``top_pair_idle`` fails on them without the check too, but only later and
+indirectly, because the always-open gate lets a flip of the first compare stage
+reach the compare at once, so the fatal alert comes before the result of
+``nd2.run`` (GMD) or ``nd3.run`` (RM).
 
 Done in a read pause
 ^^^^^^^^^^^^^^^^^^^^
