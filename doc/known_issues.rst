@@ -10,12 +10,11 @@ Not built or not run yet
 * Gate-level simulation runs without timing annotation. Only ``top_reconstruct``
   and the reset test run on the netlists (``make gate``, ``make gate-routed``),
   because the fault test reaches names that a netlist does not keep.
-* CI does not stay within about half an hour. On a clean clone, on the 8-core
-  build machine while other jobs loaded it for the first 20 minutes, the release 1.3
-  run took 79 minutes in all: 34 for lint, elab and ``make test``, 20 for ``make
-  coverage``, 2 for ``make formal`` and 24 for the 63 mutant rows. The long runs are the RO tests
-  (``top_ro_health``, ``top_ro_agree``) in both simulators and under coverage, and the
-  Verilator build of each mutant. No run was moved out of CI in this release.
+* CI stays near its half-hour aim only because ``make coverage`` reads the
+  Verilator runs of ``make test`` and the mutants run in the simulator first. A
+  whole ``.ci/run`` on a clean clone took 29 min 25 s with other jobs on the build
+  machine, 21 min of it in ``make test``, whose longest single run is the Verilator
+  run of ``top_ro_agree``. A slower or smaller machine will go past half an hour.
 * ``make ro-agree`` was started on this release and did not finish before the
   release was cut. Its noisy part (92 of the 100 noisy responses, the other 8 run
   in CI) agreed with the model on every status, key, first passing trial and compare

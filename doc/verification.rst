@@ -22,6 +22,16 @@ test``. ``make pair-campaign`` flips every flip-flop bit of the decoder pair, an
 ``make ro-agree`` runs the RO agreement responses that ``top_ro_agree`` leaves out.
 Both run in Verilator only.
 
+CI (``.ci/run``) runs ``make lint``, ``make elab``, ``make test`` with the coverage
+points in its Verilator builds, ``make coverage`` over those runs, ``make formal``
+and ``make mutants``. ``make test`` runs all its simulator and Verilator runs as one
+make graph, the longest first, so a test's two runs go on in parallel and each
+Verilator run waits only for its own build. On a clean clone with an empty home
+folder, on the 8-core build machine with another long simulation and a helper's
+builds beside it, the whole run took 29 min 25 s: 1 min for set-up, lint and elab,
+21 min for ``make test``, 3 s for ``make coverage``, 3 min for ``make formal`` and
+4 min for ``make mutants``.
+
 Features
 ~~~~~~~~
 
