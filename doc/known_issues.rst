@@ -15,12 +15,6 @@ Not built or not run yet
   whole ``.ci/run`` on a clean clone took 29 min 25 s with other jobs on the build
   machine, 21 min of it in ``make test``, whose longest single run is the Verilator
   run of ``top_ro_agree``. A slower or smaller machine will go past half an hour.
-* ``make ro-agree`` was started on this release and did not finish before the
-  release was cut. Its noisy part (92 of the 100 noisy responses, the other 8 run
-  in CI) agreed with the model on every status, key, first passing trial and compare
-  word. Its 580 stressed and nominal responses last ran on release 1.2, where all
-  agreed. The decoder pair does not change what copy A decodes, but this release has
-  no full run of them.
 * The kit's KLayout DRC deck has not been run in full on the merged layout (only its
   front-end tables, on an earlier layout), and its LVS not at all. DRC rests on the
   router's own check (``make pnr``).

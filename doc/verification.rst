@@ -594,14 +594,19 @@ other 672 in Verilator, about 243 million cycles or two hours of one core.
        9 and 1 cases, and 16 fail their tag. With the CI part the 100 noisy
        responses pass at trials 0 to 3 in 66, 4, 10 and 1 cases, and 19 fail
    * - ``make ro-agree``, stressed and nominal devices
-     - Not yet run to the end in this release
+     - All 580 responses agree with the model and pass at trial 0, 490 of the
+       stressed devices and 90 of the nominal ones
+   * - ``make ro-agree``, whole run
+     - 672 responses of 35 devices, 118,272 compare words with none different,
+       672 first passing trials compared, every window 3,292 cycles, 39,053
+       checks. The run took 137 min on one core beside other jobs
 
 The ``top_agree`` figures come from its Verilator run, and its simulator run was
 not made in this release. The ``top_ro_agree`` figures come from its simulator
-run. Those runs and the run of the noisy devices of
-``make ro-agree`` were made on this release before the decoder pair's clock
-requests lost their compare-stage terms and gained copy A's done, the last changes
-of the RTL's logic.
+run. Those runs were made on this release before the decoder pair's clock requests
+lost their compare-stage terms and gained copy A's done, the last changes of the
+RTL's logic, and both tests pass in CI on the final RTL. The whole ``make ro-agree``
+run was made on the final RTL.
 ``top_window`` passed on the RTL with the window check and the decoder pair in
 place.
 
