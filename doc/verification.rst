@@ -954,8 +954,9 @@ bit in both copies in the same cycle meets copy B two cycles earlier in its work
 and when the register holds its value for longer than that, both copies compute the
 same wrong output, which the compare cannot see. The two simulators draw different
 random numbers from the same seed, so their runs differ. The ``make run-pair``
-figures include the check of the clock requests against the busy flags, and the
-``make pair-campaign`` run was made before that check was added.
+and ``make pair-campaign`` figures include the check of the clock requests against
+the busy flags, the idle request check and the read pause deposits. The campaign was
+run again with them and gave the same figures.
 
 One fault is known to have escaped the four-cycle limit. ``make pair-campaign``
 found it once, before the busy history registers and before copy A's done joined the
