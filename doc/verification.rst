@@ -956,7 +956,7 @@ same wrong output, which the compare cannot see. The two simulators draw differe
 random numbers from the same seed, so their runs differ. The ``make run-pair``
 and ``make pair-campaign`` figures include the check of the clock requests against
 the busy flags, the idle request check and the read pause deposits. The campaign was
-run again with them and gave the same figures.
+run again with them and gave the same detected, masked and silent counts.
 
 One fault is known to have escaped the four-cycle limit. ``make pair-campaign``
 found it once, before the busy history registers and before copy A's done joined the
