@@ -12,9 +12,9 @@ Not built or not run yet
   because the fault test reaches names that a netlist does not keep.
 * CI stays near its half-hour aim only because ``make coverage`` reads the
   Verilator runs of ``make test`` and the mutants run in the simulator first. A
-  whole ``.ci/run`` on a clean clone took 29 min 25 s with other jobs on the build
-  machine, 21 min of it in ``make test``, whose longest single run is the Verilator
-  run of ``top_ro_agree``. A slower or smaller machine will go past half an hour.
+  whole ``.ci/run`` on a clean clone took 26 min 20 s on the otherwise idle 8-core
+  build machine (19 min of it in ``make test``, whose longest single run is the
+  Verilator run of ``top_ro_agree``) and 29 min 25 s with other jobs beside it. A slower or smaller machine will go past half an hour.
 * The kit's KLayout DRC deck has not been run in full on the merged layout (only its
   front-end tables, on an earlier layout), and its LVS not at all. DRC rests on the
   router's own check (``make pnr``).

@@ -27,10 +27,10 @@ points in its Verilator builds, ``make coverage`` over those runs, ``make formal
 and ``make mutants``. ``make test`` runs all its simulator and Verilator runs as one
 make graph, the longest first, so a test's two runs go on in parallel and each
 Verilator run waits only for its own build. On a clean clone with an empty home
-folder, on the 8-core build machine with another long simulation and a helper's
-builds beside it, the whole run took 29 min 25 s: 1 min for set-up, lint and elab,
-21 min for ``make test``, 3 s for ``make coverage``, 3 min for ``make formal`` and
-4 min for ``make mutants``.
+folder, on the otherwise idle 8-core build machine, the whole run took 26 min 20 s:
+1 min for set-up, lint and elab, 19 min for ``make test``, 4 s for ``make
+coverage``, 3 min for ``make formal`` and 4 min for ``make mutants``. With another
+long simulation and other builds beside it, the same run took 29 min 25 s.
 
 Features
 ~~~~~~~~

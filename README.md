@@ -129,8 +129,8 @@ targets above.
 coverage, formal and mutants. Its `make test` builds the Verilator models with the
 coverage points, so `make coverage` only reads those runs, and each mutant runs in
 the simulator first and in Verilator only when the simulator does not catch it. A
-whole run on a clean clone took 29 min 25 s on the 8-core build machine with other
-jobs beside it (`.ci/run`). The team's own simulator, synthesis, layout and
+whole run on a clean clone took 26 min 20 s on the otherwise idle 8-core build
+machine, and 29 min 25 s with other jobs beside it (`.ci/run`). The team's own simulator, synthesis, layout and
 equivalence tools are reached only through `tools/`, which also lists their
 versions ([tools/README.rst](tools/README.rst)). Python packages are listed in
 `dv/requirements.txt`.
