@@ -31,6 +31,9 @@ NSYM = 12
 SYMBOL_BITS = 128
 MSG_WORDS = 8
 SEED_WORDS = 2
+KS_SEED_WORDS = 6
+DRAW_WORDS = MSG_WORDS + SEED_WORDS + KS_SEED_WORDS
+ENROLL_WORDS = DRAW_WORDS + PUF_WORDS
 WEIGHTS = (0, 1, 3, 7)
 HEALTH_DEFAULTS = {"hw_min": 2516, "hw_max": 3116, "stuck_max": 1}
 RO_DEFAULTS = ro.DEFAULTS
@@ -94,9 +97,10 @@ def enroll(readouts16, entropy_words, health_limits=HEALTH_DEFAULTS):
     """Enroll from 16 readouts. Returns the record, keys and intermediate values."""
     entropy = EntropySource(entropy_words)
 
-    # Draw the codeword message and the share mask seed
+    # Draw the codeword message, the share mask seed and the keystream seed
     msg_words = entropy.draw(MSG_WORDS)
     entropy.draw(SEED_WORDS)
+    entropy.draw(KS_SEED_WORDS)
 
     # Test every readout before it is counted
     for readout in readouts16:
@@ -148,9 +152,10 @@ def enroll_ro(counts, entropy_words, health_limits=HEALTH_DEFAULTS, config=RO_DE
     """Enroll from an RO readout, counts[176][16][64] in measurement order."""
     entropy = EntropySource(entropy_words)
 
-    # Draw the codeword message and the share mask seed
+    # Draw the codeword message, the share mask seed and the keystream seed
     msg_words = entropy.draw(MSG_WORDS)
     entropy.draw(SEED_WORDS)
+    entropy.draw(KS_SEED_WORDS)
 
     # Draw one tie word per group, whatever its data, then test the readout
     ties = [entropy.draw(1)[0] for _ in range(PUF_WORDS)]
@@ -192,9 +197,10 @@ def reconstruct_ro(counts, record_words, entropy_words, health_limits=HEALTH_DEF
 
 
 def _draw_mask(entropy):
-    """Draw the mask codeword message and the share mask seed."""
+    """Draw the mask codeword message, the share mask seed and the keystream seed."""
     mask_words = entropy.draw(MSG_WORDS)
     entropy.draw(SEED_WORDS)
+    entropy.draw(KS_SEED_WORDS)
     return rs.encode(message_symbols(mask_words), FIELD, NSYM)
 
 
@@ -240,3 +246,4 @@ def label_bytes(label_words):
 
 def derive(parent_key, label_words, policy, slot):
     return hashing.derive(parent_key, label_bytes(label_words), policy, slot)
+

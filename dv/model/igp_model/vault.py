@@ -113,15 +113,22 @@ class Vault:
         if self.fatal:
             raise ValueError("command pushed after a fatal alert")
 
-    def derive(self, slot, parent, policy, label_words):
+    def derive(self, slot, parent, policy, label_words, entropy_words=None):
+        """Derive into a slot. A derive that passes its checks draws the keystream seed.
+
+        The seed words never change the key, so entropy_words may be left out.
+        """
         self._check_accepting()
         status = self.derive_status(slot, parent)
         if status != "OK":
             return {"status": status, "code": STATUS[status], "entropy_used": 0}
+        if entropy_words is not None:
+            block.EntropySource(entropy_words).draw(block.KS_SEED_WORDS)
         parent_key = self.root if parent == PARENT_ROOT else self.slots[parent]["key"]
         key = block.derive(parent_key, label_words, policy & 0xF, slot)
         self.slots[slot] = {"key": key, "policy": policy & 0xF}
-        return {"status": "OK", "code": STATUS["OK"], "entropy_used": 0, "key": key}
+        return {"status": "OK", "code": STATUS["OK"], "entropy_used": block.KS_SEED_WORDS,
+                "key": key}
 
     def derive_status(self, slot, parent):
         """Apply the derive checks in their fixed order."""
@@ -161,7 +168,7 @@ class Vault:
                                     inputs.get("fault"))
         if opcode == OP_DERIVE:
             return self.derive(command["slot"], command["parent"], command["policy"],
-                               command.get("label", [0] * 8))
+                               command.get("label", [0] * 8), inputs.get("entropy"))
         if opcode == OP_LOCK:
             return self.lock()
         raise ValueError(f"opcode {opcode} is refused at the push")

@@ -21,14 +21,14 @@ def test_round_trips_at_015():
     for seed in range(12):
         p, enrollment = enrolled(seed)
         assert enrollment["status"] == "OK"
-        assert enrollment["entropy_used"] == 8 + 2 + 176
+        assert enrollment["entropy_used"] == 8 + 2 + 6 + 176
         for attempt in range(3):
             readout = sram.readouts(p, 1, 1000 * seed + attempt)[0]
             result = block.reconstruct(readout, enrollment["record"], entropy(-seed - attempt))
             print(f"device {seed} attempt {attempt}: {result['status']}")
             assert result["status"] == "OK"
             assert result["code"] == 0
-            assert result["entropy_used"] == 10
+            assert result["entropy_used"] == 16
             assert result["k_root"] == enrollment["k_root"]
             assert result["response"] == enrollment["response"]
 
@@ -68,7 +68,7 @@ def test_majority_ties_use_entropy():
     result = block.enroll(readouts, ties, {"hw_min": 0, "hw_max": 5632, "stuck_max": 176})
     assert result["status"] == "OK"
     assert set(result["classes"]) == {0}
-    expected = b"".join(w.to_bytes(4, "little") for w in ties[10:186])
+    expected = b"".join(w.to_bytes(4, "little") for w in ties[16:192])
     assert result["response"] == expected
 
 
@@ -106,7 +106,7 @@ def test_header_and_tag_errors():
 def test_health_errors():
     p, enrollment = enrolled(22)
     result = block.reconstruct([0] * 176, enrollment["record"], entropy(1))
-    assert result["status"] == "ERR_HEALTH" and result["entropy_used"] == 10
+    assert result["status"] == "ERR_HEALTH" and result["entropy_used"] == 16
     stuck = [0x12345678] * 176
     result = block.reconstruct(stuck, enrollment["record"], entropy(1))
     assert result["status"] == "ERR_HEALTH"
@@ -114,7 +114,7 @@ def test_health_errors():
     readouts = sram.readouts(p, 16, 3)
     readouts[7] = [0] * 176
     result = block.enroll(readouts, entropy(3))
-    assert result["status"] == "ERR_HEALTH" and result["entropy_used"] == 10
+    assert result["status"] == "ERR_HEALTH" and result["entropy_used"] == 16
 
 
 def test_masked_decoding():
@@ -166,3 +166,42 @@ def test_first_passing_trial():
 
     # This device and these seeds give every trial and a wrong decode
     assert {("OK", t) for t in range(4)} | {("ERR_TAG", 3)} == seen
+
+
+def test_keystream_seed_changes_no_key():
+    # Words 10 to 15 seed the keystream: other values give the same record and key
+    p = sram.make_device(24)
+    readouts = sram.readouts(p, 16, 24)
+    words = entropy(24)
+    other = list(words)
+    other[10:16] = [w ^ 0xFFFFFFFF for w in other[10:16]]
+    first = block.enroll(readouts, words)
+    second = block.enroll(readouts, other)
+    assert first["record"] == second["record"] and first["k_root"] == second["k_root"]
+
+    # Moving a tie word into the seed draw changes the response
+    shifted = words[:10] + [0] * 6 + words[10:]
+    ties = [[0xA5C3F00F ^ (w * 0x01010101) for w in range(176)]] * 8
+    ties += [[~w & 0xFFFFFFFF for w in ties[0]]] * 8
+    relaxed = {"hw_min": 0, "hw_max": 5632, "stuck_max": 176}
+    assert (block.enroll(ties, words, relaxed)["response"]
+            != block.enroll(ties, shifted, relaxed)["response"])
+
+    readout = sram.readouts(p, 1, 7)[0]
+    mask_words = entropy(25)
+    other = list(mask_words)
+    other[10:16] = [0] * 6
+    first = block.reconstruct(readout, first["record"], mask_words)
+    second = block.reconstruct(readout, second["record"], other)
+    assert first["status"] == second["status"] == "OK"
+    assert first["k_root"] == second["k_root"] and first["mask"] == second["mask"]
+
+
+def test_mask_words_come_first():
+    p, enrollment = enrolled(26)
+    readout = sram.readouts(p, 1, 3)[0]
+    words = entropy(27)
+    result = block.reconstruct(readout, enrollment["record"], words)
+    assert result["mask"] == rs.encode(block.message_symbols(words[:8]), block.FIELD, 12)
+    with pytest.raises(ValueError):
+        block.reconstruct(readout, enrollment["record"], words[:15])

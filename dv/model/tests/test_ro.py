@@ -310,14 +310,14 @@ def test_tie_fraction_at_the_shortest_gate():
 
 def test_round_trips(enrolled, device):
     counts, enrollment = enrolled
-    assert enrollment["status"] == "OK" and enrollment["entropy_used"] == 186
+    assert enrollment["status"] == "OK" and enrollment["entropy_used"] == 192
     assert enrollment["record"][0] == 0x02181101
     print(f"enroll: {enrollment['class0']} class-0 bits, {enrollment['ones']} ones")
     for attempt in range(4):
         readout, _ = ro.reconstruct_counts(device, SIGMA, 1000 + attempt)
         result = block.reconstruct_ro(readout, enrollment["record"], entropy(50 + attempt))
         print(f"attempt {attempt}: {result['status']}, trial {result.get('trial')}")
-        assert result["status"] == "OK" and result["entropy_used"] == 10
+        assert result["status"] == "OK" and result["entropy_used"] == 16
         assert result["k_root"] == enrollment["k_root"]
         assert result["response"] == enrollment["response"]
 
@@ -325,7 +325,7 @@ def test_round_trips(enrolled, device):
 def test_enroll_values(enrolled):
     counts, enrollment = enrolled
     fields = record.parse(enrollment["record"])
-    ties = entropy(3)[10:186]
+    ties = entropy(3)[16:192]
     msg = entropy(3)[:8]
 
     # Response, classes and offsets from the counts, recomputed group by group
@@ -357,7 +357,7 @@ def test_headers_name_the_source(enrolled, device):
         bad = list(words)
         bad[0] ^= 1 << bit
         result = block.reconstruct_ro(readout, bad, entropy(bit))
-        assert result["status"] == "ERR_HEADER" and result["entropy_used"] == 10
+        assert result["status"] == "ERR_HEADER" and result["entropy_used"] == 16
 
     # A record of the other source
     sram_words = list(words)
@@ -384,11 +384,11 @@ def test_window_failures_end_commands(device):
         counts, _ = ro.enroll_counts(f, SIGMA, 5)
         result = block.enroll_ro(counts, entropy(5))
         print(f"{name} oscillator: enroll {result['status']}, window {result['window']}")
-        assert result["status"] == "ERR_HEALTH" and result["entropy_used"] == 186
+        assert result["status"] == "ERR_HEALTH" and result["entropy_used"] == 192
         assert result["window"] == 16
         counts, _ = ro.reconstruct_counts(f, SIGMA, 6)
         result = block.reconstruct_ro(counts, [0] * 536, entropy(6))
-        assert result["status"] == "ERR_HEALTH" and result["entropy_used"] == 10
+        assert result["status"] == "ERR_HEALTH" and result["entropy_used"] == 16
 
     # A slow array leaves the window at its lower edge
     slow = ro.all_equal_device(79.0)
@@ -401,7 +401,7 @@ def test_all_equal_array_fails_the_class0_limit():
     result = block.enroll_ro(counts, entropy(11))
     print(f"all-equal array: {result['class0']} class-0 bits, {result['ones']} ones, "
           f"{result['stuck']} stuck words")
-    assert result["status"] == "ERR_HEALTH" and result["entropy_used"] == 186
+    assert result["status"] == "ERR_HEALTH" and result["entropy_used"] == 192
     assert result["window"] == 0 and 2516 <= result["ones"] <= 3116 and result["stuck"] <= 1
     assert result["class0"] > 563
 
@@ -411,7 +411,7 @@ def test_all_equal_array_fails_the_class0_limit():
     ties = entropy(12)
     result = block.enroll_ro(equal, ties, RELAXED, config)
     assert result["status"] == "OK" and result["class0"] == 5632
-    assert result["response"] == b"".join(w.to_bytes(4, "little") for w in ties[10:186])
+    assert result["response"] == b"".join(w.to_bytes(4, "little") for w in ties[16:192])
 
 
 def test_class0_limit_is_inclusive(enrolled):

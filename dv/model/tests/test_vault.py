@@ -105,3 +105,28 @@ def test_push_and_result_words():
     assert not push_accepted(0) and not push_accepted(5) and not push_accepted(15)
     assert push_accepted(3, 8) and not push_accepted(3, 9)
     assert result_word(3, "ERR_PARENT") == 0x80000309
+
+
+def test_derive_draws_the_keystream_seed():
+    vault, _, enrollment = vault_with_root()
+    words = entropy(7)
+    result = vault.derive(2, PARENT_ROOT, 0x4, LABEL, words)
+    assert result["status"] == "OK" and result["entropy_used"] == 6
+    assert result["key"] == block.derive(enrollment["k_root"], LABEL, 0x4, 2)
+
+    # Other seed words give the same key
+    again = vault.derive(3, PARENT_ROOT, 0x4, LABEL, [0] * 6)
+    assert again["key"] == block.derive(enrollment["k_root"], LABEL, 0x4, 3)
+    assert vault.derive(2, PARENT_ROOT, 0x4, LABEL, [0xFFFFFFFF] * 6)["key"] == result["key"]
+
+    # A refused derive draws nothing, an accepted one needs six words
+    refused = vault.derive(2, 3, 0x0, LABEL, [])
+    assert refused["status"] == "ERR_PARENT" and refused["entropy_used"] == 0
+    try:
+        vault.derive(4, PARENT_ROOT, 0x0, LABEL, words[:5])
+    except ValueError:
+        pass
+    else:
+        raise AssertionError("a derive with five seed words passed")
+    vault.lock()
+    assert vault.derive(5, PARENT_ROOT, 0x0, LABEL, [])["entropy_used"] == 0
