@@ -11,11 +11,19 @@ package igp_keccak_pkg;
   localparam int unsigned ROUND_W = 5;
   localparam int unsigned LANE_INDEX_W = 5;
   localparam int unsigned KEY_LANES = 4;
+  localparam int unsigned QUARTERS = 4;
+  localparam int unsigned QUARTER_W = LANE_W / QUARTERS;
 
-  // One round per cycle
-  localparam int unsigned PERM_CYCLES = ROUNDS;
+  // Round steps: the linear step, then chi over the quarters, pipelined by one cycle
+  localparam int unsigned ROUND_STEPS = QUARTERS + 2;
+  localparam int unsigned STEP_W = 3;
+  localparam int unsigned STEP_LINEAR = 0;
+  localparam int unsigned STEP_FIRST_FORM = 1;
+  localparam int unsigned STEP_FIRST_WRITE = 2;
+  localparam int unsigned PERM_CYCLES = ROUNDS * ROUND_STEPS;
 
   typedef logic [STATE_LANES-1:0][LANE_W-1:0] state_t;
+  typedef logic [STATE_LANES-1:0][QUARTER_W-1:0] quarter_t;
 
   // Rho offsets, index x + 5y
   localparam int unsigned RHO_OFFSET[STATE_LANES] = '{

@@ -3,14 +3,17 @@
 module tb_igp_keccak;
   import igp_pkg::*;
 
-  // Permutation length the unit is specified with
-  localparam int unsigned PERM_CYCLES = 24;
+  // Permutation length the unit is specified with: 24 rounds of six cycles
+  localparam int unsigned ROUNDS = 24;
+  localparam int unsigned ROUND_CYCLES = 6;
+  localparam int unsigned PERM_CYCLES = ROUNDS * ROUND_CYCLES;
   localparam int unsigned RATE_LANES = 17;
 
   localparam int unsigned MAX_OPS = 256;
   localparam int unsigned MAX_LANES = 8192;
-  localparam int unsigned OP_TIMEOUT = 5000;
-  localparam int unsigned WATCHDOG_CYCLES = 200000;
+  localparam int unsigned OP_TIMEOUT = 20000;
+  localparam int unsigned SEED_TIMEOUT = 1000;
+  localparam int unsigned WATCHDOG_CYCLES = 1000000;
 
   localparam logic [7:0] OP_RUN = 8'h00;
   localparam logic [7:0] OP_CLEAR = 8'h01;
@@ -27,7 +30,10 @@ module tb_igp_keccak;
     logic [15:0]      writes;
     logic [7:0]       perms;
     logic [7:0]       squeezes;
+    logic [7:0]       reseed;
     logic [KEY_W-1:0] key;
+    logic [KEY_W-1:0] key_reg;
+    logic [KEY_W-1:0] message;
     logic [TAG_W-1:0] tag;
   } op_t;
 
@@ -47,12 +53,29 @@ module tb_igp_keccak;
   logic lane_last = 1'b0;
   logic lane_ready;
   logic key_valid;
-  logic [KEY_W-1:0] key;
+  logic [KEY_W-1:0] key_a;
+  logic [KEY_W-1:0] key_b;
   logic [TAG_W-1:0] tag;
   logic fsm_err;
 
+  // Generator beside the unit, as in the top
+  logic generator_clear = 1'b0;
+  logic seed = 1'b0;
+  logic seed_done;
+  logic seeded;
+  logic ent_req;
+  logic ent_ack = 1'b0;
+  logic [31:0] ent_data = '0;
+  logic [CHI_RAND_W-1:0] chi_rand;
+  logic [REFRESH_W-1:0] refresh;
+  logic generator_busy;
+  logic generator_fsm_err;
+
   int unsigned checks = 0;
+  int unsigned errors = 0;
   int unsigned cycle_count = 0;
+  int unsigned reseeds = 0;
+  int done_offset = -1;
 
   always #5 clk = ~clk;
 
@@ -69,10 +92,29 @@ module tb_igp_keccak;
       .i_lane_b    (lane_b),
       .i_lane_last (lane_last),
       .o_lane_ready(lane_ready),
+      .i_rand      (chi_rand),
       .o_key_valid (key_valid),
-      .o_key       (key),
+      .o_key_a     (key_a),
+      .o_key_b     (key_b),
       .o_tag       (tag),
       .o_fsm_err   (fsm_err)
+  );
+
+  igp_keystream u_keystream (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_clear    (clear || generator_clear),
+      .i_seed     (seed),
+      .o_seed_done(seed_done),
+      .o_seeded   (seeded),
+      .o_ent_req  (ent_req),
+      .i_ent_ack  (ent_ack),
+      .i_ent_data (ent_data),
+      .i_step     (busy),
+      .o_chi_rand (chi_rand),
+      .o_refresh  (refresh),
+      .o_busy     (generator_busy),
+      .o_fsm_err  (generator_fsm_err)
   );
 
   // Stop a hung run
@@ -83,14 +125,23 @@ module tb_igp_keccak;
     end
   end
 
+  // Entropy source: random words, acknowledged in three cycles of four
+  always @(negedge clk) begin
+    #1;
+    ent_ack  = ent_req && ($urandom_range(3) != 0);
+    ent_data = $urandom();
+  end
+
   // Check every cycle: quiet key bus, one-hot control
   always @(negedge clk) begin
     if (rst_n) begin
-      if (!key_valid && (key != '0)) begin
-        $error("key bus not zero outside the key pulse: %h", key);
+      if (!key_valid && ((key_a != '0) || (key_b != '0))) begin
+        errors++;
+        $error("key shares not zero outside the key pulse: %h %h", key_a, key_b);
       end
-      if (fsm_err) begin
-        $error("control state not one-hot");
+      if (fsm_err || generator_fsm_err) begin
+        errors++;
+        $error("control state not one-hot (unit %b, generator %b)", fsm_err, generator_fsm_err);
       end
     end
   end
@@ -98,8 +149,45 @@ module tb_igp_keccak;
   task automatic check(input bit ok, input string what);
     checks++;
     if (!ok) begin
+      errors++;
       $error("%s", what);
     end
+  endtask
+
+  // Both state shares and both cross-term registers hold nothing
+  task automatic check_state_zero(input string what);
+    check(u_dut.state_a_r == '0, $sformatf("%s: state_a_r not zero", what));
+    check(u_dut.state_b_r == '0, $sformatf("%s: state_b_r not zero", what));
+    check(u_dut.cross_a_r == '0, $sformatf("%s: cross_a_r not zero", what));
+    check(u_dut.cross_b_r == '0, $sformatf("%s: cross_b_r not zero", what));
+  endtask
+
+  task automatic check_empty(input string what);
+    check_state_zero(what);
+    check((u_dut.key_a_r == '0) && (u_dut.key_b_r == '0), $sformatf("%s: key shares not zero", what
+          ));
+    check((u_dut.message_a_r == '0) && (u_dut.message_b_r == '0), $sformatf(
+          "%s: message shares not zero", what));
+    check((u_dut.tag_r == '0) && (tag == '0), $sformatf("%s: tag not zero", what));
+    check((u_keystream.state_r == '0) && !seeded, $sformatf("%s: generator not cleared", what));
+  endtask
+
+  // Draw a new generator seed from the entropy source
+  task automatic reseed(input string what);
+    int unsigned waited;
+    seed = 1'b1;
+    @(negedge clk);
+    seed   = 1'b0;
+    waited = 0;
+    while (!seed_done && (waited < SEED_TIMEOUT)) begin
+      check(!busy, $sformatf("%s: unit busy during the seed draw", what));
+      @(negedge clk);
+      waited++;
+    end
+    check(seed_done, $sformatf("%s: no seed done after %0d cycles", what, SEED_TIMEOUT));
+    @(negedge clk);
+    check(seeded, $sformatf("%s: generator not seeded", what));
+    reseeds++;
   endtask
 
   task automatic run_op(input int unsigned number, input op_t op);
@@ -110,11 +198,16 @@ module tb_igp_keccak;
     int unsigned done_count;
     int unsigned key_count;
     int unsigned gap_count;
+    int unsigned gaps;
+    int unsigned last_lane_cycle;
+    int unsigned expected_after;
+    int offset;
     bit presented;
     bit in_gap;
     bit aborted;
     logic [KEY_W-1:0] key_seen;
     logic [2*LANE_W-1:0] shares;
+    string name;
 
     cycles = 0;
     work = 0;
@@ -122,22 +215,29 @@ module tb_igp_keccak;
     done_count = 0;
     key_count = 0;
     gap_count = 0;
+    gaps = 0;
     presented = 1'b0;
     in_gap = 1'b0;
     aborted = 1'b0;
     key_seen = '0;
     expected_work = op.writes + PERM_CYCLES * op.perms + op.squeezes;
+    name = $sformatf("op %0d", number);
+
+    // Fresh generator seed when asked for, or when the last clear took it
+    if ((op.reseed != 0) || !seeded) begin
+      reseed(name);
+    end
 
     // Start pulse
     start = 1'b1;
-    mode = keccak_mode_e'(op.mode[1:0]);
+    mode  = keccak_mode_e'(op.mode[1:0]);
     @(negedge clk);
     start = 1'b0;
 
     forever begin
       cycles++;
       if (cycles > OP_TIMEOUT) begin
-        $fatal(1, "op %0d: no done after %0d cycles", number, OP_TIMEOUT);
+        $fatal(1, "%s: no done after %0d cycles", name, OP_TIMEOUT);
       end
 
       // Abort the operation
@@ -177,12 +277,13 @@ module tb_igp_keccak;
       if (in_gap) begin
         if (lane_ready) begin
           check(gap_count == PERM_CYCLES, $sformatf(
-                "op %0d: ready returned %0d cycles after a block, expected %0d",
-                number,
+                "%s: ready returned %0d cycles after a block, expected %0d",
+                name,
                 gap_count,
                 PERM_CYCLES
                 ));
           in_gap = 1'b0;
+          gaps++;
         end else begin
           gap_count++;
         end
@@ -191,6 +292,7 @@ module tb_igp_keccak;
       // Lane transfer
       if (lane_valid && lane_ready) begin
         sent++;
+        last_lane_cycle = cycles;
         presented = 1'b0;
         if ((sent % RATE_LANES == 0) && (sent < op.lanes)) begin
           in_gap = 1'b1;
@@ -200,7 +302,8 @@ module tb_igp_keccak;
 
       if (key_valid) begin
         key_count++;
-        key_seen = key;
+        key_seen = key_a ^ key_b;
+        check(key_b != '0, $sformatf("%s: key share B zero in the key pulse", name));
       end
       if (done) begin
         done_count++;
@@ -215,27 +318,67 @@ module tb_igp_keccak;
     @(negedge clk);
 
     if (aborted) begin
-      check(done_count == 0, $sformatf("op %0d: done before the abort", number));
-      check(!busy, $sformatf("op %0d: busy after the abort", number));
-      check(tag == '0, $sformatf("op %0d: tag not zero after the abort", number));
-      $display("op %0d: mode %0d aborted by %s after %0d cycles", number, op.mode,
+      check(done_count == 0, $sformatf("%s: done before the abort", name));
+      check(!busy, $sformatf("%s: busy after the abort", name));
+      check_empty($sformatf("%s: after the %s", name, (op.kind == OP_CLEAR) ? "clear" : "reset"));
+      $display("%s: mode %0d aborted by %s after %0d cycles", name, op.mode,
                (op.kind == OP_CLEAR) ? "clear" : "reset", cycles);
       return;
     end
 
-    check(!done && !busy, $sformatf("op %0d: still busy or done after done", number));
-    check(sent == op.lanes, $sformatf("op %0d: %0d of %0d lanes taken", number, sent, op.lanes));
+    check(!done && !busy, $sformatf("%s: still busy or done after done", name));
+    check(sent == op.lanes, $sformatf("%s: %0d of %0d lanes taken", name, sent, op.lanes));
     check(work == expected_work, $sformatf(
-          "op %0d: %0d working cycles, expected %0d", number, work, expected_work));
+          "%s: %0d working cycles, expected %0d", name, work, expected_work));
     if ((op.mode == KM_KDF) || (op.mode == KM_DERIVE)) begin
-      check(key_count == 1, $sformatf("op %0d: %0d key pulses", number, key_count));
-      check(key_seen == op.key, $sformatf("op %0d: key %h, expected %h", number, key_seen, op.key));
+      check(key_count == 1, $sformatf("%s: %0d key pulses", name, key_count));
+      check(key_seen == op.key, $sformatf("%s: key %h, expected %h", name, key_seen, op.key));
     end else begin
-      check(key_count == 0, $sformatf("op %0d: unexpected key pulse", number));
+      check(key_count == 0, $sformatf("%s: unexpected key pulse", name));
     end
-    check(tag == op.tag, $sformatf("op %0d: tag %h, expected %h", number, tag, op.tag));
-    $display("op %0d: mode %0d, %0d lanes, %0d working cycles, %0d waiting: ok", number, op.mode,
-             op.lanes, work, cycles - work);
+    check(tag == op.tag, $sformatf("%s: tag %h, expected %h", name, tag, op.tag));
+
+    // Registers the unit keeps, as the XOR of their shares
+    check((u_dut.key_a_r ^ u_dut.key_b_r) == op.key_reg, $sformatf(
+          "%s: key register %h, expected %h", name, u_dut.key_a_r ^ u_dut.key_b_r, op.key_reg));
+    check((u_dut.message_a_r ^ u_dut.message_b_r) == op.message, $sformatf(
+          "%s: message register %h, expected %h",
+          name,
+          u_dut.message_a_r ^ u_dut.message_b_r,
+          op.message
+          ));
+    check_state_zero($sformatf("%s: after done", name));
+
+    // From the last lane to done: the unit's own lane writes, whole permutations and
+    // squeezes, and a handshake offset that must be the same for every operation
+    if (op.lanes > 0) begin
+      expected_after = (op.writes - op.lanes) + PERM_CYCLES * (op.perms - (op.lanes - 1) / RATE_LANES) +
+          op.squeezes;
+      offset = int'(cycles - last_lane_cycle) - int'(expected_after);
+      if (done_offset < 0) begin
+        done_offset = offset;
+        $display("%s: done %0d cycles after the last lane, %0d after its last squeeze", name,
+                 cycles - last_lane_cycle, offset);
+      end
+      check((offset == done_offset) && (offset >= 0) && (offset <= 2), $sformatf(
+            "%s: done %0d cycles after the last lane, expected %0d + %0d",
+            name,
+            cycles - last_lane_cycle,
+            expected_after,
+            done_offset
+            ));
+    end
+    $display("%s: mode %0d, %0d lanes, %0d block gaps, %0d working cycles, %0d waiting: ok", name,
+             op.mode, op.lanes, gaps, work, cycles - work);
+
+    // The top clears the generator at the end of a derive
+    if (op.mode == KM_DERIVE) begin
+      generator_clear = 1'b1;
+      @(negedge clk);
+      generator_clear = 1'b0;
+      check((u_keystream.state_r == '0) && !seeded, $sformatf(
+            "%s: generator not cleared after the derive", name));
+    end
   endtask
 
   initial begin
@@ -259,7 +402,8 @@ module tb_igp_keccak;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
-    check(!busy && (tag == '0), "unit not idle and empty after reset");
+    check(!busy, "unit busy after reset");
+    check_empty("reset");
 
     count = 0;
     while ((count < MAX_OPS) && (ops[count].kind != OP_END)) begin
@@ -276,13 +420,17 @@ module tb_igp_keccak;
       $fatal(1, "no operations in %s", ops_file);
     end
 
-    // A clear zeroes the tag
+    // A clear zeroes every share, the tag and the generator
     clear = 1'b1;
     @(negedge clk);
     clear = 1'b0;
-    check(tag == '0, "tag not zero after clear");
+    check_empty("final clear");
 
-    $display("TEST PASSED: %0d checks", checks);
+    if (errors != 0) begin
+      $fatal(1, "TEST FAILED: %0d errors in %0d checks", errors, checks);
+    end
+    $display("TEST PASSED: %0d checks, %0d operations, %0d generator seeds", checks, count,
+             reseeds);
     $finish;
   end
 

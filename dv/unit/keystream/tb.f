@@ -1,0 +1,1 @@
+dv/unit/keystream/tb_igp_keystream.sv

@@ -1,0 +1,4 @@
+rtl/pkg/igp_pkg.sv
+rtl/common/igp_flop.sv
+rtl/keystream/igp_trivium.sv
+rtl/keystream/igp_keystream.sv
