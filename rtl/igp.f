@@ -42,8 +42,11 @@ rtl/gmd/igp_gmd_rank.sv
 rtl/gmd/igp_gmd.sv
 rtl/pair/igp_feed_check.sv
 rtl/pair/igp_dec_pair.sv
-rtl/keccak/igp_keccak_round.sv
+rtl/keccak/igp_keccak_linear.sv
+rtl/keccak/igp_keccak_chi.sv
 rtl/keccak/igp_keccak.sv
+rtl/keystream/igp_trivium.sv
+rtl/keystream/igp_keystream.sv
 rtl/vault/igp_vault_sideload.sv
 rtl/vault/igp_vault.sv
 rtl/top/igp_top.sv

@@ -167,12 +167,15 @@ module igp_alert_pwr
 
   // The start pulse marks the first cycle of the flag
   a_start_on_rise :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_zeroize_start |-> o_zeroize_active && !$past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && o_zeroize_start |-> o_zeroize_active && !$past(
       o_zeroize_active
   ));
   a_rise_has_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $rose(
       o_zeroize_active
   ) |-> o_zeroize_start);
 
@@ -206,13 +209,17 @@ module igp_alert_pwr
       !o_fatal_cause[FATAL_LOCKSTEP]);
 
   a_fatal_zeroizes :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && $past(
+      i_rst_n
+  ) && $rose(
       o_alert_fatal
   ) |-> ##[0:1] o_zeroize_active);
 
   // The flag never falls before the wipe and the dispatcher are done
   a_end_after_wipe :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $fell(
       o_zeroize_active
   ) |-> $past(
       !i_wipe_busy && i_dispatch_idle

@@ -178,6 +178,9 @@ module igp_entropy
   assign o_fsm_err = !$onehot(fsm_r);
 
 `ifndef SYNTHESIS
+  // Antecedents that span an edge also check the reset, because a reset held low for one
+  // edge only has risen again before the assertions run at that edge
+
   // One transfer per cycle, to one client or the seed
   a_ack_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_ack));
@@ -186,7 +189,8 @@ module igp_entropy
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_ack & ~i_req) == '0);
 
   a_ack_after_port :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_ack != '0) |-> $past(transfer));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(i_rst_n) && (o_ack != '0) |-> $past(transfer));
   a_no_req_while_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_r |-> !o_ent_req);
 
@@ -196,7 +200,7 @@ module igp_entropy
 
   // Seed done is one pulse after the second seed word
   a_seed_done_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_seed_done |=> !o_seed_done);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && o_seed_done |=> !o_seed_done);
 `endif
 
 endmodule

@@ -156,6 +156,9 @@ module igp_wram
   assign o_fsm_err = !$onehot(fsm_r);
 
 `ifndef SYNTHESIS
+  // Antecedents that span an edge also check the reset, because a reset held low for one
+  // edge only has risen again before the assertions run at that edge
+
   // At most one grant, and only to a requester
   a_gnt_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_gnt));
@@ -173,7 +176,7 @@ module igp_wram
   // one per cycle, and then reads its last row back as zero
   a_range_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_range_wipe && !i_wipe && !wiping |=> ranging && (wipe_row_r == $past(
+      i_rst_n && i_range_wipe && !i_wipe && !wiping |=> ranging && (wipe_row_r == $past(
       i_range_first
   )));
   a_range_write :
@@ -182,13 +185,13 @@ module igp_wram
       (ram_wmask == '1));
   a_range_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ranging && !i_wipe && !i_range_wipe && (wipe_row_r != range_last_r) |=>
+      i_rst_n && ranging && !i_wipe && !i_range_wipe && (wipe_row_r != range_last_r) |=>
       ranging && (wipe_row_r == $past(
       wipe_row_r
   ) + 1'b1));
   a_range_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ranging && !i_wipe && !i_range_wipe && (wipe_row_r == range_last_r) |=>
+      i_rst_n && ranging && !i_wipe && !i_range_wipe && (wipe_row_r == range_last_r) |=>
       flushing && (wipe_row_r == $past(
       range_last_r
   )));
@@ -196,7 +199,7 @@ module igp_wram
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       flushing |-> ram_req && !ram_we && (ram_addr == range_last_r));
   a_range_read_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) flushing |=> (o_rdata == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && flushing |=> (o_rdata == '0));
 
   // A wipe covers every row once, in order. The sampled reset is part of the
   // trigger, so a reset released on the clock edge does not start a false attempt.
@@ -212,7 +215,7 @@ module igp_wram
   for (genvar client = 0; client < NUM_WRAM_CLIENTS; client++) begin : g_client_check
     a_req_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_wipe)
-        (i_req[client] && !o_gnt[client] && !wiping) |=> i_req[client] && $stable(
+        i_rst_n && (i_req[client] && !o_gnt[client] && !wiping) |=> i_req[client] && $stable(
         i_we[client]
     ) && $stable(
         i_addr[client]
@@ -237,7 +240,7 @@ module igp_wram
       wiping |-> ram_req && ram_we && (ram_addr == wipe_row_r) && (ram_wdata == '0) &&
       (ram_wmask == '1));
   a_wipe_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wipe |=> wiping);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_wipe |=> wiping);
 `endif
 
 endmodule

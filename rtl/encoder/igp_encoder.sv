@@ -35,6 +35,8 @@ module igp_encoder
     output logic        [      LANE_W-1:0] o_lane_b,
     output logic                           o_lane_last,
     input  logic                           i_lane_ready,
+    input  logic        [   REFRESH_W-1:0] i_refresh,
+    input  logic                           i_refresh_valid,
     output logic                           o_fsm_err
 );
 
@@ -71,9 +73,11 @@ module igp_encoder
   localparam int unsigned RESPONSE_LANES = 2 * RS_N;
   localparam int unsigned LANE_INDEX_W = $clog2(RESPONSE_LANES);
   localparam logic [LANE_INDEX_W-1:0] LAST_LANE = LANE_INDEX_W'(RESPONSE_LANES - 1);
-  localparam int unsigned LANE_DEPTH = 4;
-  localparam int unsigned LANE_PTR_W = $clog2(LANE_DEPTH);
-  localparam int unsigned LANE_COUNT_W = $clog2(LANE_DEPTH + 1);
+
+  // Offset rows waiting for the lane register, enough to cover a read in flight
+  localparam int unsigned SKID_DEPTH = 2;
+  localparam int unsigned SKID_PTR_W = $clog2(SKID_DEPTH);
+  localparam int unsigned SKID_COUNT_W = $clog2(SKID_DEPTH + 1);
 
   localparam int unsigned HALF_W = RM_N / 2;
 
@@ -100,16 +104,30 @@ module igp_encoder
 
   logic [GF_M-1:0] cand_r;
   logic [GF_M-1:0] cand_nxt;
-  logic [LANE_DEPTH-1:0][LANE_W-1:0] lane_mem_r;
-  logic [LANE_DEPTH-1:0][LANE_W-1:0] lane_mem_nxt;
-  logic [LANE_PTR_W-1:0] lane_wr_r;
-  logic [LANE_PTR_W-1:0] lane_wr_nxt;
-  logic [LANE_PTR_W-1:0] lane_rd_r;
-  logic [LANE_PTR_W-1:0] lane_rd_nxt;
-  logic [LANE_COUNT_W-1:0] lane_count_r;
-  logic [LANE_COUNT_W-1:0] lane_count_nxt;
-  logic [LANE_INDEX_W-1:0] out_lane_r;
-  logic [LANE_INDEX_W-1:0] out_lane_nxt;
+
+  // Rebuild skid buffer: offset row and decoded symbol of each returned lane
+  logic [SKID_DEPTH-1:0][LANE_W-1:0] skid_offset_r;
+  logic [SKID_DEPTH-1:0][LANE_W-1:0] skid_offset_nxt;
+  logic [SKID_DEPTH-1:0][GF_M-1:0] skid_symbol_r;
+  logic [SKID_DEPTH-1:0][GF_M-1:0] skid_symbol_nxt;
+  logic [SKID_PTR_W-1:0] skid_wr_r;
+  logic [SKID_PTR_W-1:0] skid_wr_nxt;
+  logic [SKID_PTR_W-1:0] skid_rd_r;
+  logic [SKID_PTR_W-1:0] skid_rd_nxt;
+  logic [SKID_COUNT_W-1:0] skid_count_r;
+  logic [SKID_COUNT_W-1:0] skid_count_nxt;
+
+  // Lane registers, each share refreshed as it is loaded
+  logic [LANE_W-1:0] lane_a_r;
+  logic [LANE_W-1:0] lane_a_nxt;
+  logic [LANE_W-1:0] lane_b_r;
+  logic [LANE_W-1:0] lane_b_nxt;
+  logic lane_valid_r;
+  logic lane_valid_nxt;
+  logic lane_last_r;
+  logic lane_last_nxt;
+  logic [LANE_INDEX_W-1:0] load_lane_r;
+  logic [LANE_INDEX_W-1:0] load_lane_nxt;
 
   logic [RS_N-1:0][GF_M-1:0] codeword;
   logic rs_init;
@@ -119,16 +137,23 @@ module igp_encoder
   logic [GF_M-1:0] mask_symbol;
   logic [RM_N-1:0] mask_bits;
   logic [GF_M-1:0] cw_symbol;
-  logic [GF_M-1:0] rebuild_symbol;
+  logic [GF_M-1:0] return_symbol;
+  logic [GF_M-1:0] load_symbol;
+  logic [LANE_W-1:0] load_offset;
   logic [RM_N-1:0] rebuild_bits;
+  logic [LANE_W-1:0] share_a;
+  logic [LANE_W-1:0] share_b;
 
   logic start;
   logic feed_read;
   logic feed_take;
   logic rebuild_read;
-  logic lane_push;
+  logic rebuild_return;
+  logic skid_empty;
+  logic skid_push;
+  logic skid_pop;
+  logic lane_load;
   logic lane_pop;
-  logic [LANE_W-1:0] lane_value;
   logic [WRAM_ADDR_W-1:0] sym_row2;
   logic [WRAM_ADDR_W-1:0] sym_row6;
   logic [WRAM_ADDR_W-1:0] feed_addr;
@@ -169,8 +194,8 @@ module igp_encoder
       .o_bits  (o_cw_bits)
   );
 
-  // Mask codeword of the feed symbol or of the lane being sent
-  assign mask_index  = fsm_r[S_REBUILD] ? out_lane_r[LANE_INDEX_W-1:1] : sym_r;
+  // Mask codeword of the feed symbol or of the lane being loaded
+  assign mask_index  = fsm_r[S_REBUILD] ? load_lane_r[LANE_INDEX_W-1:1] : sym_r;
   assign mask_symbol = (mask_index < SYM_INDEX_W'(RS_N)) ? codeword[mask_index] : '0;
 
   igp_rm_enc u_mask_rm (
@@ -179,10 +204,15 @@ module igp_encoder
   );
 
   // Decoded symbol, sampled with the low offset row and kept for the high one
-  assign rebuild_symbol = return_step_r[0] ? cand_r : i_cand_symbol;
+  assign return_symbol = return_step_r[0] ? cand_r : i_cand_symbol;
+
+  // Next lane to load, from the skid buffer or straight from the read return
+  assign skid_empty = (skid_count_r == '0);
+  assign load_symbol = skid_empty ? return_symbol : skid_symbol_r[skid_rd_r];
+  assign load_offset = skid_empty ? i_ram_rdata : skid_offset_r[skid_rd_r];
 
   igp_rm_enc u_rebuild_rm (
-      .i_symbol(rebuild_symbol),
+      .i_symbol(load_symbol),
       .o_bits  (rebuild_bits)
   );
 
@@ -205,7 +235,7 @@ module igp_encoder
   // Work RAM reads, the encoder never writes
   assign feed_read = fsm_r[S_FEED_READ] && (issue_step_r < FEED_STEPS);
   assign rebuild_read = fsm_r[S_REBUILD] && (sym_r <= LAST_SYM) &&
-      ((lane_count_r + LANE_COUNT_W'(return_valid_r)) < LANE_COUNT_W'(LANE_DEPTH));
+      ((skid_count_r + SKID_COUNT_W'(return_valid_r)) < SKID_COUNT_W'(SKID_DEPTH));
 
   assign o_ram_req = feed_read || rebuild_read;
   assign o_ram_we = 1'b0;
@@ -213,16 +243,23 @@ module igp_encoder
   assign o_ram_wdata = '0;
   assign o_ram_wmask = '0;
 
-  // Lane FIFO of the rebuild
-  assign lane_push = fsm_r[S_REBUILD] && return_valid_r;
-  assign lane_pop = o_lane_valid && i_lane_ready;
-  assign lane_value = return_step_r[0] ? (rebuild_bits[RM_N-1:HALF_W] ^ i_ram_rdata) :
-      (rebuild_bits[HALF_W-1:0] ^ i_ram_rdata);
+  // Lane shares of the rebuild: A from the decoded symbol and the offset, B from the mask
+  assign share_a = load_lane_r[0] ? (rebuild_bits[RM_N-1:HALF_W] ^ load_offset) :
+      (rebuild_bits[HALF_W-1:0] ^ load_offset);
+  assign share_b = load_lane_r[0] ? mask_bits[RM_N-1:HALF_W] : mask_bits[HALF_W-1:0];
 
-  assign o_lane_valid = fsm_r[S_REBUILD] && (lane_count_r != '0);
-  assign o_lane_a = lane_mem_r[lane_rd_r];
-  assign o_lane_b = out_lane_r[0] ? mask_bits[RM_N-1:HALF_W] : mask_bits[HALF_W-1:0];
-  assign o_lane_last = out_lane_r == LAST_LANE;
+  // Load the lane register when it empties, only with a fresh refresh word
+  assign rebuild_return = fsm_r[S_REBUILD] && return_valid_r;
+  assign lane_pop = lane_valid_r && i_lane_ready;
+  assign lane_load = fsm_r[S_REBUILD] && (!lane_valid_r || lane_pop) &&
+      (!skid_empty || rebuild_return) && i_refresh_valid;
+  assign skid_pop = lane_load && !skid_empty;
+  assign skid_push = rebuild_return && !(lane_load && skid_empty);
+
+  assign o_lane_valid = lane_valid_r;
+  assign o_lane_a = lane_a_r;
+  assign o_lane_b = lane_b_r;
+  assign o_lane_last = lane_last_r;
 
   assign feed_take = fsm_r[S_FEED_OUT] && i_feed_ready;
 
@@ -238,11 +275,16 @@ module igp_encoder
     y_nxt = y_r;
     cls_nxt = cls_r;
     cand_nxt = cand_r;
-    lane_mem_nxt = lane_mem_r;
-    lane_wr_nxt = lane_wr_r;
-    lane_rd_nxt = lane_rd_r;
-    lane_count_nxt = lane_count_r;
-    out_lane_nxt = out_lane_r;
+    skid_offset_nxt = skid_offset_r;
+    skid_symbol_nxt = skid_symbol_r;
+    skid_wr_nxt = skid_wr_r;
+    skid_rd_nxt = skid_rd_r;
+    skid_count_nxt = skid_count_r;
+    lane_a_nxt = lane_a_r;
+    lane_b_nxt = lane_b_r;
+    lane_valid_nxt = lane_valid_r;
+    lane_last_nxt = lane_last_r;
+    load_lane_nxt = load_lane_r;
 
     // Start an operation
     if (start) begin
@@ -250,7 +292,9 @@ module igp_encoder
       issue_step_nxt = '0;
       half_nxt = 1'b0;
       word_count_nxt = '0;
-      out_lane_nxt = '0;
+      load_lane_nxt = '0;
+      lane_valid_nxt = 1'b0;
+      lane_last_nxt = 1'b0;
       case (i_op)
         ENC_DRAW: fsm_nxt = FSM_DRAW;
         ENC_FEED: fsm_nxt = FSM_FEED_READ;
@@ -329,24 +373,39 @@ module igp_encoder
       end
     end
 
-    // Form lane A from the decoded symbol and the offset
-    if (lane_push) begin
-      if (!return_step_r[0]) begin
-        cand_nxt = i_cand_symbol;
-      end
-      lane_mem_nxt[lane_wr_r] = lane_value;
-      lane_wr_nxt = lane_wr_r + 1'b1;
+    // Keep the decoded symbol for the high half
+    if (rebuild_return && !return_step_r[0]) begin
+      cand_nxt = i_cand_symbol;
     end
+
+    // Park a returned row that the lane register cannot take
+    if (skid_push) begin
+      skid_offset_nxt[skid_wr_r] = i_ram_rdata;
+      skid_symbol_nxt[skid_wr_r] = return_symbol;
+      skid_wr_nxt = skid_wr_r + 1'b1;
+    end
+    if (skid_pop) begin
+      skid_rd_nxt = skid_rd_r + 1'b1;
+    end
+    skid_count_nxt = skid_count_r + SKID_COUNT_W'(skid_push) - SKID_COUNT_W'(skid_pop);
 
     // Send lanes
     if (lane_pop) begin
-      lane_rd_nxt  = lane_rd_r + 1'b1;
-      out_lane_nxt = out_lane_r + 1'b1;
-      if (o_lane_last) begin
+      lane_valid_nxt = 1'b0;
+      lane_last_nxt  = 1'b0;
+      if (lane_last_r) begin
         fsm_nxt = FSM_DONE;
       end
     end
-    lane_count_nxt = lane_count_r + LANE_COUNT_W'(lane_push) - LANE_COUNT_W'(lane_pop);
+
+    // Add the same fresh word to both shares
+    if (lane_load) begin
+      lane_a_nxt = share_a ^ i_refresh;
+      lane_b_nxt = share_b ^ i_refresh;
+      lane_valid_nxt = 1'b1;
+      lane_last_nxt = (load_lane_r == LAST_LANE);
+      load_lane_nxt = load_lane_r + 1'b1;
+    end
 
     if (fsm_r[S_DONE]) begin
       fsm_nxt = FSM_IDLE;
@@ -364,11 +423,16 @@ module igp_encoder
       y_nxt = '0;
       cls_nxt = '0;
       cand_nxt = '0;
-      lane_mem_nxt = '0;
-      lane_wr_nxt = '0;
-      lane_rd_nxt = '0;
-      lane_count_nxt = '0;
-      out_lane_nxt = '0;
+      skid_offset_nxt = '0;
+      skid_symbol_nxt = '0;
+      skid_wr_nxt = '0;
+      skid_rd_nxt = '0;
+      skid_count_nxt = '0;
+      lane_a_nxt = '0;
+      lane_b_nxt = '0;
+      lane_valid_nxt = 1'b0;
+      lane_last_nxt = 1'b0;
+      load_lane_nxt = '0;
     end
   end
 
@@ -383,11 +447,16 @@ module igp_encoder
       y_r <= '0;
       cls_r <= '0;
       cand_r <= '0;
-      lane_mem_r <= '0;
-      lane_wr_r <= '0;
-      lane_rd_r <= '0;
-      lane_count_r <= '0;
-      out_lane_r <= '0;
+      skid_offset_r <= '0;
+      skid_symbol_r <= '0;
+      skid_wr_r <= '0;
+      skid_rd_r <= '0;
+      skid_count_r <= '0;
+      lane_a_r <= '0;
+      lane_b_r <= '0;
+      lane_valid_r <= 1'b0;
+      lane_last_r <= 1'b0;
+      load_lane_r <= '0;
     end else begin
       word_count_r <= word_count_nxt;
       sym_r <= sym_nxt;
@@ -398,11 +467,16 @@ module igp_encoder
       y_r <= y_nxt;
       cls_r <= cls_nxt;
       cand_r <= cand_nxt;
-      lane_mem_r <= lane_mem_nxt;
-      lane_wr_r <= lane_wr_nxt;
-      lane_rd_r <= lane_rd_nxt;
-      lane_count_r <= lane_count_nxt;
-      out_lane_r <= out_lane_nxt;
+      skid_offset_r <= skid_offset_nxt;
+      skid_symbol_r <= skid_symbol_nxt;
+      skid_wr_r <= skid_wr_nxt;
+      skid_rd_r <= skid_rd_nxt;
+      skid_count_r <= skid_count_nxt;
+      lane_a_r <= lane_a_nxt;
+      lane_b_r <= lane_b_nxt;
+      lane_valid_r <= lane_valid_nxt;
+      lane_last_r <= lane_last_nxt;
+      load_lane_r <= load_lane_nxt;
     end
   end
 
@@ -414,17 +488,31 @@ module igp_encoder
   assign o_feed_cls = cls_r;
   assign o_feed_index = sym_r;
   assign o_cand_index = sym_r;
-  assign o_cand_read = lane_push && !return_step_r[0];
+  assign o_cand_read = rebuild_return && !return_step_r[0];
   assign o_fsm_err = (fsm_r == '0) || ((fsm_r & (fsm_r - 1'b1)) != '0);
 
 `ifndef SYNTHESIS
   // Antecedents that span an edge also check the reset, because a reset held low for one
   // edge only has risen again before the assertions run at that edge
 
-  // A clear leaves no codeword, masked word, decoded symbol or lane behind
+  // The last-lane flag only comes with a lane
+  a_last_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lane_last |-> o_lane_valid);
+
+  // A clear leaves no codeword, masked word, decoded symbol or lane share behind
   a_clear_zeroes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_clear |=> (codeword == '0) && (y_r == '0) && (cand_r == '0) && (lane_mem_r == '0));
+      i_rst_n && i_clear |=> (codeword == '0) && (y_r == '0) && (cand_r == '0) &&
+      (skid_offset_r == '0) && (skid_symbol_r == '0) && (lane_a_r == '0) && (lane_b_r == '0));
+
+  // The lane registers load only in a cycle with a fresh refresh word
+  a_lane_load_fresh :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && !i_clear && !i_refresh_valid |=> $stable(
+      lane_a_r
+  ) && $stable(
+      lane_b_r
+  ));
 
   // Feed and lane handshakes hold while stalled
   a_feed_stable :
@@ -478,12 +566,22 @@ module igp_encoder
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_ram_req |-> fsm_r[S_FEED_READ] || fsm_r[S_REBUILD]);
 
-  // Entropy only while drawing, lane FIFO within bounds
+  // Entropy only while drawing
   a_ent_in_draw :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ent_req |-> fsm_r[S_DRAW]);
-  a_lane_bound :
+
+  // A returned row always finds room, in the lane register or the skid buffer
+  a_skid_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      lane_count_r <= LANE_COUNT_W'(LANE_DEPTH));
+      skid_count_r <= SKID_COUNT_W'(SKID_DEPTH));
+  a_skid_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      skid_push |-> (skid_count_r < SKID_COUNT_W'(SKID_DEPTH)) || skid_pop);
+
+  // The last lane is the one loaded after all the others
+  a_last_lane :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_lane_valid && o_lane_last |-> (load_lane_r == LANE_INDEX_W'(RESPONSE_LANES)));
   a_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_fsm_err);
 `endif

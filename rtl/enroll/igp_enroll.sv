@@ -31,9 +31,12 @@ module igp_enroll
     output logic [ SYM_INDEX_W-1:0] o_cw_index,
     input  logic [        RM_N-1:0] i_cw_bits,
     output logic                    o_lane_valid,
-    output logic [      LANE_W-1:0] o_lane,
+    output logic [      LANE_W-1:0] o_lane_a,
+    output logic [      LANE_W-1:0] o_lane_b,
     output logic                    o_lane_last,
     input  logic                    i_lane_ready,
+    input  logic [   REFRESH_W-1:0] i_refresh,
+    input  logic                    i_refresh_valid,
     output logic                    o_fsm_err
 );
 
@@ -145,6 +148,18 @@ module igp_enroll
   logic [ROW_W-1:0] bit_value;
   logic [2*ROW_W-1:0] bit_class;
   logic [ROW_W-1:0] record_data;
+
+  // Lane registers, the response split into two shares with a fresh word
+  logic [LANE_W-1:0] lane_a_r;
+  logic [LANE_W-1:0] lane_a_nxt;
+  logic [LANE_W-1:0] lane_b_r;
+  logic [LANE_W-1:0] lane_b_nxt;
+  logic lane_valid_r;
+  logic lane_valid_nxt;
+  logic response_lane_valid;
+  logic response_lane_last;
+  logic lane_load;
+  logic lane_pop;
 
   // Control state flops
   igp_flop #(
@@ -366,9 +381,9 @@ module igp_enroll
       .i_ent_ack   (i_ent_ack),
       .o_tie_high  (tie_high),
       .o_release   (res_complete),
-      .o_lane_valid(o_lane_valid),
-      .o_lane_last (o_lane_last),
-      .i_lane_ready(i_lane_ready),
+      .o_lane_valid(response_lane_valid),
+      .o_lane_last (response_lane_last),
+      .i_lane_ready(lane_pop),
       .o_finish    (maj_finish)
   );
 
@@ -447,6 +462,27 @@ module igp_enroll
     end
   end
 
+  // Split the response half into its lane shares, only with a fresh refresh word
+  assign lane_load = response_lane_valid && !lane_valid_r && i_refresh_valid;
+  assign lane_pop  = lane_valid_r && i_lane_ready;
+
+  always_comb begin
+    lane_a_nxt = lane_a_r;
+    lane_b_nxt = lane_b_r;
+    lane_valid_nxt = lane_valid_r;
+    if (wipe) begin
+      lane_a_nxt = '0;
+      lane_b_nxt = '0;
+      lane_valid_nxt = 1'b0;
+    end else if (lane_load) begin
+      lane_a_nxt = response_r ^ i_refresh;
+      lane_b_nxt = i_refresh;
+      lane_valid_nxt = 1'b1;
+    end else if (lane_pop) begin
+      lane_valid_nxt = 1'b0;
+    end
+  end
+
   // Track read returns for both passes
   always_comb begin
     ret_nxt = 1'b0;
@@ -522,6 +558,9 @@ module igp_enroll
       response_r <= '0;
       offset_r <= '0;
       class_r <= '0;
+      lane_a_r <= '0;
+      lane_b_r <= '0;
+      lane_valid_r <= 1'b0;
     end else begin
       first_r <= first_nxt;
       ro_r <= ro_nxt;
@@ -542,11 +581,17 @@ module igp_enroll
       response_r <= response_nxt;
       offset_r <= offset_nxt;
       class_r <= class_nxt;
+      lane_a_r <= lane_a_nxt;
+      lane_b_r <= lane_b_nxt;
+      lane_valid_r <= lane_valid_nxt;
     end
   end
 
   // Outputs
-  assign o_lane = o_lane_valid ? response_r : '0;
+  assign o_lane_valid = lane_valid_r;
+  assign o_lane_a = lane_a_r;
+  assign o_lane_b = lane_b_r;
+  assign o_lane_last = lane_valid_r && response_lane_last;
   assign o_busy = !fsm_r[N_IDLE];
   assign o_done = fsm_r[N_DONE];
   assign o_fsm_err = !$onehot(fsm_r);
@@ -564,13 +609,28 @@ module igp_enroll
   end
 
   assign secrets_zero = (stage_a_r == '0) && (stage_b_r == '0) && (carry_r == '0) &&
-      (buffer_r == '0) && (response_r == '0) && (offset_r == '0) && (tie_r == '0);
+      (buffer_r == '0) && (response_r == '0) && (offset_r == '0) && (tie_r == '0) &&
+      (lane_a_r == '0) && (lane_b_r == '0);
 
   // A clear or the end of a pass leaves no share, count, response, offset or tie word
   a_clear_zeroes :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |=> secrets_zero);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_clear |=> secrets_zero);
   a_done_zeroes :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> secrets_zero);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && o_done |=> secrets_zero);
+
+  // The lane registers load only in a cycle with a fresh refresh word
+  a_lane_load_fresh :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && !wipe && !i_refresh_valid |=> $stable(
+      lane_a_r
+  ) && $stable(
+      lane_b_r
+  ));
+
+  // A lane share register holds a response half only while that half waits to be sent
+  a_lane_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      lane_valid_r |-> majority && response_lane_valid);
 
   // Words arrive in index order
   a_word_order :
@@ -603,7 +663,8 @@ module igp_enroll
 
   // The RAM request holds until granted
   a_ram_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) !i_clear && (o_ram_req && !i_ram_gnt) |=> o_ram_req &&
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      i_rst_n && !i_clear && (o_ram_req && !i_ram_gnt) |=> o_ram_req &&
       $stable(
       o_ram_we
   ) && $stable(
@@ -616,9 +677,11 @@ module igp_enroll
 
   // The lane holds while stalled
   a_lane_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) !i_clear && (o_lane_valid && !i_lane_ready) |=>
-      o_lane_valid && $stable(
-      o_lane
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      i_rst_n && !i_clear && (o_lane_valid && !i_lane_ready) |=> o_lane_valid && $stable(
+      o_lane_a
+  ) && $stable(
+      o_lane_b
   ) && $stable(
       o_lane_last
   ));
@@ -634,7 +697,7 @@ module igp_enroll
 
   // Done is a single pulse
   a_done_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && o_done |=> !o_done);
 `endif
 
 endmodule

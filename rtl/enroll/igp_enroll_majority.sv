@@ -229,8 +229,8 @@ module igp_enroll_majority
 
   // The entropy request holds until acknowledged
   a_ent_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_wipe) !i_wipe && (o_ent_req && !i_ent_ack)
-      |=> o_ent_req);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_wipe)
+      i_rst_n && !i_wipe && (o_ent_req && !i_ent_ack) |=> o_ent_req);
 
   // RO mode draws no tie word and writes only the offset row
   a_ro_no_ties :

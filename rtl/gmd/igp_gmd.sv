@@ -289,6 +289,9 @@ module igp_gmd
   assign o_fsm_err = !state_onehot || dec_fsm_err;
 
   // Assertions, each one expression so that formal tools read them
+  // Checks that look back over an edge also ask that the reset was high at that edge,
+  // because a reset held low for one edge only has risen again before the assertions run
+
   a_state_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_onehot);
 
@@ -301,11 +304,17 @@ module igp_gmd
 
   // Done comes from the last trial, and the sequencer then waits idle for the next word
   a_done_after_trials :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_done || $past(state_q[ST_RUN]));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_done || !$past(
+      i_rst_n
+  ) || $past(
+      state_q[ST_RUN]
+  ));
 
   a_idle_after_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
       o_done
+  ) || !$past(
+      i_rst_n
   ) || state_q[ST_IDLE] || $past(
       i_start
   ));
@@ -313,6 +322,8 @@ module igp_gmd
   a_leave_idle_on_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
       state_q[ST_IDLE]
+  ) || !$past(
+      i_rst_n
   ) || state_q[ST_IDLE] || $past(
       i_start
   ));

@@ -52,7 +52,7 @@ package igp_pkg;
   localparam int unsigned PAIR_DELAY = 2;
 
   // Timed window, last record beat to posted result
-  localparam int unsigned WINDOW_CYCLES = 3292;
+  localparam int unsigned WINDOW_CYCLES = 4487;
 
   // Class weights, index = class
   localparam logic [3:0] CLASS_WEIGHT[4] = '{4'd0, 4'd1, 4'd3, 4'd7};
@@ -108,6 +108,20 @@ package igp_pkg;
   // Entropy draws
   localparam int unsigned MSG_WORDS = 8;
   localparam int unsigned SEED_WORDS = 2;
+
+  // Keystream generator: Trivium instances, each giving KS_STEP_BITS bits per step.
+  // A step gives the chi bits in its low CHI_RAND_W bits and the lane refresh word above.
+  localparam int unsigned KS_INSTANCES = 8;
+  localparam int unsigned KS_STEP_BITS = 64;
+  localparam int unsigned KS_OUT_W = KS_INSTANCES * KS_STEP_BITS;
+  localparam int unsigned KS_KEY_W = 80;
+  localparam int unsigned KS_IV_W = 80;
+  localparam int unsigned KS_INSTANCE_W = 3;
+  localparam int unsigned KS_SEED_WORDS = 6;
+  localparam int unsigned KS_WARMUP_STEPS = 1152;
+  localparam int unsigned KS_WARMUP_CYCLES = KS_WARMUP_STEPS / KS_STEP_BITS;
+  localparam int unsigned CHI_RAND_W = 400;
+  localparam int unsigned REFRESH_W = LANE_W;
 
   // Command opcodes
   typedef enum logic [3:0] {
@@ -292,7 +306,8 @@ package igp_pkg;
   localparam int unsigned EC_ENCODER = 0;
   localparam int unsigned EC_ENROLL = 1;
   localparam int unsigned EC_RO = 2;
-  localparam int unsigned NUM_ENT_CLIENTS = 3;
+  localparam int unsigned EC_KEYSTREAM = 3;
+  localparam int unsigned NUM_ENT_CLIENTS = 4;
 
   // One-hot check sources
   typedef enum int unsigned {
@@ -307,9 +322,10 @@ package igp_pkg;
     FS_VAULT   = 8,
     FS_ENTROPY = 9,
     FS_WRAM    = 10,
-    FS_ALERT   = 11
+    FS_ALERT   = 11,
+    FS_KEYSTREAM = 12
   } fsm_source_e;
-  localparam int unsigned NUM_FSM_SRC = 12;
+  localparam int unsigned NUM_FSM_SRC = 13;
 
   // Duplicated FSMs
   localparam int unsigned DUP_DISPATCH = 0;

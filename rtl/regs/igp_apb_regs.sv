@@ -421,15 +421,18 @@ module igp_apb_regs
   assign o_zeroize_settling = zeroize_active_r;
 
 `ifndef SYNTHESIS
+  // Antecedents that span an edge also check the reset, because a reset held low for one
+  // edge only has risen again before the assertions run at that edge
+
   // An access phase follows every setup phase
   a_apb_enable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_psel && !i_penable |=> i_psel && i_penable);
+      i_rst_n && i_psel && !i_penable |=> i_psel && i_penable);
 
   // Control, address and data hold while the access waits
   a_apb_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      access && !o_pready |=> i_psel && i_penable && $stable(
+      i_rst_n && access && !o_pready |=> i_psel && i_penable && $stable(
       i_paddr
   ) && $stable(
       i_pwrite
@@ -443,7 +446,7 @@ module igp_apb_regs
 
   // Ready lasts one cycle, and an error only comes with ready
   a_ready_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |=> !o_pready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && o_pready |=> !o_pready);
   a_error_with_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> o_pready);
 
@@ -464,7 +467,7 @@ module igp_apb_regs
   // Configuration holds while a command runs, so every readout of it sees the same values
   a_config_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_running |=> !i_running || (o_cfg == $past(
+      i_rst_n && i_running |=> !i_running || (o_cfg == $past(
       o_cfg
   )));
 

@@ -32,12 +32,15 @@ module igp_dispatch
     input logic i_zeroize_active,
     input logic i_fatal,
 
-    // Work RAM wipe, mask seed and unit clear
+    // Work RAM wipe, seeds and clears
     output logic o_wram_wipe,
     input  logic i_wipe_busy,
     output logic o_mask_seed,
     input  logic i_mask_seed_done,
+    output logic o_ks_seed,
+    input  logic i_ks_seed_done,
     output logic o_unit_clear,
+    output logic o_derive_end,
 
     // Response wipe once the KDF has the response
     output logic                   o_secret_clear,
@@ -177,6 +180,7 @@ module igp_dispatch
   logic step_end;
 
   assign done_now = {
+    i_ks_seed_done,
     i_derive_done,
     i_mask_seed_done,
     i_kc_done,
@@ -344,6 +348,11 @@ module igp_dispatch
 
   assign o_wram_wipe     = wram_wipe_r && !i_zeroize_active;
   assign o_unit_clear    = unit_clear_r;
+
+  // Clear the keystream generator in the post of a derive. The post is decoded from the
+  // state, because the register clock may stop in the cycle after it.
+  assign o_derive_end    = state_r[S_POST] && (cmd_r.opcode == OP_DERIVE);
+
   assign o_derive_slot   = cmd_r.slot;
   assign o_derive_parent = cmd_r.parent;
   assign o_derive_policy = cmd_r.policy;
@@ -367,6 +376,7 @@ module igp_dispatch
       .i_key_release    (key_release),
       .i_zeroize_active (i_zeroize_active),
       .o_mask_seed      (o_mask_seed),
+      .o_ks_seed        (o_ks_seed),
       .o_secret_clear   (o_secret_clear),
       .o_range_wipe     (o_range_wipe),
       .o_range_first    (o_range_first),
@@ -407,6 +417,11 @@ module igp_dispatch
   // One-hot state in both copies
   a_state_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) is_onehot(state_r) && !o_fsm_mismatch);
+
+  // Every move between step states ends the step, so no done pulse is carried over
+  a_step_change_ends :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((state_r & STEP_STATES) != '0) && (state_nxt != state_r) |-> step_end);
 
   // At most one command at a time
   a_pop_when_free :
@@ -455,7 +470,9 @@ module igp_dispatch
 
   // The response clear and its ranged wipe follow the KDF client's done
   a_secret_clear_in_kdf :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_secret_clear |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && o_secret_clear |-> $past(
       state_r[S_E_KDF] || state_r[S_R_KDF]
   ));
   a_range_wipe_with_clear :
@@ -465,7 +482,8 @@ module igp_dispatch
   a_no_start_in_zeroize :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_zeroize_active |-> !(o_puf_start || o_enroll_start || o_enc_start || o_hlp_start ||
-      o_gmd_start || o_kc_start || o_derive_start || o_mask_seed || o_root_promote));
+      o_gmd_start || o_kc_start || o_derive_start || o_mask_seed || o_ks_seed ||
+      o_root_promote));
 
   // A step that posts leaves no done behind
   a_post_no_done :

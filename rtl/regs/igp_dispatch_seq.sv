@@ -26,8 +26,9 @@ module igp_dispatch_seq
     input logic i_key_release,
     input logic i_zeroize_active,
 
-    // Mask seed
+    // Mask and keystream seeds
     output logic o_mask_seed,
+    output logic o_ks_seed,
 
     // Response wipe
     output logic                   o_secret_clear,
@@ -126,6 +127,7 @@ module igp_dispatch_seq
   logic in_window;
   logic window_open;
   logic [3:0] stage_done;
+  logic rebuild_end;
   logic window_end;
   logic window_fault;
   code_e schedule_code;
@@ -147,12 +149,14 @@ module igp_dispatch_seq
   keccak_client_e kc_client_r, kc_client_nxt;
   key_dest_e key_dest_r, key_dest_nxt;
   logic mask_seed_r, mask_seed_nxt;
+  logic ks_seed_r, ks_seed_nxt;
   logic root_clear_r, root_clear_nxt;
   logic root_promote_r, root_promote_nxt;
   logic derive_start_r, derive_start_nxt;
   logic secret_clear_r, secret_clear_nxt;
   logic range_wipe_r, range_wipe_nxt;
   logic [WRAM_ADDR_W-1:0] range_last_r, range_last_nxt;
+  logic secret_cleared_r, secret_cleared_nxt;
 
   logic puf_fail;
   logic hlp_fail;
@@ -183,6 +187,7 @@ module igp_dispatch_seq
       .i_hlp_fail     (hlp_fail),
       .i_tag_code     (i_hlp_tag_code),
       .i_lockstep_err (i_lockstep_err),
+      .o_rebuild_end  (rebuild_end),
       .o_end          (window_end),
       .o_fault        (window_fault),
       .o_schedule_code(schedule_code),
@@ -212,6 +217,7 @@ module igp_dispatch_seq
     kc_client_nxt       = kc_client_r;
     key_dest_nxt        = key_dest_r;
     mask_seed_nxt       = 1'b0;
+    ks_seed_nxt         = 1'b0;
     root_clear_nxt      = 1'b0;
     root_promote_nxt    = 1'b0;
     derive_start_nxt    = 1'b0;
@@ -248,6 +254,14 @@ module igp_dispatch_seq
 
         state_r[S_E_SEED]: begin
           if (step_done(done_all, done_bit(D_SEED))) begin
+            ks_seed_nxt = 1'b1;
+            state_nxt   = state_t'(1) << S_E_KSEED;
+            step_end    = 1'b1;
+          end
+        end
+
+        state_r[S_E_KSEED]: begin
+          if (step_done(done_all, done_bit(D_KSEED))) begin
             enroll_start_nxt    = 1'b1;
             enroll_majority_nxt = 1'b0;
             enroll_first_nxt    = 1'b1;
@@ -285,7 +299,7 @@ module igp_dispatch_seq
 
         // Wipe the response once the last lane of it has gone to the KDF
         state_r[S_E_KDF]: begin
-          if (i_done_now[D_ENROLL]) begin
+          if (i_done_now[D_ENROLL] && !secret_cleared_r) begin
             secret_clear_nxt = 1'b1;
             range_wipe_nxt   = 1'b1;
             range_last_nxt   = WRAM_ADDR_W'(ENROLL_SECRET_LAST);
@@ -371,6 +385,14 @@ module igp_dispatch_seq
 
         state_r[S_R_SEED]: begin
           if (step_done(done_all, done_bit(D_SEED))) begin
+            ks_seed_nxt = 1'b1;
+            state_nxt   = state_t'(1) << S_R_KSEED;
+            step_end    = 1'b1;
+          end
+        end
+
+        state_r[S_R_KSEED]: begin
+          if (step_done(done_all, done_bit(D_KSEED))) begin
             puf_start_nxt = 1'b1;
             puf_store_nxt = 1'b1;
             state_nxt     = state_t'(1) << S_R_READ;
@@ -427,8 +449,11 @@ module igp_dispatch_seq
           end
         end
 
+        // Clear the response once, at the first of the rebuild's done and its scheduled end
+        // count. A second ranged wipe would restart the first from its first row and keep
+        // the last rows set past their bound.
         state_r[S_R_KDF]: begin
-          if (i_done_now[D_ENC]) begin
+          if ((i_done_now[D_ENC] || rebuild_end) && !secret_cleared_r) begin
             secret_clear_nxt = 1'b1;
             range_wipe_nxt   = 1'b1;
             range_last_nxt   = WRAM_ADDR_W'(RECON_SECRET_LAST);
@@ -456,19 +481,27 @@ module igp_dispatch_seq
         state_r[S_R_CHECK]: begin
         end
 
-        // Derive
+        // Derive, seeding the keystream only once the checks pass
         state_r[S_D_CHECK]: begin
           step_end = 1'b1;
           if (derive_status != ST_OK) begin
             status_nxt = derive_status;
             state_nxt  = state_t'(1) << S_POST;
           end else begin
+            ks_seed_nxt = 1'b1;
+            state_nxt   = state_t'(1) << S_D_KSEED;
+          end
+        end
+
+        state_r[S_D_KSEED]: begin
+          if (step_done(done_all, done_bit(D_KSEED))) begin
             kc_start_nxt     = 1'b1;
             kc_mode_nxt      = KM_DERIVE;
             kc_client_nxt    = KC_VAULT;
             key_dest_nxt     = KD_SLOT;
             derive_start_nxt = 1'b1;
             state_nxt        = state_t'(1) << S_D_RUN;
+            step_end         = 1'b1;
           end
         end
 
@@ -507,6 +540,10 @@ module igp_dispatch_seq
         step_end  = 1'b1;
       end
     end
+
+    // Note the response clear until the KDF state is left
+    secret_cleared_nxt = (state_r[S_E_KDF] || state_r[S_R_KDF]) &&
+        (secret_cleared_r || secret_clear_nxt);
   end
 
   always_ff @(posedge i_clk) begin
@@ -528,12 +565,14 @@ module igp_dispatch_seq
       kc_client_r       <= KC_ENROLL;
       key_dest_r        <= KD_NONE;
       mask_seed_r       <= 1'b0;
+      ks_seed_r         <= 1'b0;
       root_clear_r      <= 1'b0;
       root_promote_r    <= 1'b0;
       derive_start_r    <= 1'b0;
       secret_clear_r    <= 1'b0;
       range_wipe_r      <= 1'b0;
       range_last_r      <= '0;
+      secret_cleared_r  <= 1'b0;
     end else begin
       readout_r         <= readout_nxt;
       gmd_fail_r        <= gmd_fail_nxt;
@@ -552,12 +591,14 @@ module igp_dispatch_seq
       kc_client_r       <= kc_client_nxt;
       key_dest_r        <= key_dest_nxt;
       mask_seed_r       <= mask_seed_nxt;
+      ks_seed_r         <= ks_seed_nxt;
       root_clear_r      <= root_clear_nxt;
       root_promote_r    <= root_promote_nxt;
       derive_start_r    <= derive_start_nxt;
       secret_clear_r    <= secret_clear_nxt;
       range_wipe_r      <= range_wipe_nxt;
       range_last_r      <= range_last_nxt;
+      secret_cleared_r  <= secret_cleared_nxt;
     end
   end
 
@@ -567,6 +608,7 @@ module igp_dispatch_seq
   assign o_step_end        = step_end;
 
   assign o_mask_seed       = mask_seed_r && !i_zeroize_active;
+  assign o_ks_seed         = ks_seed_r && !i_zeroize_active;
   assign o_puf_start       = puf_start_r && !i_zeroize_active;
   assign o_puf_store       = puf_store_r;
   assign o_enroll_start    = enroll_start_r && !i_zeroize_active;
@@ -634,8 +676,9 @@ module igp_dispatch_seq
 
   // Promote the root only with every code good
   a_promote_codes_good :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      root_promote_r |-> (schedule_code == CODE_GOOD) && (fault_code == CODE_GOOD) && $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && root_promote_r |-> (schedule_code == CODE_GOOD) && (fault_code == CODE_GOOD) && $past(
       (i_hlp_tag_code == CODE_GOOD) && !i_lockstep_err
   ));
 

@@ -41,12 +41,15 @@ module igp_regs
     input logic [NUM_SLOTS-1:0]               i_slot_locked,
     input logic [NUM_SLOTS-1:0][POLICY_W-1:0] i_slot_policy,
 
-    // Work RAM wipe, mask seed and unit clear
+    // Work RAM wipe, seeds and clears
     output logic o_wram_wipe,
     input  logic i_wipe_busy,
     output logic o_mask_seed,
     input  logic i_mask_seed_done,
+    output logic o_ks_seed,
+    input  logic i_ks_seed_done,
     output logic o_unit_clear,
+    output logic o_derive_end,
 
     // Response wipe once the KDF has the response
     output logic                   o_secret_clear,
@@ -244,7 +247,10 @@ module igp_regs
       .i_wipe_busy      (i_wipe_busy),
       .o_mask_seed      (o_mask_seed),
       .i_mask_seed_done (i_mask_seed_done),
+      .o_ks_seed        (o_ks_seed),
+      .i_ks_seed_done   (i_ks_seed_done),
       .o_unit_clear     (o_unit_clear),
+      .o_derive_end     (o_derive_end),
       .o_secret_clear   (o_secret_clear),
       .o_range_wipe     (o_range_wipe),
       .o_range_first    (o_range_first),
@@ -312,7 +318,7 @@ module igp_regs
   a_quiet_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !o_busy |-> !o_unit_clear && !o_wram_wipe && !res_push && !cmd_pop && !o_secret_clear &&
-      !o_range_wipe);
+      !o_range_wipe && !o_ks_seed && !o_derive_end);
 
   // A posted ERR_FAULT is fatal from the next cycle on
   a_fault_fatal :

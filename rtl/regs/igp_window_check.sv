@@ -14,7 +14,8 @@ module igp_window_check
     input code_e      i_tag_code,
     input logic       i_lockstep_err,
 
-    // End count and decision codes
+    // Scheduled rebuild end, end count and decision codes
+    output logic  o_rebuild_end,
     output logic  o_end,
     output logic  o_fault,
     output code_e o_schedule_code,
@@ -27,15 +28,18 @@ module igp_window_check
   localparam int unsigned POST_CYCLES = 2;
   localparam int unsigned END_COUNT = WINDOW_CYCLES - FETCH_TAIL - POST_CYCLES;
 
-  // Stage lengths of a working block, from one stage end to the next
-  localparam int unsigned TAG_CHECK_CYCLES = 13;
-  localparam int unsigned HMAC_CYCLES = 143;
-  localparam int unsigned KDF_CYCLES = 241;
+  // Stage lengths of a working block, from one stage end to the next, and the encoder's
+  // rebuild done ahead of the KDF's end (the last permutation and five cycles)
+  localparam int unsigned TAG_CHECK_CYCLES = 8;
+  localparam int unsigned HMAC_CYCLES = 623;
+  localparam int unsigned KDF_CYCLES = 961;
+  localparam int unsigned REBUILD_TAIL = 149;
 
   localparam int unsigned CHECK_END = END_COUNT;
   localparam int unsigned HMAC_END = CHECK_END - TAG_CHECK_CYCLES;
   localparam int unsigned KDF_END = HMAC_END - HMAC_CYCLES;
   localparam int unsigned DECODE_END = KDF_END - KDF_CYCLES;
+  localparam int unsigned REBUILD_END = KDF_END - REBUILD_TAIL;
 
   localparam int unsigned CYCLE_W = $clog2(WINDOW_CYCLES + 1);
   localparam logic [3:0][CYCLE_W-1:0] STAGE_END = {
@@ -63,13 +67,17 @@ module igp_window_check
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      count_r <= '0;
-    end else begin
-      count_r <= count_nxt;
-    end
-  end
+  // Keep the count in the flop wrapper, so that it stays a named register for the upset
+  // tests. An upset moves the window's end, and the next stage end is then off its count.
+  igp_flop #(
+      .WIDTH      (CYCLE_W),
+      .RESET_VALUE('0)
+  ) u_count (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (count_nxt),
+      .o_q    (count_r)
+  );
 
   // Check each stage end against its count, and stage 4 at the end count
   always_comb begin
@@ -123,6 +131,7 @@ module igp_window_check
 
   // Fault if either code will not stand good after this cycle, the tag code holds neither
   // value, or the decoder copies differ
+  assign o_rebuild_end = i_in_window && (count_r == CYCLE_W'(REBUILD_END));
   assign o_end = window_end;
   assign o_fault = (schedule_nxt != CODE_GOOD) || (fault_nxt != CODE_GOOD) ||
       !(i_tag_code inside {CODE_GOOD, CODE_BAD}) || i_lockstep_err;
@@ -135,7 +144,8 @@ module igp_window_check
 
   // The stage ends are in order and inside the window
   initial begin
-    assert (DECODE_END > 0 && DECODE_END < KDF_END && KDF_END < HMAC_END && HMAC_END < CHECK_END);
+    assert (DECODE_END > 0 && DECODE_END < REBUILD_END && REBUILD_END < KDF_END &&
+            KDF_END < HMAC_END && HMAC_END < CHECK_END);
   end
 
   // Count only inside the window

@@ -324,6 +324,9 @@ module igp_rm_dec
   localparam int unsigned SYMBOL_CYCLES = M * ROWS;
   localparam int unsigned LATENCY = 1 + WAIT_CYCLES + SYMBOL_CYCLES + 3;
 
+  // Antecedents that span an edge also check the reset, because a reset held low for one
+  // edge only has risen again before the assertions run at that edge
+
   // A clear leaves no received word or transform value behind
   logic values_set;
 
@@ -336,7 +339,7 @@ module igp_rm_dec
 
   a_clear_zeroes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_clear |=> (feed_y_r == '0) && (feed_cls_r == '0) && !values_set);
+      i_rst_n && i_clear |=> (feed_y_r == '0) && (feed_cls_r == '0) && !values_set);
 
   // State is one-hot
   a_state_onehot :
@@ -371,7 +374,8 @@ module igp_rm_dec
 
   // Pulses of back-to-back symbols are a full symbol apart
   a_sym_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sym_valid |=> !o_sym_valid [* SYMBOL_CYCLES - 1]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && o_sym_valid |=> !o_sym_valid [* SYMBOL_CYCLES - 1]);
 
   // The feed buffer is held from acceptance until stage 0 reads its last row
   localparam int unsigned HOLD_CYCLES = WAIT_CYCLES + ROWS - 1;

@@ -225,10 +225,13 @@ module igp_rm_top_two #(
   assign o_margin = margin_r;
 
 `ifndef SYNTHESIS
+  // Antecedents that span an edge also check the reset, because a reset held low for one
+  // edge only has risen again before the assertions run at that edge
+
   // A clear leaves no transform value or decided symbol behind
   a_clear_zeroes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_clear |=> (low_r == '0) && (high_r == '0) && (sym_r == '0) && (margin_r == '0));
+      i_rst_n && i_clear |=> (low_r == '0) && (high_r == '0) && (sym_r == '0) && (margin_r == '0));
 
   // A new symbol starts only after the last row of the one before
   a_first_before_last :
@@ -236,7 +239,7 @@ module igp_rm_top_two #(
 
   // The result is a one-cycle pulse
   a_valid_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |=> !o_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && o_valid |=> !o_valid);
 
   // No spectrum value reaches the negative limit
   for (genvar slot = 0; slot < BUTTERFLIES; slot++) begin : g_range

@@ -492,8 +492,14 @@ module igp_rs_dec
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) !i_start || state_q[ST_IDLE]);
 
+  // Checks that look back over an edge also ask that the reset was high at that edge,
+  // because a reset held low for one edge only has risen again before the assertions run
   a_done_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_done && $past(o_done)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_done && $past(
+      o_done
+  ) && $past(
+      i_rst_n
+  )));
 
   a_stream_in_chien :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_cand_valid || state_q[ST_CHIEN]);

@@ -129,6 +129,17 @@ module igp_top
   logic [PUF_WORD_W-1:0] mask_word;
   logic entropy_busy;
 
+  // Keystream generator
+  logic ks_seed;
+  logic ks_seed_done;
+  logic ks_seeded;
+  logic ks_clear;
+  logic ks_step;
+  logic ks_busy;
+  logic [CHI_RAND_W-1:0] chi_rand;
+  logic [REFRESH_W-1:0] refresh;
+  logic derive_end;
+
   // PUF sequencer
   logic puf_start;
   logic puf_store;
@@ -154,7 +165,8 @@ module igp_top
   logic [SYM_INDEX_W-1:0] cw_index;
   logic [RM_N-1:0] cw_bits;
   logic enroll_lane_valid;
-  logic [LANE_W-1:0] enroll_lane;
+  logic [LANE_W-1:0] enroll_lane_a;
+  logic [LANE_W-1:0] enroll_lane_b;
   logic enroll_lane_last;
 
   // Encoder
@@ -211,7 +223,8 @@ module igp_top
   logic kc_lane_last;
   logic kc_lane_ready;
   logic key_valid;
-  logic [KEY_W-1:0] key_bus;
+  logic [KEY_W-1:0] key_bus_a;
+  logic [KEY_W-1:0] key_bus_b;
   logic [TAG_W-1:0] tag;
 
   // Vault
@@ -226,7 +239,8 @@ module igp_top
   status_e derive_check;
   logic derive_done;
   logic vault_lane_valid;
-  logic [LANE_W-1:0] vault_lane;
+  logic [LANE_W-1:0] vault_lane_a;
+  logic [LANE_W-1:0] vault_lane_b;
   logic vault_lane_last;
   logic root_valid;
   logic [NUM_SLOTS-1:0] slot_valid;
@@ -270,7 +284,10 @@ module igp_top
       .i_wipe_busy        (wram_wipe_busy),
       .o_mask_seed        (mask_seed),
       .i_mask_seed_done   (mask_seed_done),
+      .o_ks_seed          (ks_seed),
+      .i_ks_seed_done     (ks_seed_done),
       .o_unit_clear       (unit_clear),
+      .o_derive_end       (derive_end),
       .o_secret_clear     (secret_clear),
       .o_range_wipe       (wram_range_wipe),
       .o_range_first      (wram_range_first),
@@ -394,6 +411,28 @@ module igp_top
       .o_fsm_err    (fsm_err[FS_ENTROPY])
   );
 
+  // Keystream generator for the Keccak unit's masking. It steps in every cycle of a Keccak
+  // operation, and is cleared with the unit and at the end of a derive.
+  assign ks_step  = kc_busy;
+  assign ks_clear = unit_clear | derive_end;
+
+  igp_keystream u_keystream (
+      .i_clk      (unit_clk[CG_KECCAK]),
+      .i_rst_n    (i_rst_n),
+      .i_clear    (ks_clear),
+      .i_seed     (ks_seed),
+      .o_seed_done(ks_seed_done),
+      .o_seeded   (ks_seeded),
+      .o_ent_req  (ent_req[EC_KEYSTREAM]),
+      .i_ent_ack  (ent_ack[EC_KEYSTREAM]),
+      .i_ent_data (ent_data),
+      .i_step     (ks_step),
+      .o_chi_rand (chi_rand),
+      .o_refresh  (refresh),
+      .o_busy     (ks_busy),
+      .o_fsm_err  (fsm_err[FS_KEYSTREAM])
+  );
+
   // PUF sequencer
   igp_puf_seq u_puf_seq (
       .i_clk          (unit_clk[CG_PUF]),
@@ -444,38 +483,41 @@ module igp_top
 
   // Enrollment engine
   igp_enroll u_enroll (
-      .i_clk         (unit_clk[CG_ENROLL]),
-      .i_rst_n       (i_rst_n),
-      .i_clear       (datapath_clear),
-      .i_start       (enroll_start),
-      .i_majority    (enroll_majority),
-      .i_first       (enroll_first),
-      .i_ro          (cfg.ro_source),
-      .o_busy        (enroll_busy),
-      .o_done        (enroll_done),
-      .i_word_valid  (puf_word_valid),
-      .i_word_index  (puf_word_index),
-      .i_word_a      (puf_word_a),
-      .i_word_b      (puf_word_b),
-      .i_word_cls    (puf_word_cls),
-      .o_word_ready  (puf_word_ready),
-      .o_ram_req     (wram_req[WC_ENROLL]),
-      .o_ram_we      (wram_we[WC_ENROLL]),
-      .o_ram_addr    (wram_addr[WC_ENROLL]),
-      .o_ram_wdata   (wram_wdata[WC_ENROLL]),
-      .o_ram_wmask   (wram_wmask[WC_ENROLL]),
-      .i_ram_gnt     (wram_gnt[WC_ENROLL]),
-      .i_ram_rdata   (wram_rdata),
-      .o_ent_req     (ent_req[EC_ENROLL]),
-      .i_ent_ack     (ent_ack[EC_ENROLL]),
-      .i_ent_data    (ent_data),
-      .o_cw_index    (cw_index),
-      .i_cw_bits     (cw_bits),
-      .o_lane_valid  (enroll_lane_valid),
-      .o_lane        (enroll_lane),
-      .o_lane_last   (enroll_lane_last),
-      .i_lane_ready  (kc_lane_ready && (kc_client == KC_ENROLL)),
-      .o_fsm_err     (fsm_err[FS_ENROLL])
+      .i_clk          (unit_clk[CG_ENROLL]),
+      .i_rst_n        (i_rst_n),
+      .i_clear        (datapath_clear),
+      .i_start        (enroll_start),
+      .i_majority     (enroll_majority),
+      .i_first        (enroll_first),
+      .i_ro           (cfg.ro_source),
+      .o_busy         (enroll_busy),
+      .o_done         (enroll_done),
+      .i_word_valid   (puf_word_valid),
+      .i_word_index   (puf_word_index),
+      .i_word_a       (puf_word_a),
+      .i_word_b       (puf_word_b),
+      .i_word_cls     (puf_word_cls),
+      .o_word_ready   (puf_word_ready),
+      .o_ram_req      (wram_req[WC_ENROLL]),
+      .o_ram_we       (wram_we[WC_ENROLL]),
+      .o_ram_addr     (wram_addr[WC_ENROLL]),
+      .o_ram_wdata    (wram_wdata[WC_ENROLL]),
+      .o_ram_wmask    (wram_wmask[WC_ENROLL]),
+      .i_ram_gnt      (wram_gnt[WC_ENROLL]),
+      .i_ram_rdata    (wram_rdata),
+      .o_ent_req      (ent_req[EC_ENROLL]),
+      .i_ent_ack      (ent_ack[EC_ENROLL]),
+      .i_ent_data     (ent_data),
+      .o_cw_index     (cw_index),
+      .i_cw_bits      (cw_bits),
+      .o_lane_valid   (enroll_lane_valid),
+      .o_lane_a       (enroll_lane_a),
+      .o_lane_b       (enroll_lane_b),
+      .o_lane_last    (enroll_lane_last),
+      .i_lane_ready   (kc_lane_ready && (kc_client == KC_ENROLL)),
+      .i_refresh      (refresh),
+      .i_refresh_valid(ks_step),
+      .o_fsm_err      (fsm_err[FS_ENROLL])
   );
 
   // Encoder
@@ -512,6 +554,8 @@ module igp_top
       .o_lane_b       (enc_lane_b),
       .o_lane_last    (enc_lane_last),
       .i_lane_ready   (kc_lane_ready && (kc_client == KC_ENCODER)),
+      .i_refresh      (refresh),
+      .i_refresh_valid(ks_step),
       .o_fsm_err      (fsm_err[FS_ENCODER])
   );
 
@@ -591,7 +635,8 @@ module igp_top
     case (kc_client)
       KC_ENROLL: begin
         kc_lane_valid = enroll_lane_valid;
-        kc_lane_a = enroll_lane;
+        kc_lane_a = enroll_lane_a;
+        kc_lane_b = enroll_lane_b;
         kc_lane_last = enroll_lane_last;
       end
       KC_ENCODER: begin
@@ -607,7 +652,8 @@ module igp_top
       end
       KC_VAULT: begin
         kc_lane_valid = vault_lane_valid;
-        kc_lane_a = vault_lane;
+        kc_lane_a = vault_lane_a;
+        kc_lane_b = vault_lane_b;
         kc_lane_last = vault_lane_last;
       end
       default: begin
@@ -630,8 +676,10 @@ module igp_top
       .i_lane_b     (kc_lane_b),
       .i_lane_last  (kc_lane_last),
       .o_lane_ready (kc_lane_ready),
+      .i_rand       (chi_rand),
       .o_key_valid  (key_valid),
-      .o_key        (key_bus),
+      .o_key_a      (key_bus_a),
+      .o_key_b      (key_bus_b),
       .o_tag        (tag),
       .o_fsm_err    (fsm_err[FS_KECCAK])
   );
@@ -642,7 +690,8 @@ module igp_top
       .i_rst_n         (i_rst_n),
       .i_zeroize       (zeroize_active),
       .i_key_valid     (key_valid),
-      .i_key           (key_bus),
+      .i_key_a         (key_bus_a),
+      .i_key_b         (key_bus_b),
       .i_key_dest      (key_dest),
       .i_root_clear    (root_clear),
       .i_root_promote  (root_promote),
@@ -654,9 +703,12 @@ module igp_top
       .o_derive_check  (derive_check),
       .o_derive_done   (derive_done),
       .o_lane_valid    (vault_lane_valid),
-      .o_lane          (vault_lane),
+      .o_lane_a        (vault_lane_a),
+      .o_lane_b        (vault_lane_b),
       .o_lane_last     (vault_lane_last),
       .i_lane_ready    (kc_lane_ready && (kc_client == KC_VAULT)),
+      .i_refresh       (refresh),
+      .i_refresh_valid (ks_step),
       .i_sl_req        (i_sl_req),
       .i_sl_slot       (i_sl_slot),
       .o_sl_ack        (o_sl_ack),
@@ -708,8 +760,8 @@ module igp_top
     unit_busy[CG_GMD] = gmd_clk_req;
     unit_wake[CG_GMD] = gmd_start | cand_read | datapath_clear;
 
-    unit_busy[CG_KECCAK] = kc_busy;
-    unit_wake[CG_KECCAK] = kc_start | unit_clear;
+    unit_busy[CG_KECCAK] = kc_busy | ks_busy;
+    unit_wake[CG_KECCAK] = kc_start | unit_clear | ks_seed | ks_clear;
 
     unit_busy[CG_VAULT] = vault_busy;
     unit_wake[CG_VAULT] = (|i_sl_req) | key_valid | derive_start | root_clear | root_promote |
@@ -753,7 +805,8 @@ module igp_top
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_sl_ack[port] |-> (o_sl_key[port] == '0));
   end
 
-  // Count the cycles since the KDF took the last response lane
+  // Count the cycles since the first of the KDF's last response lane and the response
+  // clear. The count saturates, so the first of the two in a command starts it.
   localparam int unsigned CLEAR_LIMIT = 5;
   localparam int unsigned RANGE_LIMIT = 250;
   localparam int unsigned SINCE_W = 9;
@@ -768,17 +821,44 @@ module igp_top
     if (!i_rst_n || zeroize_active) begin
       clear_wait_r <= 1'b0;
       since_lane_r <= '1;
-    end else if (kdf_last_lane) begin
-      clear_wait_r <= 1'b1;
-      since_lane_r <= SINCE_W'(1);
     end else begin
-      if (secret_clear) clear_wait_r <= 1'b0;
-      if (since_lane_r != '1) since_lane_r <= since_lane_r + 1'b1;
+      if (kdf_last_lane && !secret_clear) begin
+        clear_wait_r <= 1'b1;
+      end else if (secret_clear) begin
+        clear_wait_r <= 1'b0;
+      end
+      if ((kdf_last_lane || secret_clear) && (since_lane_r == '1)) begin
+        since_lane_r <= SINCE_W'(1);
+      end else if (since_lane_r != '1) begin
+        since_lane_r <= since_lane_r + 1'b1;
+      end
     end
   end
 
-  // The response clear comes within its bound, with the ranged wipe, and finds every
-  // unit that holds the response idle
+  // Window state of the dispatcher, for the response clear checks below
+  logic window_in;
+  logic window_post;
+  logic window_fault;
+  logic busy_clear_r;
+
+  assign window_in = u_regs.u_dispatch.u_seq.in_window;
+  assign window_post = u_regs.u_dispatch.u_seq.i_step_en && u_regs.u_dispatch.u_seq.window_end;
+  assign window_fault = u_regs.u_dispatch.u_seq.window_fault;
+
+  // Note a response clear that found a unit busy, until the window is left
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_clear_r <= 1'b0;
+    end else begin
+      busy_clear_r <= window_in && (busy_clear_r || (secret_clear &&
+          (puf_busy || enroll_busy || enc_busy || rm_busy || gmd_busy)));
+    end
+  end
+
+  // The response clear comes within its bound of the last response lane, with the ranged
+  // wipe. It finds every unit that holds the response idle, except when the rebuild's
+  // scheduled end count comes before the rebuild ends. That happens only inside a
+  // reconstruct window whose schedule is off, and the window then ends with ERR_FAULT.
   a_clear_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || zeroize_active)
       clear_wait_r |-> (since_lane_r <= SINCE_W'(CLEAR_LIMIT)));
@@ -787,9 +867,17 @@ module igp_top
       secret_clear |-> wram_range_wipe);
   a_clear_units_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      secret_clear |-> !(puf_busy || enroll_busy || enc_busy || rm_busy || gmd_busy));
+      secret_clear && (puf_busy || enroll_busy || enc_busy || rm_busy || gmd_busy) |->
+      window_in);
+  a_busy_clear_faults :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      busy_clear_r && window_post |-> window_fault);
 
-  // The ranged wipe is over within its bound, and before the record goes to the NVM
+  // The ranged wipe runs once and is over within its bound of the first of the last
+  // response lane and the response clear, and before the record goes to the NVM
+  a_range_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || zeroize_active)
+      wram_range_wipe |-> !wram_range_busy);
   a_range_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || zeroize_active)
       wram_range_busy |-> (since_lane_r <= SINCE_W'(RANGE_LIMIT)));
@@ -817,6 +905,56 @@ module igp_top
   a_clear_after_reads :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && cand_read |-> ##1 !secret_clear [* PAIR_DELAY]);
+
+  // Nothing is fed to the decoder pair and no GMD start comes in the three cycles after a
+  // clear of the pair or a reset, which the pair's lockstep proofs take as given
+  localparam int unsigned PAIR_SETTLE = 3;
+
+  logic [1:0] pair_settle_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || datapath_clear) begin
+      pair_settle_r <= '0;
+    end else if (pair_settle_r != 2'(PAIR_SETTLE)) begin
+      pair_settle_r <= pair_settle_r + 1'b1;
+    end
+  end
+
+  a_pair_idle_after_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      check_armed && i_rst_n && !datapath_clear && (pair_settle_r != 2'(PAIR_SETTLE)) |->
+      !feed_valid && !gmd_start);
+
+  // The Keccak unit starts only with a seeded generator, and takes every lane in a cycle in
+  // which the generator steps, so each lane gets its own refresh word
+  a_kc_start_seeded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) kc_start |-> ks_seeded);
+  a_lane_while_stepping :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      kc_lane_valid && kc_lane_ready |-> ks_step && ks_seeded && !ks_busy);
+
+  // Every busy cycle of the Keccak unit steps a seeded generator, so no mask is used twice
+  a_busy_steps :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      kc_busy |-> ks_seeded && !ks_busy && !ks_seed);
+
+  // The generator state moves only in a Keccak operation, a seed or a clear
+  a_keystream_frozen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && !kc_busy && !ks_busy && !ks_seed && !ks_clear |=> $stable(
+      u_keystream.state_r
+  ));
+
+  // The seed done is one pulse
+  a_seed_done_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && ks_seed_done |=> !ks_seed_done);
+
+  // No seed outlives its command
+  a_keystream_cleared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && ks_clear |=> !ks_seeded);
+  a_idle_unseeded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dispatch_idle |-> !ks_seeded);
 `endif
 
 endmodule

@@ -7,7 +7,8 @@ module igp_vault
     input  logic                                    i_rst_n,
     input  logic                                    i_zeroize,
     input  logic                                    i_key_valid,
-    input  logic      [    KEY_W-1:0]               i_key,
+    input  logic      [    KEY_W-1:0]               i_key_a,
+    input  logic      [    KEY_W-1:0]               i_key_b,
     input  key_dest_e                               i_key_dest,
     input  logic                                    i_root_clear,
     input  logic                                    i_root_promote,
@@ -19,9 +20,12 @@ module igp_vault
     output status_e                                 o_derive_check,
     output logic                                    o_derive_done,
     output logic                                    o_lane_valid,
-    output logic      [   LANE_W-1:0]               o_lane,
+    output logic      [   LANE_W-1:0]               o_lane_a,
+    output logic      [   LANE_W-1:0]               o_lane_b,
     output logic                                    o_lane_last,
     input  logic                                    i_lane_ready,
+    input  logic      [REFRESH_W-1:0]               i_refresh,
+    input  logic                                    i_refresh_valid,
     input  logic      [NUM_PORTS-1:0]               i_sl_req,
     input  logic      [NUM_PORTS-1:0][  SLOT_W-1:0] i_sl_slot,
     output logic      [NUM_PORTS-1:0]               o_sl_ack,
@@ -50,8 +54,9 @@ module igp_vault
   localparam int unsigned KEY_LANES = KEY_W / LANE_W;
   localparam int unsigned LABEL_LANES = LABEL_W / LANE_W;
   localparam int unsigned MESSAGE_LANES = KEY_LANES + LABEL_LANES + 1;
-  localparam int unsigned LANE_INDEX_W = $clog2(MESSAGE_LANES);
+  localparam int unsigned LANE_INDEX_W = $clog2(MESSAGE_LANES + 1);
   localparam logic [LANE_INDEX_W-1:0] LAST_LANE = LANE_INDEX_W'(MESSAGE_LANES - 1);
+  localparam logic [LANE_INDEX_W-1:0] END_LANE = LANE_INDEX_W'(MESSAGE_LANES);
   localparam int unsigned KEY_INDEX_W = $clog2(KEY_LANES);
   localparam int unsigned LABEL_INDEX_W = $clog2(LABEL_LANES);
 
@@ -60,12 +65,19 @@ module igp_vault
   logic [NUM_VS-1:0] fsm_b_r;
   logic [NUM_VS-1:0] fsm_b_nxt;
 
-  logic [KEY_W-1:0] root_key_r;
+  // Root and slot keys, each in two shares
+  logic [KEY_W-1:0] root_key_a_r;
+  logic [KEY_W-1:0] root_key_b_r;
   logic root_pending_r;
   logic root_valid_r;
-  logic [NUM_SLOTS-1:0][KEY_W-1:0] slot_key_r;
+  logic [NUM_SLOTS-1:0][KEY_W-1:0] slot_key_a_r;
+  logic [NUM_SLOTS-1:0][KEY_W-1:0] slot_key_a_nxt;
+  logic [NUM_SLOTS-1:0][KEY_W-1:0] slot_key_b_r;
+  logic [NUM_SLOTS-1:0][KEY_W-1:0] slot_key_b_nxt;
   policy_t [NUM_SLOTS-1:0] slot_policy_r;
+  policy_t [NUM_SLOTS-1:0] slot_policy_nxt;
   logic [NUM_SLOTS-1:0] slot_valid_r;
+  logic [NUM_SLOTS-1:0] slot_valid_nxt;
 
   logic [SLOT_W-1:0] derive_slot_r;
   logic [SLOT_W-1:0] derive_slot_nxt;
@@ -76,13 +88,27 @@ module igp_vault
   logic [LANE_INDEX_W-1:0] lane_index_r;
   logic [LANE_INDEX_W-1:0] lane_index_nxt;
 
+  // Derive lane registers
+  logic [LANE_W-1:0] lane_a_r;
+  logic [LANE_W-1:0] lane_a_nxt;
+  logic [LANE_W-1:0] lane_b_r;
+  logic [LANE_W-1:0] lane_b_nxt;
+  logic lane_valid_r;
+  logic lane_valid_nxt;
+  logic lane_last_r;
+  logic lane_last_nxt;
+
   logic root_load;
   logic slot_key_arrives;
   logic [NUM_SLOTS-1:0] slot_write;
   logic [NUM_SLOTS-1:0] slot_locked;
-  logic lane_move;
-  logic [KEY_W-1:0] parent_key;
-  logic [LANE_W-1:0] lane_value;
+  logic lane_load;
+  logic lane_pop;
+  logic key_lane;
+  logic [KEY_W-1:0] parent_key_a;
+  logic [KEY_W-1:0] parent_key_b;
+  logic [LANE_W-1:0] value_a;
+  logic [LANE_W-1:0] value_b;
   logic [LABEL_INDEX_W-1:0] label_index;
   logic sideload_busy;
 
@@ -120,18 +146,10 @@ module igp_vault
 
   // Two copies of the control state, compared every cycle
   assign fsm_a_nxt = next_state(
-      fsm_a_r,
-      i_derive_start,
-      i_lane_ready && (lane_index_r == LAST_LANE),
-      slot_key_arrives,
-      i_zeroize
+      fsm_a_r, i_derive_start, lane_pop && lane_last_r, slot_key_arrives, i_zeroize
   );
   assign fsm_b_nxt = next_state(
-      fsm_b_r,
-      i_derive_start,
-      i_lane_ready && (lane_index_r == LAST_LANE),
-      slot_key_arrives,
-      i_zeroize
+      fsm_b_r, i_derive_start, lane_pop && lane_last_r, slot_key_arrives, i_zeroize
   );
 
   igp_flop #(
@@ -169,40 +187,62 @@ module igp_vault
     end
   end
 
-  // Hold the root key, cleared directly by a zeroize
+  // Hold the root key shares, cleared directly by a zeroize
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_zeroize) begin
-      root_key_r <= '0;
+      root_key_a_r   <= '0;
+      root_key_b_r   <= '0;
       root_pending_r <= 1'b0;
-      root_valid_r <= 1'b0;
+      root_valid_r   <= 1'b0;
     end else if (i_root_clear) begin
-      root_key_r <= '0;
+      root_key_a_r   <= '0;
+      root_key_b_r   <= '0;
       root_pending_r <= 1'b0;
-      root_valid_r <= 1'b0;
+      root_valid_r   <= 1'b0;
     end else if (root_load) begin
-      root_key_r <= i_key;
+      root_key_a_r   <= i_key_a;
+      root_key_b_r   <= i_key_b;
       root_pending_r <= 1'b1;
-      root_valid_r <= 1'b0;
+      root_valid_r   <= 1'b0;
     end else if (i_root_promote && root_pending_r) begin
       root_pending_r <= 1'b0;
       root_valid_r   <= 1'b1;
     end
   end
 
-  // Write key, policy and valid bit of a slot together, cleared directly by a zeroize
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_zeroize) begin
-      slot_key_r <= '0;
-      slot_policy_r <= '0;
-      slot_valid_r <= '0;
-    end else begin
-      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-        if (slot_write[slot]) begin
-          slot_key_r[slot] <= i_key;
-          slot_policy_r[slot] <= derive_policy_r;
-          slot_valid_r[slot] <= 1'b1;
-        end
+  // Write key shares, policy and valid bit of a slot together, cleared by a zeroize
+  always_comb begin
+    slot_key_a_nxt  = slot_key_a_r;
+    slot_key_b_nxt  = slot_key_b_r;
+    slot_policy_nxt = slot_policy_r;
+    slot_valid_nxt  = slot_valid_r;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (slot_write[slot]) begin
+        slot_key_a_nxt[slot]  = i_key_a;
+        slot_key_b_nxt[slot]  = i_key_b;
+        slot_policy_nxt[slot] = derive_policy_r;
+        slot_valid_nxt[slot]  = 1'b1;
       end
+    end
+    if (i_zeroize) begin
+      slot_key_a_nxt  = '0;
+      slot_key_b_nxt  = '0;
+      slot_policy_nxt = '0;
+      slot_valid_nxt  = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_key_a_r  <= '0;
+      slot_key_b_r  <= '0;
+      slot_policy_r <= '0;
+      slot_valid_r  <= '0;
+    end else begin
+      slot_key_a_r  <= slot_key_a_nxt;
+      slot_key_b_r  <= slot_key_b_nxt;
+      slot_policy_r <= slot_policy_nxt;
+      slot_valid_r  <= slot_valid_nxt;
     end
   end
 
@@ -226,8 +266,10 @@ module igp_vault
     end
   end
 
-  // Latch the destination at the start and count the streamed lanes
-  assign lane_move = fsm_a_r[VS_STREAM] && i_lane_ready;
+  // Latch the destination at the start and count the loaded lanes
+  assign lane_pop = lane_valid_r && i_lane_ready;
+  assign lane_load = fsm_a_r[VS_STREAM] && (lane_index_r != END_LANE) &&
+      (!lane_valid_r || lane_pop) && i_refresh_valid;
 
   always_comb begin
     derive_slot_nxt = derive_slot_r;
@@ -239,8 +281,8 @@ module igp_vault
       derive_policy_nxt = i_derive_policy;
       derive_parent_nxt = i_derive_parent;
       lane_index_nxt = '0;
-    end else if (lane_move) begin
-      lane_index_nxt = (lane_index_r == LAST_LANE) ? '0 : lane_index_r + 1'b1;
+    end else if (lane_load) begin
+      lane_index_nxt = lane_index_r + 1'b1;
     end
     if (i_zeroize) begin
       lane_index_nxt = '0;
@@ -261,24 +303,63 @@ module igp_vault
     end
   end
 
-  // Select the derive lane
+  // Select the derive lane: parent key shares, then the public label and policy lanes
   assign label_index = LABEL_INDEX_W'(lane_index_r - LANE_INDEX_W'(KEY_LANES));
-  assign parent_key = (derive_parent_r == PARENT_ROOT) ? root_key_r :
-      slot_key_r[derive_parent_r[SLOT_W-1:0]];
+  assign key_lane = (lane_index_r < LANE_INDEX_W'(KEY_LANES));
+  assign parent_key_a = (derive_parent_r == PARENT_ROOT) ? root_key_a_r :
+      slot_key_a_r[derive_parent_r[SLOT_W-1:0]];
+  assign parent_key_b = (derive_parent_r == PARENT_ROOT) ? root_key_b_r :
+      slot_key_b_r[derive_parent_r[SLOT_W-1:0]];
 
   always_comb begin
-    if (lane_index_r < LANE_INDEX_W'(KEY_LANES)) begin
-      lane_value = parent_key[LANE_W*lane_index_r[KEY_INDEX_W-1:0]+:LANE_W];
+    value_b = '0;
+    if (key_lane) begin
+      value_a = parent_key_a[LANE_W*lane_index_r[KEY_INDEX_W-1:0]+:LANE_W];
+      value_b = parent_key_b[LANE_W*lane_index_r[KEY_INDEX_W-1:0]+:LANE_W];
     end else if (lane_index_r < LAST_LANE) begin
-      lane_value = i_derive_label[LANE_W*label_index+:LANE_W];
+      value_a = i_derive_label[LANE_W*label_index+:LANE_W];
     end else begin
-      lane_value = LANE_W'({5'b0, derive_slot_r, 4'b0, derive_policy_r});
+      value_a = LANE_W'({5'b0, derive_slot_r, 4'b0, derive_policy_r});
     end
   end
 
-  assign o_lane_valid = fsm_a_r[VS_STREAM];
-  assign o_lane = o_lane_valid ? lane_value : '0;
-  assign o_lane_last = o_lane_valid && (lane_index_r == LAST_LANE);
+  // Load a lane when the register empties. A parent key lane takes the same fresh word
+  // in both shares, because the stored shares stay fixed from one derive to the next.
+  always_comb begin
+    lane_a_nxt = lane_a_r;
+    lane_b_nxt = lane_b_r;
+    lane_valid_nxt = lane_valid_r;
+    lane_last_nxt = lane_last_r;
+    if (lane_pop) begin
+      lane_valid_nxt = 1'b0;
+      lane_last_nxt  = 1'b0;
+    end
+    if (lane_load) begin
+      lane_a_nxt = key_lane ? (value_a ^ i_refresh) : value_a;
+      lane_b_nxt = key_lane ? (value_b ^ i_refresh) : '0;
+      lane_valid_nxt = 1'b1;
+      lane_last_nxt = (lane_index_r == LAST_LANE);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_zeroize) begin
+      lane_a_r <= '0;
+      lane_b_r <= '0;
+      lane_valid_r <= 1'b0;
+      lane_last_r <= 1'b0;
+    end else begin
+      lane_a_r <= lane_a_nxt;
+      lane_b_r <= lane_b_nxt;
+      lane_valid_r <= lane_valid_nxt;
+      lane_last_r <= lane_last_nxt;
+    end
+  end
+
+  assign o_lane_valid = lane_valid_r;
+  assign o_lane_a = lane_a_r;
+  assign o_lane_b = lane_b_r;
+  assign o_lane_last = lane_valid_r && lane_last_r;
   assign o_derive_done = slot_key_arrives;
 
   // Sideload ports
@@ -288,9 +369,10 @@ module igp_vault
       .i_zeroize    (i_zeroize),
       .i_sl_req     (i_sl_req),
       .i_sl_slot    (i_sl_slot),
-      .i_slot_valid (slot_valid_r),
-      .i_slot_policy(slot_policy_r),
-      .i_slot_key   (slot_key_r),
+      .i_next_valid (slot_valid_nxt),
+      .i_next_policy(slot_policy_nxt),
+      .i_next_key_a (slot_key_a_nxt),
+      .i_next_key_b (slot_key_b_nxt),
       .o_sl_ack     (o_sl_ack),
       .o_sl_err     (o_sl_err),
       .o_sl_key     (o_sl_key),
@@ -310,18 +392,24 @@ module igp_vault
   assign o_busy = !fsm_a_r[VS_IDLE] || sideload_busy;
 
 `ifndef SYNTHESIS
-  localparam int unsigned SLOT_BITS = 1 + POLICY_W + KEY_W;
+  // Antecedents that span an edge also check the reset, because a reset held low for one
+  // edge only has risen again before the assertions run at that edge
+  localparam int unsigned SLOT_BITS = 1 + POLICY_W + 2 * KEY_W;
 
   logic [NUM_SLOTS-1:0][SLOT_BITS-1:0] slot_contents;
+  logic shares_zero;
   logic vault_empty;
 
   always_comb begin
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      slot_contents[slot] = {slot_valid_r[slot], slot_policy_r[slot], slot_key_r[slot]};
+      slot_contents[slot] = {
+        slot_valid_r[slot], slot_policy_r[slot], slot_key_a_r[slot], slot_key_b_r[slot]
+      };
     end
   end
-  assign vault_empty = (root_key_r == '0) && !root_pending_r && !root_valid_r &&
-      (slot_contents == '0);
+  assign shares_zero = (root_key_a_r == '0) && (root_key_b_r == '0) && (slot_key_a_r == '0) &&
+      (slot_key_b_r == '0) && (lane_a_r == '0) && (lane_b_r == '0);
+  assign vault_empty = shares_zero && !root_pending_r && !root_valid_r && (slot_contents == '0);
 
   // At most one acknowledge per cycle
   a_one_ack :
@@ -335,7 +423,7 @@ module igp_vault
 
     // The acknowledged port had a request
     a_ack_had_req :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sl_ack[port] |-> $past(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && o_sl_ack[port] |-> $past(
         i_sl_req[port]
     ));
   end
@@ -344,37 +432,69 @@ module igp_vault
     // During a zeroize a slot changes only to empty
     a_zeroize_only_empties :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_zeroize |=> (slot_contents[slot] == '0) || $stable(
+        i_rst_n && i_zeroize |=> (slot_contents[slot] == '0) || $stable(
         slot_contents[slot]
     ));
 
     // A locked slot keeps its contents
     a_locked_kept :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (slot_locked[slot] && !i_zeroize) |=> $stable(
+        i_rst_n && (slot_locked[slot] && !i_zeroize) |=> $stable(
         slot_contents[slot]
     ));
   end
 
   // Empty from the cycle after a zeroize rises, for as long as it is high
   a_zeroize_clears :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(i_zeroize) |=> vault_empty);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && $rose(
+      i_zeroize
+  ) |=> vault_empty);
 
   a_zeroize_stays_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_zeroize |=> vault_empty);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_zeroize |=> vault_empty);
+
+  // Both shares of every key and lane are zero in the cycle after the zeroize clear
+  a_zeroize_shares :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_zeroize |=> shares_zero);
 
   // The derive stream holds a lane until it is taken
   a_lane_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_zeroize)
-        (o_lane_valid && !i_lane_ready) |=> (o_lane_valid && $stable(
-      o_lane
-  )));
+      i_rst_n && !i_zeroize && (o_lane_valid && !i_lane_ready) |=> o_lane_valid && $stable(
+      o_lane_a
+  ) && $stable(
+      o_lane_b
+  ) && $stable(
+      o_lane_last
+  ));
+
+  // The lane registers load only in a cycle with a fresh refresh word
+  a_lane_load_fresh :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && !i_zeroize && !i_refresh_valid |=> $stable(
+      lane_a_r
+  ) && $stable(
+      lane_b_r
+  ));
+
+  // Label and policy lanes are public, with share B zero
+  a_public_lane_b :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      lane_valid_r && (lane_index_r > LANE_INDEX_W'(KEY_LANES)) |-> (lane_b_r == '0));
+
+  // The stream ends only after every lane was loaded, and lanes move only while streaming
+  a_stream_complete :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      lane_pop && lane_last_r |-> (lane_index_r == END_LANE));
+  a_lane_in_stream :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lane_valid_r |-> fsm_a_r[VS_STREAM]);
 
   // No sideload key leaves the vault during a zeroize, and every acknowledge is an error
   a_no_key_in_zeroize :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_zeroize |-> (o_sl_key == '0));
   a_error_in_zeroize :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_zeroize |-> ((o_sl_ack & ~o_sl_err) == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_zeroize |-> ((o_sl_ack & ~o_sl_err) == '0));
 `endif
 
 endmodule

@@ -8,9 +8,10 @@ module igp_vault_sideload
     input  logic                                i_zeroize,
     input  logic    [NUM_PORTS-1:0]             i_sl_req,
     input  logic    [NUM_PORTS-1:0][SLOT_W-1:0] i_sl_slot,
-    input  logic    [NUM_SLOTS-1:0]             i_slot_valid,
-    input  policy_t [NUM_SLOTS-1:0]             i_slot_policy,
-    input  logic    [NUM_SLOTS-1:0][ KEY_W-1:0] i_slot_key,
+    input  logic    [NUM_SLOTS-1:0]             i_next_valid,
+    input  policy_t [NUM_SLOTS-1:0]             i_next_policy,
+    input  logic    [NUM_SLOTS-1:0][ KEY_W-1:0] i_next_key_a,
+    input  logic    [NUM_SLOTS-1:0][ KEY_W-1:0] i_next_key_b,
     output logic    [NUM_PORTS-1:0]             o_sl_ack,
     output logic    [NUM_PORTS-1:0]             o_sl_err,
     output logic    [NUM_PORTS-1:0][ KEY_W-1:0] o_sl_key,
@@ -29,19 +30,25 @@ module igp_vault_sideload
   logic [NUM_PORTS-1:0] after_ack_nxt;
   logic [PORT_W-1:0] ack_port_r;
   logic [PORT_W-1:0] ack_port_nxt;
-  logic [SLOT_W-1:0] ack_slot_r;
-  logic [SLOT_W-1:0] ack_slot_nxt;
   logic [PORT_W-1:0] last_port_r;
   logic [PORT_W-1:0] last_port_nxt;
+
+  // Acknowledge key, the one register where the two key shares meet
+  logic ack_allowed_r;
+  logic ack_allowed_nxt;
+  logic [KEY_W-1:0] ack_key_r;
+  logic [KEY_W-1:0] ack_key_nxt;
+  (* keep *) logic [KEY_W-1:0] ack_share_a;
+  (* keep *) logic [KEY_W-1:0] ack_share_b;
 
   logic [NUM_PORTS-1:0] capture;
   logic [NUM_PORTS-1:0] grant;
   logic grant_any;
   logic [PORT_W-1:0] grant_port;
-  logic ack_exportable;
-  logic [PORT_W-1:0] ack_bound_port;
+  logic [SLOT_W-1:0] grant_slot;
+  logic grant_exportable;
+  logic [PORT_W-1:0] grant_bound_port;
   logic allowed;
-  logic [KEY_W-1:0] ack_key;
 
   // Capture new requests. A port is masked in its acknowledge cycle and the cycle
   // after, because the engine lowers its request only in the cycle after the acknowledge
@@ -70,9 +77,23 @@ module igp_vault_sideload
     ack_nxt = grant;
     after_ack_nxt = ack_r;
     ack_port_nxt = grant_port;
-    ack_slot_nxt = i_sl_slot[grant_port];
     last_port_nxt = grant_any ? grant_port : last_port_r;
   end
+
+  // Judge a grant against the slot as it will be in the acknowledge cycle, and combine
+  // the key shares only for a grant that passes
+  assign grant_slot = i_sl_slot[grant_port];
+  assign grant_exportable = i_next_policy[grant_slot].exportable;
+  assign grant_bound_port = i_next_policy[grant_slot].port;
+
+  assign ack_allowed_nxt = grant_any && i_next_valid[grant_slot] && grant_exportable &&
+      (grant_bound_port == grant_port);
+
+  // Gate each share before the XOR, so the plain key forms on no net until a grant
+  // passes. The slot select follows a port's input in every cycle.
+  assign ack_share_a = {KEY_W{ack_allowed_nxt}} & i_next_key_a[grant_slot];
+  assign ack_share_b = {KEY_W{ack_allowed_nxt}} & i_next_key_b[grant_slot];
+  assign ack_key_nxt = ack_share_a ^ ack_share_b;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -80,28 +101,33 @@ module igp_vault_sideload
       ack_r <= '0;
       after_ack_r <= '0;
       ack_port_r <= '0;
-      ack_slot_r <= '0;
       last_port_r <= LAST_PORT;
     end else begin
       pending_r <= pending_nxt;
       ack_r <= ack_nxt;
       after_ack_r <= after_ack_nxt;
       ack_port_r <= ack_port_nxt;
-      ack_slot_r <= ack_slot_nxt;
       last_port_r <= last_port_nxt;
     end
   end
 
-  // Judge the request against the slot as it is in the acknowledge cycle
-  assign ack_exportable = i_slot_policy[ack_slot_r].exportable;
-  assign ack_bound_port = i_slot_policy[ack_slot_r].port;
-  assign allowed = !i_zeroize && i_slot_valid[ack_slot_r] && ack_exportable &&
-      (ack_bound_port == ack_port_r);
-  assign ack_key = allowed ? i_slot_key[ack_slot_r] : '0;
+  // Clear the acknowledge key directly with a zeroize
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_zeroize) begin
+      ack_allowed_r <= 1'b0;
+      ack_key_r <= '0;
+    end else begin
+      ack_allowed_r <= ack_allowed_nxt;
+      ack_key_r <= ack_key_nxt;
+    end
+  end
+
+  // Serve the key in the acknowledge cycle, unless a zeroize runs
+  assign allowed = ack_allowed_r && !i_zeroize;
 
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      o_sl_key[port] = ack_r[port] ? ack_key : '0;
+      o_sl_key[port] = (ack_r[port] && allowed) ? ack_key_r : '0;
     end
   end
 
@@ -121,6 +147,16 @@ module igp_vault_sideload
   // A port is never both waiting and acknowledged
   a_pending_or_ack :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (pending_r & ack_r) == '0);
+
+  // A zeroize leaves no served acknowledge and no key for the next cycle
+  a_zeroize_no_ack_key :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && i_zeroize |=> !ack_allowed_r && (ack_key_r == '0));
+
+  // The acknowledge key is zero outside an acknowledge that is served
+  a_ack_key_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !((|ack_r) && ack_allowed_r) |-> (ack_key_r == '0));
 
   // A held request is acknowledged within five cycles of its first cycle, after at most
   // three acknowledges of other ports. The count restarts when the request drops.
@@ -153,7 +189,8 @@ module igp_vault_sideload
 
     // A lone request is acknowledged in its third cycle
     a_lone_ack :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) open && (wait_r == 4'd2) && $past(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_rst_n && open && (wait_r == 4'd2) && $past(
         pending_r == (NUM_PORTS'(1) << port)
     ) |-> ack_r[port]);
 

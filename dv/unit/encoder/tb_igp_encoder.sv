@@ -50,42 +50,46 @@ module tb_igp_encoder;
   logic [LANE_W-1:0] lane_b;
   logic lane_last;
   logic lane_ready;
+  logic [REFRESH_W-1:0] refresh = '0;
+  logic refresh_valid = 1'b1;
   logic fsm_err;
 
   igp_encoder dut (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_clear      (clear),
-      .i_start      (start),
-      .i_op         (op),
-      .o_busy       (busy),
-      .o_done       (done),
-      .o_ent_req    (ent_req),
-      .i_ent_ack    (ent_ack),
-      .i_ent_data   (ent_data),
-      .i_cw_index   (cw_index),
-      .o_cw_bits    (cw_bits),
-      .o_ram_req    (ram_req),
-      .o_ram_we     (ram_we),
-      .o_ram_addr   (ram_addr),
-      .o_ram_wdata  (ram_wdata),
-      .o_ram_wmask  (ram_wmask),
-      .i_ram_gnt    (ram_gnt),
-      .i_ram_rdata  (ram_rdata),
-      .o_feed_valid (feed_valid),
-      .o_feed_y     (feed_y),
-      .o_feed_cls   (feed_cls),
-      .o_feed_index (feed_index),
-      .i_feed_ready (feed_ready),
-      .o_cand_index (cand_index),
-      .i_cand_symbol(cand_symbol),
-      .o_cand_read  (cand_read),
-      .o_lane_valid (lane_valid),
-      .o_lane_a     (lane_a),
-      .o_lane_b     (lane_b),
-      .o_lane_last  (lane_last),
-      .i_lane_ready (lane_ready),
-      .o_fsm_err    (fsm_err)
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_clear        (clear),
+      .i_start        (start),
+      .i_op           (op),
+      .o_busy         (busy),
+      .o_done         (done),
+      .o_ent_req      (ent_req),
+      .i_ent_ack      (ent_ack),
+      .i_ent_data     (ent_data),
+      .i_cw_index     (cw_index),
+      .o_cw_bits      (cw_bits),
+      .o_ram_req      (ram_req),
+      .o_ram_we       (ram_we),
+      .o_ram_addr     (ram_addr),
+      .o_ram_wdata    (ram_wdata),
+      .o_ram_wmask    (ram_wmask),
+      .i_ram_gnt      (ram_gnt),
+      .i_ram_rdata    (ram_rdata),
+      .o_feed_valid   (feed_valid),
+      .o_feed_y       (feed_y),
+      .o_feed_cls     (feed_cls),
+      .o_feed_index   (feed_index),
+      .i_feed_ready   (feed_ready),
+      .o_cand_index   (cand_index),
+      .i_cand_symbol  (cand_symbol),
+      .o_cand_read    (cand_read),
+      .o_lane_valid   (lane_valid),
+      .o_lane_a       (lane_a),
+      .o_lane_b       (lane_b),
+      .o_lane_last    (lane_last),
+      .i_lane_ready   (lane_ready),
+      .i_refresh      (refresh),
+      .i_refresh_valid(refresh_valid),
+      .o_fsm_err      (fsm_err)
   );
 
   // Vectors from the Python model
@@ -117,6 +121,8 @@ module tb_igp_encoder;
   int unsigned decoder_timer = 0;
   int unsigned rate_count = 0;
   int unsigned permute_timer = 0;
+  logic [REFRESH_W-1:0] last_refresh = '0;
+  bit refresh_seen[logic [REFRESH_W-1:0]];
   logic grant_allow = 1'b1;
   logic ent_allow = 1'b1;
   logic feed_allow = 1'b1;
@@ -143,6 +149,14 @@ module tb_igp_encoder;
       feed_allow  <= 1'b1;
       lane_allow  <= 1'b1;
     end
+  end
+
+  // Fresh refresh word every cycle, each one noted for the lane check
+  always @(posedge clk) begin
+    logic [REFRESH_W-1:0] word;
+    word = {$urandom, $urandom};
+    refresh <= word;
+    refresh_seen[word] = 1'b1;
   end
 
   assign ram_gnt = ram_req && grant_allow;
@@ -214,6 +228,10 @@ module tb_igp_encoder;
 
   // Keccak side: 17 lanes, then a permutation in the timed mode
   always @(posedge clk) begin
+    logic [LANE_W-1:0] expected_a;
+    logic [LANE_W-1:0] expected_b;
+    logic [LANE_W-1:0] refresh_used;
+    logic driven;
     if (permute_timer != 0) begin
       permute_timer <= permute_timer - 1;
     end
@@ -226,18 +244,30 @@ module tb_igp_encoder;
           rate_count <= rate_count + 1;
         end
       end
-      if (lane_a !== lane_a_mem[case_index*LANES+lane_count] ||
-          lane_b !== lane_b_mem[case_index*LANES+lane_count]) begin
-        $error("case %0d lane %0d: A %h B %h, expected A %h B %h", case_index, lane_count, lane_a,
-               lane_b, lane_a_mem[case_index*LANES+lane_count],
-               lane_b_mem[case_index*LANES+lane_count]);
+      // Both registers carry the same fresh word over the model's shares
+      expected_a = lane_a_mem[case_index*LANES+lane_count];
+      expected_b = lane_b_mem[case_index*LANES+lane_count];
+      refresh_used = lane_a ^ expected_a;
+      driven = refresh_seen.exists(refresh_used);
+      if ((lane_a ^ lane_b) !== (expected_a ^ expected_b)) begin
+        $error("case %0d lane %0d: A ^ B %h, expected %h", case_index, lane_count, lane_a ^ lane_b,
+               expected_a ^ expected_b);
+        monitor_errors <= monitor_errors + 1;
+      end else if ((lane_b ^ expected_b) !== refresh_used || !driven) begin
+        $error("case %0d lane %0d: A %h B %h hold no refresh word over the shares %h %h",
+               case_index, lane_count, lane_a, lane_b, expected_a, expected_b);
+        monitor_errors <= monitor_errors + 1;
+      end else if (lane_count != 0 && refresh_used === last_refresh) begin
+        $error("case %0d lane %0d: refresh word %h of the lane before used again", case_index,
+               lane_count, refresh_used);
         monitor_errors <= monitor_errors + 1;
       end
+      last_refresh <= refresh_used;
       if (lane_last != (lane_count == LANES - 1)) begin
         $error("case %0d lane %0d: last flag %0b", case_index, lane_count, lane_last);
         monitor_errors <= monitor_errors + 1;
       end
-      monitor_checks <= monitor_checks + 2;
+      monitor_checks <= monitor_checks + 4;
       lane_count <= lane_count + 1;
     end
   end
@@ -249,7 +279,7 @@ module tb_igp_encoder;
         $error("case %0d candidate read %0d: index %0d", case_index, cand_read_count, cand_index);
         monitor_errors <= monitor_errors + 1;
       end
-      monitor_checks <= monitor_checks + 1;
+      monitor_checks  <= monitor_checks + 1;
       cand_read_count <= cand_read_count + 1;
     end
   end
@@ -301,7 +331,8 @@ module tb_igp_encoder;
   // Start one operation and count the cycles up to its done
   task automatic run_op(encoder_op_e which, output int unsigned cycles);
     int unsigned begin_cycle;
-    ent_count  = 0;
+    ent_count = 0;
+    refresh_seen.delete();
     feed_count = 0;
     lane_count = 0;
     read_count = 0;

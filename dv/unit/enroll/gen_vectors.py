@@ -15,8 +15,9 @@ WORDS = 176
 SYMBOLS = 44
 RECORD_FIRST_ROW = 4
 RECORD_ROWS = 268
-MSG_WORDS = 8
-SEED_WORDS = 2
+MSG_WORDS = block.MSG_WORDS
+SEED_WORDS = block.SEED_WORDS
+KS_SEED_WORDS = block.KS_SEED_WORDS
 RAM_ROWS = 512
 LANE_BITS = 64
 RO_GATE = 10
@@ -47,8 +48,11 @@ def sram_vectors(args):
     readouts = sram.readouts(device, READOUTS + 1, args.seed)
     entropy = [rng.getrandbits(32) for _ in range(MSG_WORDS + SEED_WORDS + WORDS)]
 
-    # Enroll in the model
-    result = block.enroll(readouts[:READOUTS], entropy)
+    # Enroll in the model. The keystream generator draws its seed between the mask
+    # seed and the tie words, so the engine never sees it and its values change nothing
+    drawn = MSG_WORDS + SEED_WORDS
+    result = block.enroll(readouts[:READOUTS],
+                          entropy[:drawn] + [0] * KS_SEED_WORDS + entropy[drawn:])
     if result["status"] != "OK":
         sys.exit(f"gen: model enroll failed with {result['status']}")
     ties = sum(1 for n in result["counts"] if n == 8)

@@ -100,9 +100,14 @@ module tb_igp_enroll;
   logic [SYM_INDEX_W-1:0] cw_index;
   logic [RM_N-1:0] cw_bits;
   logic lane_valid;
-  logic [LANE_W-1:0] lane;
+  logic [LANE_W-1:0] lane_a;
+  logic [LANE_W-1:0] lane_b;
   logic lane_last;
   logic lane_ready;
+  logic [REFRESH_W-1:0] refresh = '0;
+  logic refresh_valid = 1'b1;
+  logic [REFRESH_W-1:0] last_refresh = '0;
+  bit refresh_seen[logic [REFRESH_W-1:0]];
   logic enroll_fsm_err;
 
   // Vectors from the Python model
@@ -251,42 +256,46 @@ module tb_igp_enroll;
   );
 
   igp_enroll u_enroll (
-      .i_clk       (clk),
-      .i_rst_n     (rst_n),
-      .i_clear     (clear),
-      .i_start     (enroll_start),
-      .i_majority  (enroll_majority),
-      .i_first     (enroll_first),
-      .i_ro        (1'b0),
-      .o_busy      (enroll_busy),
-      .o_done      (enroll_done),
-      .i_word_valid(word_valid),
-      .i_word_index(word_index),
-      .i_word_a    (word_a),
-      .i_word_b    (word_b),
-      .i_word_cls  ('0),
-      .o_word_ready(word_ready),
-      .o_ram_req   (ram_req[WC_ENROLL]),
-      .o_ram_we    (ram_we[WC_ENROLL]),
-      .o_ram_addr  (ram_addr[WC_ENROLL]),
-      .o_ram_wdata (ram_wdata[WC_ENROLL]),
-      .o_ram_wmask (ram_wmask[WC_ENROLL]),
-      .i_ram_gnt   (ram_gnt[WC_ENROLL]),
-      .i_ram_rdata (ram_rdata),
-      .o_ent_req   (client_ent_req[EC_ENROLL]),
-      .i_ent_ack   (client_ent_ack[EC_ENROLL]),
-      .i_ent_data  (client_ent_data),
-      .o_cw_index  (cw_index),
-      .i_cw_bits   (cw_bits),
-      .o_lane_valid(lane_valid),
-      .o_lane      (lane),
-      .o_lane_last (lane_last),
-      .i_lane_ready(lane_ready),
-      .o_fsm_err   (enroll_fsm_err)
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_clear        (clear),
+      .i_start        (enroll_start),
+      .i_majority     (enroll_majority),
+      .i_first        (enroll_first),
+      .i_ro           (1'b0),
+      .o_busy         (enroll_busy),
+      .o_done         (enroll_done),
+      .i_word_valid   (word_valid),
+      .i_word_index   (word_index),
+      .i_word_a       (word_a),
+      .i_word_b       (word_b),
+      .i_word_cls     ('0),
+      .o_word_ready   (word_ready),
+      .o_ram_req      (ram_req[WC_ENROLL]),
+      .o_ram_we       (ram_we[WC_ENROLL]),
+      .o_ram_addr     (ram_addr[WC_ENROLL]),
+      .o_ram_wdata    (ram_wdata[WC_ENROLL]),
+      .o_ram_wmask    (ram_wmask[WC_ENROLL]),
+      .i_ram_gnt      (ram_gnt[WC_ENROLL]),
+      .i_ram_rdata    (ram_rdata),
+      .o_ent_req      (client_ent_req[EC_ENROLL]),
+      .i_ent_ack      (client_ent_ack[EC_ENROLL]),
+      .i_ent_data     (client_ent_data),
+      .o_cw_index     (cw_index),
+      .i_cw_bits      (cw_bits),
+      .o_lane_valid   (lane_valid),
+      .o_lane_a       (lane_a),
+      .o_lane_b       (lane_b),
+      .o_lane_last    (lane_last),
+      .i_lane_ready   (lane_ready),
+      .i_refresh      (refresh),
+      .i_refresh_valid(refresh_valid),
+      .o_fsm_err      (enroll_fsm_err)
   );
 
-  // Idle clients: the encoder slot, and the testbench reader on the helper slot
+  // Idle clients: the encoder and keystream slots, and the testbench reader on the helper slot
   assign client_ent_req[EC_ENCODER] = 1'b0;
+  assign client_ent_req[EC_KEYSTREAM] = 1'b0;
   assign ram_req[WC_ENCODER] = 1'b0;
   assign ram_we[WC_ENCODER] = 1'b0;
   assign ram_addr[WC_ENCODER] = '0;
@@ -515,6 +524,14 @@ module tb_igp_enroll;
     full_readouts++;
   endtask
 
+  // Fresh refresh word every cycle, each one noted for the lane check
+  always @(posedge clk) begin
+    logic [REFRESH_W-1:0] word;
+    word = {$urandom, $urandom};
+    refresh <= word;
+    refresh_seen[word] = 1'b1;
+  end
+
   // Keccak side: compare every lane with the model's response
   always @(posedge clk) begin
     if (rst_n && lane_valid && lane_ready) begin
@@ -522,16 +539,26 @@ module tb_igp_enroll;
         $error("lane %0d beyond the response", lane_count);
         monitor_errors <= monitor_errors + 1;
       end else begin
-        if (lane !== lane_mem[lane_count]) begin
-          $error("lane %0d: %h, expected %h", lane_count, lane, lane_mem[lane_count]);
+        // Share B is a driven refresh word, fresh for every lane
+        if ((lane_a ^ lane_b) !== lane_mem[lane_count]) begin
+          $error("lane %0d: A ^ B %h, expected %h", lane_count, lane_a ^ lane_b,
+                 lane_mem[lane_count]);
           monitor_errors <= monitor_errors + 1;
         end
+        if (!refresh_seen.exists(lane_b)) begin
+          $error("lane %0d: share B %h is no driven refresh word", lane_count, lane_b);
+          monitor_errors <= monitor_errors + 1;
+        end else if (lane_count != 0 && lane_b === last_refresh) begin
+          $error("lane %0d: refresh word %h of the lane before used again", lane_count, lane_b);
+          monitor_errors <= monitor_errors + 1;
+        end
+        last_refresh <= lane_b;
         if (lane_last !== (lane_count == LANES - 1)) begin
           $error("lane %0d: last flag %b", lane_count, lane_last);
           monitor_errors <= monitor_errors + 1;
         end
       end
-      monitor_checks <= monitor_checks + 1;
+      monitor_checks <= monitor_checks + 3;
       lane_count <= lane_count + 1;
     end
   end
@@ -872,8 +899,8 @@ module tb_igp_enroll;
         masked_words++;
       end
     end
-    check(masked_words > PUF_WORDS - 4, $sformatf("zero seed: only %0d words masked",
-                                                  masked_words));
+    check(masked_words > PUF_WORDS - 4, $sformatf("zero seed: only %0d words masked", masked_words
+          ));
     $display("zero seed: %0d words masked", masked_words);
 
     // Run two RO reconstructs. The shares of a sound array recombine to the model's
@@ -891,8 +918,7 @@ module tb_igp_enroll;
       ro_on = 1'b0;
       check(status == unit_status_e'(ro_status_mem[c]), $sformatf(
             "RO case %0d: status %0d, expected %0d", c, status, ro_status_mem[c]));
-      check(recov_health_count ==
-                health_before + ((ro_status_mem[c] == 8'(UNIT_HEALTH)) ? 1 : 0),
+      check(recov_health_count == health_before + ((ro_status_mem[c] == 8'(UNIT_HEALTH)) ? 1 : 0),
             $sformatf("RO case %0d: health alert count", c));
       check(ro_reads - reads_before == RO_READS, $sformatf(
             "RO case %0d: %0d reads", c, ro_reads - reads_before));
@@ -907,17 +933,17 @@ module tb_igp_enroll;
           share_b = row[PUF_WORD_W*(w%2)+:PUF_WORD_W];
           raw = ro_word_mem[c*PUF_WORDS+w];
           check((share_a ^ share_b) === raw, $sformatf(
-                "RO case %0d, word %0d: shares %h %h, compare word %h", c, w, share_a, share_b,
-                raw));
+                "RO case %0d, word %0d: shares %h %h, compare word %h", c, w, share_a, share_b, raw
+                ));
           if (share_a != raw) begin
             masked_words++;
           end
         end
-        check(masked_words > PUF_WORDS - 4, $sformatf("RO case %0d: only %0d words masked", c,
-                                                      masked_words));
+        check(masked_words > PUF_WORDS - 4, $sformatf(
+              "RO case %0d: only %0d words masked", c, masked_words));
       end
-      $display("RO case %0d: status %0d, %0d reads, cycle %0d", c, status,
-               ro_reads - reads_before, cycle);
+      $display("RO case %0d: status %0d, %0d reads, cycle %0d", c, status, ro_reads - reads_before,
+               cycle);
     end
 
     // Reset in the middle of the readout stops every access from the first reset cycle.

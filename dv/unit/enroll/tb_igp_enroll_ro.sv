@@ -56,9 +56,16 @@ module tb_igp_enroll_ro;
   logic [SYM_INDEX_W-1:0] cw_index;
   logic [RM_N-1:0] cw_bits;
   logic lane_valid;
-  logic [LANE_W-1:0] lane;
+  logic [LANE_W-1:0] lane_a;
+  logic [LANE_W-1:0] lane_b;
   logic lane_last;
   logic lane_ready;
+  logic [REFRESH_W-1:0] refresh = '0;
+  logic refresh_valid = 1'b1;
+  logic [REFRESH_W-1:0] last_refresh = '0;
+  logic [LANE_W-1:0] taken_a = '0;
+  logic [LANE_W-1:0] taken_b = '0;
+  bit refresh_seen[logic [REFRESH_W-1:0]];
   logic enroll_fsm_err;
 
   // Vectors from the Python model
@@ -110,38 +117,41 @@ module tb_igp_enroll_ro;
   );
 
   igp_enroll u_enroll (
-      .i_clk       (clk),
-      .i_rst_n     (rst_n),
-      .i_clear     (clear),
-      .i_start     (enroll_start),
-      .i_majority  (enroll_majority),
-      .i_first     (enroll_first),
-      .i_ro        (enroll_ro),
-      .o_busy      (enroll_busy),
-      .o_done      (enroll_done),
-      .i_word_valid(word_valid),
-      .i_word_index(word_index),
-      .i_word_a    (word_a),
-      .i_word_b    (word_b),
-      .i_word_cls  (word_cls),
-      .o_word_ready(word_ready),
-      .o_ram_req   (ram_req[WC_ENROLL]),
-      .o_ram_we    (ram_we[WC_ENROLL]),
-      .o_ram_addr  (ram_addr[WC_ENROLL]),
-      .o_ram_wdata (ram_wdata[WC_ENROLL]),
-      .o_ram_wmask (ram_wmask[WC_ENROLL]),
-      .i_ram_gnt   (ram_gnt[WC_ENROLL]),
-      .i_ram_rdata (ram_rdata),
-      .o_ent_req   (ent_req),
-      .i_ent_ack   (ent_req),
-      .i_ent_data  (32'hdead_beef),
-      .o_cw_index  (cw_index),
-      .i_cw_bits   (cw_bits),
-      .o_lane_valid(lane_valid),
-      .o_lane      (lane),
-      .o_lane_last (lane_last),
-      .i_lane_ready(lane_ready),
-      .o_fsm_err   (enroll_fsm_err)
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_clear        (clear),
+      .i_start        (enroll_start),
+      .i_majority     (enroll_majority),
+      .i_first        (enroll_first),
+      .i_ro           (enroll_ro),
+      .o_busy         (enroll_busy),
+      .o_done         (enroll_done),
+      .i_word_valid   (word_valid),
+      .i_word_index   (word_index),
+      .i_word_a       (word_a),
+      .i_word_b       (word_b),
+      .i_word_cls     (word_cls),
+      .o_word_ready   (word_ready),
+      .o_ram_req      (ram_req[WC_ENROLL]),
+      .o_ram_we       (ram_we[WC_ENROLL]),
+      .o_ram_addr     (ram_addr[WC_ENROLL]),
+      .o_ram_wdata    (ram_wdata[WC_ENROLL]),
+      .o_ram_wmask    (ram_wmask[WC_ENROLL]),
+      .i_ram_gnt      (ram_gnt[WC_ENROLL]),
+      .i_ram_rdata    (ram_rdata),
+      .o_ent_req      (ent_req),
+      .i_ent_ack      (ent_req),
+      .i_ent_data     (32'hdead_beef),
+      .o_cw_index     (cw_index),
+      .i_cw_bits      (cw_bits),
+      .o_lane_valid   (lane_valid),
+      .o_lane_a       (lane_a),
+      .o_lane_b       (lane_b),
+      .o_lane_last    (lane_last),
+      .i_lane_ready   (lane_ready),
+      .i_refresh      (refresh),
+      .i_refresh_valid(refresh_valid),
+      .o_fsm_err      (enroll_fsm_err)
   );
 
   // Reads of a higher-priority client that steal grants from the engine
@@ -218,6 +228,14 @@ module tb_igp_enroll_ro;
     end
   end
 
+  // Fresh refresh word every cycle, each one noted for the lane check
+  always @(posedge clk) begin
+    logic [REFRESH_W-1:0] word;
+    word = {$urandom, $urandom};
+    refresh <= word;
+    refresh_seen[word] = 1'b1;
+  end
+
   // Keccak side: every lane against the model's response, and no data off the lane
   always @(posedge clk) begin
     if (rst_n && lane_valid && lane_ready) begin
@@ -225,20 +243,36 @@ module tb_igp_enroll_ro;
         $error("lane %0d beyond the response", lane_count);
         monitor_errors <= monitor_errors + 1;
       end else begin
-        if (lane !== lane_mem[lane_count]) begin
-          $error("lane %0d: %h, expected %h", lane_count, lane, lane_mem[lane_count]);
+        // Share B is a driven refresh word, fresh for every lane
+        if ((lane_a ^ lane_b) !== lane_mem[lane_count]) begin
+          $error("lane %0d: A ^ B %h, expected %h", lane_count, lane_a ^ lane_b,
+                 lane_mem[lane_count]);
           monitor_errors <= monitor_errors + 1;
         end
+        if (!refresh_seen.exists(lane_b)) begin
+          $error("lane %0d: share B %h is no driven refresh word", lane_count, lane_b);
+          monitor_errors <= monitor_errors + 1;
+        end else if (lane_count != 0 && lane_b === last_refresh) begin
+          $error("lane %0d: refresh word %h of the lane before used again", lane_count, lane_b);
+          monitor_errors <= monitor_errors + 1;
+        end
+        last_refresh <= lane_b;
+        taken_a <= lane_a;
+        taken_b <= lane_b;
         if (lane_last !== (lane_count == LANES - 1)) begin
           $error("lane %0d: last flag %b", lane_count, lane_last);
           monitor_errors <= monitor_errors + 1;
         end
       end
-      monitor_checks <= monitor_checks + 1;
+      monitor_checks <= monitor_checks + 3;
       lane_count <= lane_count + 1;
     end
-    if (rst_n && !lane_valid && ((lane !== '0) || lane_last)) begin
-      $error("lane data %h or last flag without a valid lane", lane);
+
+    // Between lanes the registers are clear or hold the lane last taken
+    if (rst_n && !lane_valid && (lane_last || ((lane_a !== '0 || lane_b !== '0) &&
+                                               (lane_a !== taken_a || lane_b !== taken_b)))) begin
+      $error("lane data %h %h or last flag without a valid lane, lane taken last %h %h", lane_a,
+             lane_b, taken_a, taken_b);
       monitor_errors <= monitor_errors + 1;
     end
   end

@@ -8,6 +8,9 @@ module tb_igp_regs;
   localparam int unsigned WIPE_CYCLES = 40;
   localparam int unsigned FULL_WIPE_CYCLES = 520;
 
+  // The window count holds 0 to WINDOW_CYCLES
+  localparam int unsigned COUNT_W = $clog2(WINDOW_CYCLES + 1);
+
   // Register map and reset values as given by the interface specification
   localparam logic [11:0] A_ID = 12'h000;
   localparam logic [11:0] A_STATUS = 12'h004;
@@ -196,7 +199,10 @@ module tb_igp_regs;
   logic dispatch_idle;
   logic wram_wipe;
   logic mask_seed;
+  logic ks_seed;
   logic unit_clear;
+  logic secret_clear;
+  logic derive_end;
   logic puf_start;
   logic puf_store;
   logic enroll_start;
@@ -251,6 +257,7 @@ module tb_igp_regs;
   int unsigned gmd_delay = 15;
   int unsigned kc_delay = 8;
   int unsigned seed_delay = 4;
+  int unsigned ks_seed_delay = 24;
   int unsigned derive_delay = 6;
   int unsigned puf_fail_at = 0;
   unit_status_e puf_fail_code = UNIT_OK;
@@ -263,6 +270,7 @@ module tb_igp_regs;
   // the schedule, and a done that never comes is a delay beyond the window.
   localparam int unsigned NEVER = 100000;
   int unsigned stage_end[4];
+  int unsigned rebuild_end;
   int unsigned feed_delay;
   int unsigned digest_delay;
   int unsigned kc_digest_delay;
@@ -286,9 +294,11 @@ module tb_igp_regs;
   logic gmd_done, gmd_busy;
   logic kc_done, kc_busy;
   logic seed_done, seed_busy;
+  logic ks_seed_done, ks_seed_busy;
   logic derive_done, derive_busy;
   int unsigned puf_starts, enroll_starts, enc_starts, hlp_starts;
   int unsigned gmd_starts, kc_starts, seed_starts, derive_starts;
+  int unsigned ks_seed_starts, ks_seed_errors;
   int unsigned puf_errors, enroll_errors, enc_errors, hlp_errors;
   int unsigned gmd_errors, kc_errors, seed_errors, derive_errors;
   unit_status_e puf_status;
@@ -554,6 +564,44 @@ module tb_igp_regs;
       .o_errors(seed_errors)
   );
 
+  // Keystream generator, cleared with the units and at the end of a derive as in the top
+  // level. A delay of NEVER stands for an entropy acknowledge that is withheld.
+  tb_unit_responder #(
+      .OP_W(1),
+      .NAME("kseed")
+  ) u_ks_seed (
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .i_clear (unit_clear || derive_end),
+      .i_start (ks_seed),
+      .i_op    (1'b0),
+      .i_delay (ks_seed_delay),
+      .o_done  (ks_seed_done),
+      .o_busy  (ks_seed_busy),
+      .o_starts(ks_seed_starts),
+      .o_errors(ks_seed_errors)
+  );
+
+  // Generator seeded since its last seed done, until its next clear
+  logic ks_seeded = 1'b0;
+  int unsigned unseeded_kc_starts = 0;
+  int unsigned seed_kept_cycles = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || unit_clear || derive_end) begin
+      ks_seeded <= 1'b0;
+    end else if (ks_seed_done) begin
+      ks_seeded <= 1'b1;
+    end
+    if (rst_n && kc_start && !ks_seeded) begin
+      $error("Keccak started without a keystream seed");
+      unseeded_kc_starts <= unseeded_kc_starts + 1;
+    end
+    if (rst_n && dispatch_idle && ks_seeded) begin
+      seed_kept_cycles <= seed_kept_cycles + 1;
+    end
+  end
+
   tb_unit_responder #(
       .OP_W(SLOT_W + 4 + POLICY_W),
       .NAME("vault")
@@ -628,7 +676,11 @@ module tb_igp_regs;
       .i_wipe_busy      (wipe_busy),
       .o_mask_seed      (mask_seed),
       .i_mask_seed_done (seed_done),
+      .o_ks_seed        (ks_seed),
+      .i_ks_seed_done   (ks_seed_done),
       .o_unit_clear     (unit_clear),
+      .o_derive_end     (derive_end),
+      .o_secret_clear   (secret_clear),
       .o_puf_start      (puf_start),
       .o_puf_store      (puf_store),
       .i_puf_done       (puf_done),
@@ -721,6 +773,7 @@ module tb_igp_regs;
       if (wram_wipe) line = join_item(line, "wipe");
       if (enc_start) line = join_item(line, {"enc ", enc_op.name()});
       if (mask_seed) line = join_item(line, "seed");
+      if (ks_seed) line = join_item(line, "kseed");
       if (puf_start) line = join_item(line, puf_store ? "puf store" : "puf stream");
       if (enroll_start) begin
         line = join_item(line, enroll_majority ?
@@ -745,6 +798,7 @@ module tb_igp_regs;
   int unsigned window_start = 0;
   int unsigned window_length = 0;
   int unsigned window_ok = 0;
+  int unsigned clear_offsets[$];
   logic window_open = 1'b0;
   logic irq_prev = 1'b0;
   int unsigned regs_edges = 0;
@@ -775,8 +829,12 @@ module tb_igp_regs;
     // Every unit is idle in the cycle after a clear, whether its done came or not
     clear_prev <= unit_clear;
     if (rst_n && clear_prev &&
-        (puf_busy || enroll_busy || enc_busy || hlp_busy || gmd_busy || kc_busy || seed_busy)) begin
+        (puf_busy || enroll_busy || enc_busy || hlp_busy || gmd_busy || kc_busy || seed_busy ||
+         ks_seed_busy)) begin
       busy_after_clear <= busy_after_clear + 1;
+    end
+    if (rst_n && secret_clear && window_open) begin
+      clear_offsets.push_back(cycle - window_start);
     end
     if (hlp_done && (hlp_op == HLP_FETCH) && (hlp_status == UNIT_OK)) begin
       window_start <= cycle;
@@ -1069,6 +1127,7 @@ module tb_igp_regs;
     kc_delay = 8;
     schedule_delays();
     seed_delay = 4;
+    ks_seed_delay = 24;
     derive_delay = 6;
     puf_fail_code = UNIT_OK;
     hlp_fail_code = UNIT_OK;
@@ -1085,14 +1144,14 @@ module tb_igp_regs;
     digest_delay    = 705;
     kc_digest_delay = 730;
     kdf_delay       = stage_end[1] - stage_end[0] - 2;
-    rebuild_delay   = kdf_delay - 29;
+    rebuild_delay   = rebuild_end - stage_end[0] - 2;
     hmac_delay      = stage_end[2] - stage_end[1] - 2;
     tag_check_delay = stage_end[3] - stage_end[2] - 2;
   endtask
 
   // Expected start sequences, from the design guide
   function automatic void enroll_sequence(ref string expected[$]);
-    expected = {"enc ENC_DRAW", "seed", "puf stream + enroll first"};
+    expected = {"enc ENC_DRAW", "seed", "kseed", "puf stream + enroll first"};
     for (int readout = 1; readout < READOUTS; readout++) begin
       expected.push_back("puf stream + enroll acc");
     end
@@ -1109,6 +1168,7 @@ module tb_igp_regs;
     expected = {
       "root_clear + enc ENC_DRAW",
       "seed",
+      "kseed",
       "puf store",
       "hlp HLP_FETCH",
       "enc ENC_FEED + hlp HLP_DIGEST + gmd + kc KM_DIGEST KC_HELPER KD_NONE",
@@ -1141,6 +1201,37 @@ module tb_igp_regs;
     expect_reg(A_RESULT, 32'h0, {what, ": no result"});
     expect_field(A_INTR_STATE, 32'h2, 32'h2, {what, ": INTR_STATE.zeroize_done"});
     write_reg(A_INTR_STATE, 32'h7);
+  endtask
+
+  // Withhold the keystream seed: the command waits in its seed draw with no time limit,
+  // starts nothing more, and the zeroize ends it
+  task automatic seed_withheld(input logic [31:0] word, input int unsigned line,
+                               input string what);
+    int unsigned polls;
+    ks_seed_delay = NEVER;
+    events.delete();
+    push(word);
+    polls = 0;
+    while (events.size() <= line) begin
+      wait_cycles(1);
+      polls++;
+      if (polls > POLL_LIMIT) $fatal(1, "%s: seed draw never started", what);
+    end
+    wait_cycles(2 * WINDOW_CYCLES);
+    check((events.size() == line + 1) && (events[line] == "kseed"), $sformatf(
+          "%s: the seed request is the last start, %0d lines", what, events.size()));
+    expect_field(A_STATUS, 32'h1, 32'h1, {what, ": STATUS.busy while the seed waits"});
+    expect_reg(A_RESULT, 32'h0, {what, ": no result while the seed waits"});
+    write_reg(A_ZEROIZE, 32'h1);
+    wait_quiet();
+    for (int i = line + 1; i < events.size(); i++) begin
+      check(events[i] == "clear", $sformatf("%s: start after the zeroize: %s", what, events[i]));
+    end
+    check(!ks_seed_busy, {what, ": seed draw ended by the zeroize"});
+    expect_reg(A_DISCARDED, 32'd1, {what, ": DISCARDED counts the waiting command"});
+    expect_reg(A_RESULT, 32'h0, {what, ": no result"});
+    write_reg(A_INTR_STATE, 32'h7);
+    default_delays();
   endtask
 
   // Queue a derive behind the wipe that ends an enroll, and zeroize as that wipe is
@@ -1251,7 +1342,7 @@ module tb_igp_regs;
     int unsigned busy_before;
     reconstruct_sequence(expected, "root_clear");
     expected = expected[0:last_line];
-    if (last_line < 8) expected.push_back("root_clear");
+    if (last_line < 9) expected.push_back("root_clear");
     busy_before = busy_after_clear;
     window_length = 0;
     stage1_started <= 1'b0;
@@ -1259,6 +1350,52 @@ module tb_igp_regs;
     check(window_length == window_ok, $sformatf("%s: window of %0d cycles", what, window_length));
     check(busy_after_clear == busy_before, {what, ": every unit idle after the clean step"});
     default_delays();
+  endtask
+
+  // Upset one bit of the window count in the cycle in which it holds the given value. The
+  // window then ends when the upset count reaches the end count, so it is longer by the
+  // bit's weight if the bit was set, and shorter by the weight, or ends at once, if it was
+  // clear. The next stage end is off its count, so the result is ERR_FAULT.
+  task automatic count_upset(input int unsigned bit_index, input int unsigned at_count);
+    string what;
+    int unsigned weight;
+    int unsigned expected_length;
+    int unsigned zeroizes_before;
+    int unsigned polls;
+    logic [31:0] count;
+    what = $sformatf("reconstruct, window count bit %0d upset at count %0d", bit_index, at_count);
+    weight = 1 << bit_index;
+    if ((at_count & weight) != 0) begin
+      expected_length = window_ok + weight;
+    end else if (at_count + weight > stage_end[3]) begin
+      expected_length = window_ok - (stage_end[3] - at_count);
+    end else begin
+      expected_length = window_ok - weight;
+    end
+
+    write_reg(A_INTR_STATE, 32'h7);
+    write_reg(A_INTR_ENABLE, 32'h1);
+    zeroizes_before = zeroize_starts;
+    window_length = 0;
+    push(cmd_word(C_RECONSTRUCT, 3'd0, 4'd0, 4'd0));
+    polls = 0;
+    do begin
+      @(negedge clk);
+      count = 32'(u_regs.u_dispatch.u_seq.u_window.count_r);
+      polls++;
+      if (polls > 4 * WINDOW_CYCLES + 10000) $fatal(1, "%s: count never reached", what);
+    end while (!(u_regs.u_dispatch.u_seq.u_window.i_in_window && (count == at_count)));
+    force u_regs.u_dispatch.u_seq.u_window.u_count.state_r = COUNT_W'(count ^ weight);
+    #1;
+    release u_regs.u_dispatch.u_seq.u_window.u_count.state_r;
+
+    wait_quiet();
+    check(alert_fatal && fatal, {what, ": fatal alert"});
+    check(zeroize_starts == zeroizes_before + 1, {what, ": one zeroize"});
+    pop_result(C_RECONSTRUCT, R_ERR_FAULT, what);
+    check(window_length == expected_length, $sformatf(
+          "%s: window of %0d cycles, expected %0d", what, window_length, expected_length));
+    reset_block();
   endtask
 
   // Upset a decision code of the window check 100 cycles into stage 1, or raise the
@@ -1306,6 +1443,7 @@ module tb_igp_regs;
     int unsigned edges_before;
     int unsigned window_decode;
     int unsigned window_tag;
+    int unsigned clear_ok;
     int unsigned count_before;
     int unsigned lockstep_cycle;
     int unsigned clears_before;
@@ -1322,8 +1460,9 @@ module tb_igp_regs;
         u_regs.u_dispatch.u_seq.u_window.HMAC_END,
         u_regs.u_dispatch.u_seq.u_window.CHECK_END
     };
-    $display("window stage ends at counts %0d, %0d, %0d and %0d", stage_end[0], stage_end[1],
-             stage_end[2], stage_end[3]);
+    rebuild_end = u_regs.u_dispatch.u_seq.u_window.REBUILD_END;
+    $display("window stage ends at counts %0d, %0d, %0d and %0d, rebuild end at %0d",
+             stage_end[0], stage_end[1], stage_end[2], stage_end[3], rebuild_end);
     schedule_delays();
 
     // An access started in reset waits and completes after reset
@@ -1649,6 +1788,7 @@ module tb_igp_regs;
     expected = {
       "enc ENC_DRAW",
       "seed",
+      "kseed",
       "puf stream + enroll first",
       "enroll majority + kc KM_KDF KC_ENROLL KD_NONE",
       "hlp HLP_HEADER",
@@ -1684,7 +1824,7 @@ module tb_igp_regs;
     push(cmd_word(C_ENROLL, 3'd0, 4'd0, 4'd0));
     pop_result(C_ENROLL, R_ERR_HEALTH, "RO enroll, health failure");
     wait_quiet();
-    expected = {"enc ENC_DRAW", "seed", "puf stream + enroll first", "clear + wipe"};
+    expected = {"enc ENC_DRAW", "seed", "kseed", "puf stream + enroll first", "clear + wipe"};
     expect_events(expected, "RO enroll stops at its readout");
     default_delays();
 
@@ -1758,7 +1898,7 @@ module tb_igp_regs;
     push(cmd_word(C_ENROLL, 3'd0, 4'd0, 4'd0));
     pop_result(C_ENROLL, R_ERR_POWER, "enroll, power failure in readout 6");
     wait_quiet();
-    expected = {"enc ENC_DRAW", "seed", "puf stream + enroll first"};
+    expected = {"enc ENC_DRAW", "seed", "kseed", "puf stream + enroll first"};
     for (int readout = 1; readout < 6; readout++) begin
       expected.push_back("puf stream + enroll acc");
     end
@@ -1771,7 +1911,9 @@ module tb_igp_regs;
     push(cmd_word(C_RECONSTRUCT, 3'd0, 4'd0, 4'd0));
     pop_result(C_RECONSTRUCT, R_ERR_HEALTH, "reconstruct, health failure");
     wait_quiet();
-    expected = {"root_clear + enc ENC_DRAW", "seed", "puf store", "root_clear", "clear + wipe"};
+    expected = {
+      "root_clear + enc ENC_DRAW", "seed", "kseed", "puf store", "root_clear", "clear + wipe"
+    };
     expect_events(expected, "reconstruct stops after the readout");
 
     default_delays();
@@ -1784,6 +1926,7 @@ module tb_igp_regs;
     expected = {
       "root_clear + enc ENC_DRAW",
       "seed",
+      "kseed",
       "puf store",
       "hlp HLP_FETCH",
       "root_clear",
@@ -1827,6 +1970,7 @@ module tb_igp_regs;
       expected = {
         "enc ENC_DRAW",
         "seed",
+        "kseed",
         "puf stream + enroll first",
         "puf stream + enroll acc",
         "puf stream + enroll acc"
@@ -1836,7 +1980,7 @@ module tb_igp_regs;
 
       // PUF sequencer in the reconstruct readout
       puf_fail_at = puf_starts + 1;
-      expected = {"root_clear + enc ENC_DRAW", "seed", "puf store", "root_clear"};
+      expected = {"root_clear + enc ENC_DRAW", "seed", "kseed", "puf store", "root_clear"};
       run_fault(cmd_word(C_RECONSTRUCT, 3'd0, 4'd0, 4'd0), 0, expected, $sformatf(
                 "reconstruct, PUF status %0d", code));
 
@@ -1844,13 +1988,15 @@ module tb_igp_regs;
       default_delays();
       hlp_fail_op   = HLP_FETCH;
       hlp_fail_code = code;
-      expected = {"root_clear + enc ENC_DRAW", "seed", "puf store", "hlp HLP_FETCH", "root_clear"};
+      expected = {
+        "root_clear + enc ENC_DRAW", "seed", "kseed", "puf store", "hlp HLP_FETCH", "root_clear"
+      };
       run_fault(cmd_word(C_RECONSTRUCT, 3'd0, 4'd0, 4'd0), 0, expected, $sformatf(
                 "reconstruct, fetch status %0d", code));
 
       hlp_fail_op = HLP_HEADER;
       enroll_sequence(expected);
-      expected = expected[0:READOUTS+3];
+      expected = expected[0:READOUTS+4];
       run_fault(cmd_word(C_ENROLL, 3'd0, 4'd0, 4'd0), 0, expected, $sformatf(
                 "enroll, header status %0d", code));
 
@@ -1880,7 +2026,7 @@ module tb_igp_regs;
     foreach (FOREIGN_PUF_CODES[index]) begin
       puf_fail_at   = puf_starts + 1;
       puf_fail_code = FOREIGN_PUF_CODES[index];
-      expected = {"root_clear + enc ENC_DRAW", "seed", "puf store", "root_clear"};
+      expected = {"root_clear + enc ENC_DRAW", "seed", "kseed", "puf store", "root_clear"};
       run_fault(cmd_word(C_RECONSTRUCT, 3'd0, 4'd0, 4'd0), 0, expected, $sformatf(
                 "reconstruct, PUF status %0d", FOREIGN_PUF_CODES[index]));
     end
@@ -1888,7 +2034,9 @@ module tb_igp_regs;
     foreach (FOREIGN_HELPER_CODES[index]) begin
       hlp_fail_op   = HLP_FETCH;
       hlp_fail_code = FOREIGN_HELPER_CODES[index];
-      expected = {"root_clear + enc ENC_DRAW", "seed", "puf store", "hlp HLP_FETCH", "root_clear"};
+      expected = {
+        "root_clear + enc ENC_DRAW", "seed", "kseed", "puf store", "hlp HLP_FETCH", "root_clear"
+      };
       run_fault(cmd_word(C_RECONSTRUCT, 3'd0, 4'd0, 4'd0), 0, expected, $sformatf(
                 "reconstruct, fetch status %0d", FOREIGN_HELPER_CODES[index]));
     end
@@ -1918,59 +2066,108 @@ module tb_igp_regs;
 
     $display("phase: window stages off their counts");
     gmd_delay = gmd_delay + 1;
-    window_fault(7, "reconstruct, stage 1 one cycle late");
+    window_fault(8, "reconstruct, stage 1 one cycle late");
     gmd_delay = gmd_delay - 1;
-    window_fault(7, "reconstruct, stage 1 one cycle early");
+    window_fault(8, "reconstruct, stage 1 one cycle early");
     hmac_delay = hmac_delay + 1;
-    window_fault(7, "reconstruct, stage 3 one cycle late");
+    window_fault(8, "reconstruct, stage 3 one cycle late");
     kdf_delay = kdf_delay - 1;
-    window_fault(7, "reconstruct, stage 2 one cycle early");
+    window_fault(8, "reconstruct, stage 2 one cycle early");
     tag_check_delay = tag_check_delay - 5;
-    window_fault(7, "reconstruct, tag check five cycles early");
+    window_fault(8, "reconstruct, tag check five cycles early");
     gmd_delay = NEVER;
-    window_fault(4, "reconstruct, no GMD done");
+    window_fault(5, "reconstruct, no GMD done");
     kdf_delay = NEVER;
-    window_fault(5, "reconstruct, no Keccak done in stage 2");
+    window_fault(6, "reconstruct, no Keccak done in stage 2");
     hmac_delay = NEVER;
-    window_fault(6, "reconstruct, no Keccak done in stage 3");
+    window_fault(7, "reconstruct, no Keccak done in stage 3");
     tag_check_delay = NEVER;
-    window_fault(7, "reconstruct, no tag check done");
+    window_fault(8, "reconstruct, no tag check done");
     gmd_fail_cfg = 1'b1;
     tag_code_cfg = CODE_BAD;
     gmd_delay = gmd_delay + 3;
-    window_fault(7, "reconstruct, stage 1 late with a GMD failure and a bad tag");
+    window_fault(8, "reconstruct, stage 1 late with a GMD failure and a bad tag");
+
+    $display("phase: response clear at the rebuild's end count");
+    write_reg(A_INTR_STATE, 32'h7);
+    write_reg(A_INTR_ENABLE, 32'h1);
+    default_delays();
+    clear_offsets.delete();
+    run_reconstruct(R_OK, "root_promote", "reconstruct, rebuild done on schedule");
+    check(clear_offsets.size() == 1, $sformatf(
+          "one response clear in a working window, %0d seen", clear_offsets.size()));
+    clear_ok = (clear_offsets.size() > 0) ? clear_offsets[0] : 0;
+    write_reg(A_INTR_STATE, 32'h1);
+
+    // An early done clears at once, and the end count adds no second clear
+    rebuild_delay = rebuild_delay - 100;
+    clear_offsets.delete();
+    run_reconstruct(R_OK, "root_promote", "reconstruct, rebuild done 100 cycles early");
+    check((clear_offsets.size() == 1) && (clear_offsets[0] + 100 == clear_ok), $sformatf(
+          "early rebuild done: %0d response clears, the first at %0d, on schedule at %0d",
+          clear_offsets.size(), (clear_offsets.size() > 0) ? clear_offsets[0] : 0, clear_ok));
+    write_reg(A_INTR_STATE, 32'h1);
+    default_delays();
+
+    // Without the done the clear comes at the end count, where a working rebuild ends
+    rebuild_delay = NEVER;
+    clear_offsets.delete();
+    window_fault(6, "reconstruct, no rebuild done");
+    check((clear_offsets.size() == 1) && (clear_offsets[0] == clear_ok), $sformatf(
+          "stopped rebuild done: %0d response clears, the first at %0d, on schedule at %0d",
+          clear_offsets.size(), (clear_offsets.size() > 0) ? clear_offsets[0] : 0, clear_ok));
+
+    // A done after the stage's Keccak done adds no second clear, which would restart the
+    // ranged wipe, and ends stage 2 off its count
+    rebuild_delay = rebuild_delay + 150;
+    clear_offsets.delete();
+    window_fault(8, "reconstruct, rebuild done 150 cycles late");
+    check((clear_offsets.size() == 1) && (clear_offsets[0] == clear_ok), $sformatf(
+          "late rebuild done: %0d response clears, the first at %0d, on schedule at %0d",
+          clear_offsets.size(), (clear_offsets.size() > 0) ? clear_offsets[0] : 0, clear_ok));
+
+    $display("phase: window count upsets");
+    // The dispatcher's own check of the window length would stop the run here
+    $assertoff(0, tb_igp_regs.u_regs.u_dispatch.u_seq.a_window_left_at_end);
+    for (int unsigned bit_index = 0; bit_index < COUNT_W; bit_index++) begin
+      count_upset(bit_index, 100);
+      count_upset(bit_index, (stage_end[1] + stage_end[2]) / 2);
+      count_upset(bit_index, stage_end[3]);
+    end
+    $asserton(0, tb_igp_regs.u_regs.u_dispatch.u_seq.a_window_left_at_end);
+    default_delays();
 
     $display("phase: window decision codes");
     write_reg(A_INTR_STATE, 32'h7);
     write_reg(A_INTR_ENABLE, 32'h1);
     default_delays();
     tag_code_cfg = code_e'(2'b00);
-    window_fault(8, "reconstruct, tag code 2'b00");
+    window_fault(9, "reconstruct, tag code 2'b00");
     tag_code_cfg = code_e'(2'b11);
-    window_fault(8, "reconstruct, tag code 2'b11");
+    window_fault(9, "reconstruct, tag code 2'b11");
     gmd_fail_cfg = 1'b1;
     tag_code_cfg = code_e'(2'b11);
-    window_fault(8, "reconstruct, tag code 2'b11 with a GMD failure");
+    window_fault(9, "reconstruct, tag code 2'b11 with a GMD failure");
     upset = UPSET_SCHEDULE_00;
-    window_fault(8, "reconstruct, schedule code 2'b00");
+    window_fault(9, "reconstruct, schedule code 2'b00");
     upset = UPSET_SCHEDULE_11;
-    window_fault(8, "reconstruct, schedule code 2'b11");
+    window_fault(9, "reconstruct, schedule code 2'b11");
     upset = UPSET_FAULT_00;
-    window_fault(8, "reconstruct, window fault code 2'b00");
+    window_fault(9, "reconstruct, window fault code 2'b00");
     upset = UPSET_FAULT_11;
-    window_fault(8, "reconstruct, window fault code 2'b11");
+    window_fault(9, "reconstruct, window fault code 2'b11");
     upset = UPSET_SCHEDULE_11;
     gmd_fail_cfg = 1'b1;
-    window_fault(8, "reconstruct, schedule code 2'b11 with a GMD failure");
+    window_fault(9, "reconstruct, schedule code 2'b11 with a GMD failure");
 
     $display("phase: lockstep error");
     default_delays();
     upset = UPSET_LOCKSTEP;
-    window_fault(8, "reconstruct, lockstep error in stage 1", 32'h000C_0000);
+    window_fault(9, "reconstruct, lockstep error in stage 1", 32'h000C_0000);
     upset = UPSET_LOCKSTEP;
     gmd_fail_cfg = 1'b1;
     tag_code_cfg = CODE_BAD;
-    window_fault(8, "reconstruct, lockstep error with a GMD failure and a bad tag", 32'h000C_0000);
+    window_fault(9, "reconstruct, lockstep error with a GMD failure and a bad tag", 32'h000C_0000);
 
     // Outside a window the flag raises the fatal alert at once. The flag stands for the
     // pair's, which rises in the cycle after the first difference.
@@ -1994,7 +2191,7 @@ module tb_igp_regs;
     events.delete();
     puf_delay = 200;
     push(cmd_word(C_RECONSTRUCT, 3'd0, 4'd0, 4'd0));
-    while (events.size() < 3) wait_cycles(1);
+    while (events.size() < 4) wait_cycles(1);
     wait_cycles(50);
     @(posedge clk);
     lockstep_err <= 1'b1;
@@ -2038,6 +2235,7 @@ module tb_igp_regs;
     default_delays();
 
     events.delete();
+    count_before = ks_seed_starts;
     push(cmd_word(C_DERIVE, 3'd3, 4'd8, 4'b1101));
     pop_result(C_DERIVE, R_OK, "derive locked exportable slot 3");
     push(cmd_word(C_DERIVE, 3'd3, 4'd2, 4'b0000));
@@ -2051,9 +2249,10 @@ module tb_igp_regs;
     push(cmd_word(C_DERIVE, 3'd3, 4'd6, 4'b0000));
     pop_result(C_DERIVE, R_ERR_SLOT_LOCKED, "locked slot is checked before the parent");
     wait_quiet();
-    expected = {"kc KM_DERIVE KC_VAULT KD_SLOT + derive"};
+    expected = {"kseed", "kc KM_DERIVE KC_VAULT KD_SLOT + derive"};
     expect_events(expected, "failed derives start nothing");
     expect_reg(A_VAULT_STATUS, 32'h0001_080C, "VAULT_STATUS after derives");
+    check(ks_seed_starts == count_before + 1, "one seed draw for one derive that passed its checks");
     expect_reg(A_SLOT_POLICY, 32'h0000_D000, "SLOT_POLICY after derives");
     gmd_fail_cfg = 1'b1;
     run_reconstruct(R_ERR_DECODE, "root_clear", "reconstruct that drops the root");
@@ -2173,6 +2372,14 @@ module tb_igp_regs;
     default_delays();
     run_reconstruct(R_OK, "root_promote", "reconstruct after a zeroize");
 
+    $display("phase: keystream seed withheld");
+    default_delays();
+    run_reconstruct(R_OK, "root_promote", "reconstruct before a withheld derive seed");
+    seed_withheld(cmd_word(C_DERIVE, 3'd5, 4'd8, 4'b0000), 0, "derive, seed withheld");
+    seed_withheld(cmd_word(C_RECONSTRUCT, 3'd0, 4'd0, 4'd0), 2, "reconstruct, seed withheld");
+    seed_withheld(cmd_word(C_ENROLL, 3'd0, 4'd0, 4'd0), 2, "enroll, seed withheld");
+    run_reconstruct(R_OK, "root_promote", "reconstruct after the withheld seeds");
+
     $display("phase: zeroize in every step");
     // Slow units keep the dispatcher in each step while the zeroize write completes
     puf_delay = 40;
@@ -2182,17 +2389,18 @@ module tb_igp_regs;
     gmd_delay = 40;
     kc_delay = 40;
     seed_delay = 40;
+    ks_seed_delay = 40;
     derive_delay = 40;
     begin
       // Start lines of the enroll steps in the design guide's sequence
-      int unsigned enroll_lines[9] = '{0, 1, 2, 2 + READOUTS, 3 + READOUTS, 4 + READOUTS,
-                                       5 + READOUTS, 6 + READOUTS, 7 + READOUTS};
+      int unsigned enroll_lines[10] = '{0, 1, 2, 3, 3 + READOUTS, 4 + READOUTS, 5 + READOUTS,
+                                        6 + READOUTS, 7 + READOUTS, 8 + READOUTS};
       foreach (enroll_lines[i]) begin
         zeroize_in_step(cmd_word(C_ENROLL, 3'd0, 4'd0, 4'd0), enroll_lines[i],
                         $sformatf("zeroize in enroll line %0d", enroll_lines[i]));
       end
     end
-    for (int unsigned line = 0; line < 8; line++) begin
+    for (int unsigned line = 0; line < 9; line++) begin
       zeroize_in_step(cmd_word(C_RECONSTRUCT, 3'd0, 4'd0, 4'd0), line,
                       $sformatf("zeroize in reconstruct line %0d", line));
     end
@@ -2200,7 +2408,12 @@ module tb_igp_regs;
     run_reconstruct(R_OK, "root_promote", "reconstruct before a zeroized derive");
     kc_delay = 40;
     derive_delay = 40;
-    zeroize_in_step(cmd_word(C_DERIVE, 3'd2, 4'd8, 4'b0000), 0, "zeroize in a derive");
+    zeroize_in_step(cmd_word(C_DERIVE, 3'd2, 4'd8, 4'b0000), 0, "zeroize in a derive seed draw");
+    default_delays();
+    run_reconstruct(R_OK, "root_promote", "reconstruct before a second zeroized derive");
+    kc_delay = 40;
+    derive_delay = 40;
+    zeroize_in_step(cmd_word(C_DERIVE, 3'd2, 4'd8, 4'b0000), 1, "zeroize in a derive");
     default_delays();
 
     // The derive check lasts one cycle, so sweep the zeroize across the derive's start
@@ -2363,9 +2576,11 @@ module tb_igp_regs;
     check(reset_cycles_checked > 0, "reset cycles monitored");
     check(zeroize_wipe_cycles > 2 * FULL_WIPE_CYCLES, "zeroize flag monitored through the wipes");
     check(idle_key_dest_errors == 0, "key destination none outside its steps");
+    check(unseeded_kc_starts == 0, "Keccak started only with a keystream seed");
+    check(seed_kept_cycles == 0, "no keystream seed kept while the dispatcher is idle");
     check(
         (puf_errors + enroll_errors + enc_errors + hlp_errors + gmd_errors + kc_errors +
-           seed_errors + derive_errors) == 0,
+           seed_errors + ks_seed_errors + derive_errors) == 0,
         "selects held until done");
 
     if (errors == 0) begin

@@ -1,0 +1,1 @@
+dv/unit/encoder/tb_igp_encoder_leak.sv
