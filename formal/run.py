@@ -93,9 +93,15 @@ def find_jobs(stage):
         if folder.name.startswith((".", "_")):
             continue
         sby = folder / f"{folder.name}.sby"
-        script = folder / f"{folder.name}.ys"
-        if not sby.exists() and script.exists():
-            jobs.append((folder.name, script, None, ("script", "yosys", "structural")))
+        # A folder without a proof file runs NAME.ys, or one NAME_TASK.ys per task.
+        # Its other scripts hold steps that the tasks share.
+        scripts = sorted(p for p in folder.glob("*.ys")
+                         if p.stem == folder.name or p.stem.startswith(f"{folder.name}_"))
+        if not sby.exists() and scripts:
+            for script in scripts:
+                task = script.stem[len(folder.name) + 1:]
+                name = f"{folder.name}:{task}" if task else folder.name
+                jobs.append((name, script, None, ("script", "yosys", "structural")))
             continue
         if not sby.exists():
             missing.append(folder.name)

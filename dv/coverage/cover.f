@@ -12,4 +12,6 @@ dv/coverage/igp_cover_sideload.sv
 dv/coverage/igp_cover_gmd.sv
 dv/coverage/igp_cover_pair.sv
 dv/coverage/igp_cover_window.sv
+dv/coverage/igp_cover_mask.sv
+dv/coverage/igp_cover_seed.sv
 dv/coverage/igp_cover_bind.sv

@@ -146,12 +146,12 @@ bind igp_vault_sideload igp_cover_sideload u_cover_sideload (
     .i_clk       (i_clk),
     .i_rst_n     (i_rst_n),
     .i_req       (i_sl_req),
-    .i_ack       (|ack_r),
-    .i_port      (ack_port_r),
+    .i_ack       (grant_any),
+    .i_port      (grant_port),
     .i_zeroize   (i_zeroize),
-    .i_slot_valid(i_slot_valid[ack_slot_r]),
-    .i_exportable(ack_exportable),
-    .i_bound_here(ack_bound_port == ack_port_r)
+    .i_slot_valid(i_next_valid[grant_slot]),
+    .i_exportable(grant_exportable),
+    .i_bound_here(grant_bound_port == grant_port)
 );
 
 bind igp_gmd igp_cover_gmd #(
@@ -186,4 +186,25 @@ bind igp_dispatch_seq igp_cover_window u_cover_window (
     .i_tag_code     (i_hlp_tag_code),
     .i_schedule_code(u_window.schedule_nxt),
     .i_fault_code   (u_window.fault_nxt)
+);
+
+bind igp_keystream igp_cover_mask u_cover_mask (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_clear    (i_clear),
+    .i_drawing  (fsm_r[S_DRAW]),
+    .i_warming  (fsm_r[S_WARM]),
+    .i_seed_done(o_seed_done),
+    .i_ent_req  (o_ent_req),
+    .i_ent_ack  (i_ent_ack),
+    .i_step     (i_step),
+    .i_seeded   (o_seeded)
+);
+
+bind igp_dispatch_seq igp_cover_seed u_cover_seed (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_seed_state    ({state_r[S_D_KSEED], state_r[S_R_KSEED], state_r[S_E_KSEED]}),
+    .i_zeroize       (i_zeroize_active),
+    .i_fallback_clear(state_r[S_R_KDF] && rebuild_end && !i_done_now[D_ENC] && !secret_cleared_r)
 );

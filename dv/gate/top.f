@@ -1,6 +1,7 @@
 +incdir+dv/gate
 +incdir+dv/top
 rtl/pkg/igp_pkg.sv
+rtl/keccak/igp_keccak_pkg.sv
 dv/top/igp_apb_if.sv
 dv/top/igp_ahb_if.sv
 dv/top/igp_puf_if.sv

@@ -2,10 +2,10 @@
 
 import os
 
-from igp_model import aging
+from igp_model import aging, block
 from igp_model.vault import PARENT_ROOT, POLICY_EXPORTABLE
 
-ENROLL_WORDS = 186
+ENROLL_WORDS = block.ENROLL_WORDS
 READOUTS = 16
 STUCK_WORD = 0x5A5AC3C3
 

@@ -15,6 +15,7 @@ from igp_model.health import health  # noqa: E402
 
 import gen_age  # noqa: E402
 import gen_age_abort  # noqa: E402
+import gen_mask  # noqa: E402
 import gen_pair  # noqa: E402
 import gen_reset_mid  # noqa: E402
 import gen_ro  # noqa: E402
@@ -23,8 +24,10 @@ import gen_ro_top  # noqa: E402
 import gen_status_fault  # noqa: E402
 
 MASK64 = (1 << 64) - 1
-RECONSTRUCT_WORDS = 10
-ENROLL_WORDS = 186
+RECONSTRUCT_WORDS = block.DRAW_WORDS
+ENROLL_WORDS = block.ENROLL_WORDS
+KS_SEED_WORDS = block.KS_SEED_WORDS
+SEED_AT = block.MSG_WORDS + block.SEED_WORDS
 
 KIND_DERIVE = 1
 KIND_SIDELOAD = 2
@@ -46,8 +49,10 @@ class Case:
     def __init__(self, out, seed, entropy_words=4096):
         self.out = out
         self.rng = np.random.default_rng([0x70B, seed])
-        self.entropy = self.words(entropy_words)
-        self.entropy_next = 0
+        self.pool = self.words(entropy_words)
+        self.pool_next = 0
+        self.seed_rng = np.random.default_rng([0x70B, seed, 0x5EED])
+        self.entropy = []
         self.values = {}
         self.vault = vault.Vault()
         self.devices = {}
@@ -60,6 +65,20 @@ class Case:
 
     def words(self, count):
         return [int(w) for w in self.rng.integers(0, 1 << 32, count, dtype=np.uint64)]
+
+    def seed_words(self):
+        return [int(w) for w in self.seed_rng.integers(0, 1 << 32, KS_SEED_WORDS,
+                                                       dtype=np.uint64)]
+
+    def enroll_words(self):
+        """Entropy words of an offline enroll."""
+        return self.with_seed(self.words(ENROLL_WORDS - KS_SEED_WORDS))
+
+    def with_seed(self, words):
+        # Insert the keystream seed from a generator of its own, so that the message,
+        # mask and tie words, and every seed drawn after them, are those of the
+        # stream without a seed draw. Records, readouts and trials then stay as they were.
+        return words[:SEED_AT] + self.seed_words() + words[SEED_AT:]
 
     def seed64(self):
         value = 0
@@ -119,7 +138,7 @@ class Case:
     def enroll_offline(self, name):
         """Enroll outside the simulation and return the record index for NVM."""
         readouts = self.readouts(16, self.seed64())
-        result = block.enroll(readouts, self.words(ENROLL_WORDS))
+        result = block.enroll(readouts, self.enroll_words())
         assert result["status"] == "OK", result["status"]
         self.record = list(result["record"])
         index = self.write_record(self.record)
@@ -130,12 +149,23 @@ class Case:
     # Commands
 
     def take_entropy(self, name, count):
-        at = self.entropy_next
-        self.entropy_next += count
-        if self.entropy_next > len(self.entropy):
-            raise ValueError("entropy stream too short")
+        """Append the words of one command to the stream and return them.
+
+        A derive takes only its keystream seed. An enroll or reconstruct takes
+        the rest from the pool and gets its seed after the mask seed words.
+        """
+        at = len(self.entropy)
+        if count == KS_SEED_WORDS:
+            words = self.seed_words()
+        else:
+            start = self.pool_next
+            self.pool_next += count - KS_SEED_WORDS
+            if self.pool_next > len(self.pool):
+                raise ValueError("entropy stream too short")
+            words = self.with_seed(self.pool[start:self.pool_next])
+        self.entropy.extend(words)
         self.set(f"{name}.entropy_at", at)
-        return self.entropy[at:at + count]
+        return words
 
     def enroll(self, name=None, listname=None, fault=None):
         name = name or self.step(listname, KIND_ENROLL)
@@ -172,7 +202,9 @@ class Case:
     def derive(self, slot, parent, policy, name=None, listname=None):
         name = name or self.step(listname, KIND_DERIVE)
         label = self.label()
-        result = self.vault.derive(slot, parent, policy, label)
+        words = self.take_entropy(name, KS_SEED_WORDS)
+        result = self.vault.derive(slot, parent, policy, label, words)
+        self.set(f"{name}.entropy_used", result["entropy_used"])
         self.set(f"{name}.slot", slot)
         self.set(f"{name}.parent", parent)
         self.set(f"{name}.policy", policy)
@@ -208,8 +240,11 @@ class Case:
     def write(self):
         for listname, count in self.lists.items():
             self.set(f"{listname}.count", count)
+
+        # Commands the testbench starts without a seek draw on from the unused pool
+        stream = self.entropy + self.pool[self.pool_next:]
         with open(os.path.join(self.out, "entropy.hex"), "w") as handle:
-            handle.writelines(f"{w:08x}\n" for w in self.entropy)
+            handle.writelines(f"{w:08x}\n" for w in stream)
         with open(os.path.join(self.out, "expect.txt"), "w") as handle:
             for name in sorted(self.values):
                 handle.write(f"{name} {self.values[name]:x}\n")
@@ -364,20 +399,22 @@ AT_WINDOW_SIXTEENTH = 6
 AT_BEFORE_RESULT = 7
 AT_ENTROPY_WORD = 8
 
-# Enroll: the codeword and seed draws, the fifth readout, the majority pass, then
-# across the gap between the last tie word and the first NVM write (KDF end,
-# header, digest, HMAC, tag)
+# Enroll: the codeword, mask seed and keystream seed draws, the fifth readout, the
+# majority pass, then across the gap between the last tie word and the first NVM
+# write (KDF end, header, digest, HMAC, tag)
 ENROLL_POINTS = (
-    [(AT_ENTROPY_WORD, 3), (AT_ENTROPY_WORD, 8), (AT_ENTROPY_WORD, 9), (AT_READOUT, 5),
+    [(AT_ENTROPY_WORD, 3), (AT_ENTROPY_WORD, 8), (AT_ENTROPY_WORD, 9), (AT_ENTROPY_WORD, 12),
+     (AT_READOUT, 5),
      (AT_TIE_WORD, 88), (AT_AFTER_TIE, 4), (AT_AFTER_TIE, 16), (AT_AFTER_TIE, 48)]
     + [(AT_GAP_SIXTEENTH, k) for k in range(2, 16, 2)]
     + [(AT_BEFORE_WRITE, c) for c in (96, 48, 24, 12, 6)]
 )
 
-# Reconstruct: the mask codeword and seed draws, the readout, then across the
-# window (decode, KDF, HMAC, tag check)
+# Reconstruct: the mask codeword, mask seed and keystream seed draws, the readout,
+# then across the window (decode, KDF, HMAC, tag check)
 RECONSTRUCT_POINTS = (
-    [(AT_ENTROPY_WORD, 3), (AT_ENTROPY_WORD, 8), (AT_ENTROPY_WORD, 9), (AT_READOUT, 1)]
+    [(AT_ENTROPY_WORD, 3), (AT_ENTROPY_WORD, 8), (AT_ENTROPY_WORD, 9), (AT_ENTROPY_WORD, 12),
+     (AT_READOUT, 1)]
     + [(AT_WINDOW_SIXTEENTH, k) for k in range(1, 16)]
     + [(AT_BEFORE_RESULT, c) for c in (96, 48, 24, 12, 6, 2)]
 )
@@ -703,7 +740,9 @@ CASES.update(gen_pair.CASES)
 CASES.update(gen_ro_top.CASES)
 CASES.update(gen_ro_cover.CASES)
 CASES.update(gen_reset_mid.CASES)
+CASES.update(gen_mask.CASES)
 ENTROPY_WORDS.update(gen_ro_top.ENTROPY_WORDS)
+ENTROPY_WORDS.update(gen_mask.ENTROPY_WORDS)
 
 
 def main():

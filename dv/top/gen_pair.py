@@ -251,6 +251,49 @@ def case_window_done(case, args):
     case.set("dones", index)
 
 
+# Window count upsets: bit, stage and cycles before the stage's last done in the
+# reference run. Stage 4 ends in the cycle of the end count, so the first rows flip
+# the count in the last cycles before it, and the last row in that cycle. The count
+# has 13 bits. Bits 0 and 12 are flipped once more, early and late, and bit 12 a
+# third time in stage 2, where it moves the count past the end count.
+COUNT_BITS = 13
+COUNT_FLIPS = (
+    (0, 4, 2),
+    (1, 4, 3),
+    (2, 4, 5),
+    (3, 3, 5),
+    (4, 3, 100),
+    (5, 2, 10),
+    (6, 2, 150),
+    (7, 3, 300),
+    (8, 1, 20),
+    (9, 1, 800),
+    (10, 1, 1500),
+    (11, 1, 2200),
+    (12, 1, 2700),
+    (12, 4, 4),
+    (0, 1, 2800),
+    (0, 4, 1),
+    (12, 2, 800),
+)
+
+
+def case_window_count(case, args):
+    case.device(0, 261, 0.15)
+    case.enroll_offline("nvm")
+    checked_root(case, "start")
+    for index, (bit, stage, back) in enumerate(COUNT_FLIPS):
+        name = f"cf{index}"
+        case.set(f"{name}.mask", 1 << bit)
+        case.set(f"{name}.stage", stage)
+        case.set(f"{name}.back", back)
+        print(f"gen: {name}: count bit {bit}, {back} cycles before stage {stage} ends")
+        fatal_run(case, f"{name}.run")
+    case.set("count_flips", len(COUNT_FLIPS))
+    case.set("count_bits", COUNT_BITS)
+    checked_root(case, "end")
+
+
 def case_status_flip(case, args):
     case.device(0, 241, 0.15)
     case.enroll_offline("nvm")
@@ -289,4 +332,5 @@ CASES = {
     "window_code": case_window_code,
     "window_done": case_window_done,
     "status_flip": case_status_flip,
+    "window_count": case_window_count,
 }

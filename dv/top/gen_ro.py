@@ -2,12 +2,12 @@
 
 import os
 
-from igp_model import record, ro, vault
+from igp_model import block, record, ro, vault
 
 ROOT = vault.PARENT_ROOT
 EXPORTABLE = vault.POLICY_EXPORTABLE
-ENROLL_WORDS = 186
-RECONSTRUCT_WORDS = 10
+ENROLL_WORDS = block.ENROLL_WORDS
+RECONSTRUCT_WORDS = block.DRAW_WORDS
 
 # NVM bases of the RO record and of the SRAM record when a test keeps both
 RO_BASE = 0x0004_0000
@@ -284,7 +284,7 @@ def case_ro_abort(case, args):
     name = "nvm"
     f_fix, sigma = case.ro_devices[0]
     counts, _ = ro.enroll_counts(f_fix, sigma, case.seed64(), gate=ro.GATE_MIN)
-    result = vault.Vault(ro_config=case.vault.ro_config).enroll_ro(counts, case.words(ENROLL_WORDS))
+    result = vault.Vault(ro_config=case.vault.ro_config).enroll_ro(counts, case.enroll_words())
     assert result["status"] == "OK", result["status"]
     assert result["record"][0] == record.HEADER_RO
     case.record = list(result["record"])

@@ -8,7 +8,6 @@ from igp_model import record, ro, vault
 
 import gen_ro
 
-ENROLL_WORDS = 186
 
 # Share of the pairs of the biased device whose oscillator a runs faster
 BIAS_SHARE = 0.75
@@ -78,7 +77,7 @@ def case_ro_cover(case, args):
     # Offline RO enroll, the record for every reconstruct
     f_fix, sigma = case.ro_devices[0]
     counts, _ = ro.enroll_counts(f_fix, sigma, case.seed64(), gate=ro.GATE_MIN)
-    result = vault.Vault(ro_config=case.vault.ro_config).enroll_ro(counts, case.words(ENROLL_WORDS))
+    result = vault.Vault(ro_config=case.vault.ro_config).enroll_ro(counts, case.enroll_words())
     assert result["status"] == "OK", result["status"]
     assert result["record"][0] == record.HEADER_RO
     case.record = list(result["record"])

@@ -8,7 +8,6 @@ import gen_ro
 
 ROOT = vault.PARENT_ROOT
 EXPORTABLE = vault.POLICY_EXPORTABLE
-ENROLL_WORDS = 186
 AGREE_GATE = ro.GATE_MIN
 
 # The stressed array has about 15% class 0 bits at its own thresholds, so an
@@ -56,7 +55,7 @@ def ro_enroll_offline(case, name, gate=AGREE_GATE):
     f_fix, sigma = case.ro_devices[case.ro_index]
     counts, _ = ro.enroll_counts(f_fix, sigma, case.seed64(), gate=gate)
     result = vault.Vault(ro_config=case.vault.ro_config).enroll_ro(counts,
-                                                                   case.words(ENROLL_WORDS))
+                                                                   case.enroll_words())
     assert result["status"] == "OK", result["status"]
     assert result["record"][0] == record.HEADER_RO
     case.record = list(result["record"])

@@ -5,7 +5,7 @@ from igp_model import block, vault
 ROOT = vault.PARENT_ROOT
 EXPORTABLE = vault.POLICY_EXPORTABLE
 
-ENROLL_WORDS = 186
+ENROLL_WORDS = block.ENROLL_WORDS
 
 UNIT_PUF = 1
 UNIT_HELPER = 2
@@ -53,7 +53,7 @@ def checked_root(case, name):
 def fault_entropy(case, name, command, step):
     """Entropy words the command has drawn when the forced status stops it."""
     if command == "reconstruct" or step == STEP_READOUT:
-        return block.MSG_WORDS + block.SEED_WORDS
+        return block.DRAW_WORDS
     seed = case.values[f"{name}.seed"]
     at = case.values[f"{name}.entropy_at"]
     words = case.entropy[at:at + ENROLL_WORDS]

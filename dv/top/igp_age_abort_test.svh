@@ -148,8 +148,12 @@
   endtask
 
   // Reconstruct, then derive a key from the root and fetch it on its port
+  // Cycle of the last entropy word of the last reconstruct, before its derive draws
+  int unsigned reconstruct_ready_cycle = 0;
+
   task automatic checked_reconstruct(string name);
     do_reconstruct(name);
+    reconstruct_ready_cycle = env.ent.last_cycle;
     do_derive({name, ".derive"});
     do_sideload({name, ".sideload"});
     env.puf.check_balance(name);
@@ -188,7 +192,7 @@
   // inside the retention, so it passed only because the block kept the off-time
   task automatic check_inside_retention(string what, int unsigned ack_fall,
                                         int unsigned retained_before);
-    int unsigned ready = env.ent.last_cycle - ack_fall;
+    int unsigned ready = reconstruct_ready_cycle - ack_fall;
     igp_check::equal({what, ": power-ups inside the retention"},
                      env.puf.retained_powerups - retained_before, 0);
     $display("[%0d] %s: ready to power up %0d cycles and powered up %0d cycles after the acknowledge fell, retention %0d, PWR_OFF %0d",
@@ -409,6 +413,7 @@
     igp_check::equal({after, ": result status"}, result[7:0], exp.get({after, ".status"}));
     igp_check::equal({after, ": entropy words"}, env.ent.delivered - entropy_before, DRAW_WORDS);
     env.check_vault(after, exp.get({after, ".vault"}));
+    reconstruct_ready_cycle = env.ent.last_cycle;
     apb.read_check({after, ": PWR_OFF after the write"}, REG_PWR_OFF, 32'(LONG_OFF));
     $display("[%0d] %s: status %02h", ctl.cycle, after, result[7:0]);
 

@@ -2,10 +2,11 @@
 
   // This block holds every hierarchical name into the design that the testbench
   // uses: the vault and dispatcher state flops, the unit status registers, the
-  // decoder pair's registers, the window's decision codes and done nets, the
+  // decoder pair's registers, the window's decision codes, count and done nets, the
   // encoder's symbol counter, the wipe flag, the work RAM array, the registers that
-  // hold the response, the Keccak unit's mode and lane handshake and the clock gate
-  // enables of the decoder pair. The fault tests force or peek through it, and the
+  // hold the response, the Keccak unit's mode and lane handshake, the share registers
+  // of the masked Keccak path, the keystream state, the vault's lane ports and the
+  // clock gate enables of the decoder pair. The fault tests force or peek through it, and the
   // response wipe peeks are published for every test.
   igp_fault_if fault (.clk(clk));
 
@@ -46,10 +47,11 @@
         (u_dut.u_puf_seq.u_ro.out_word_r !== '0);
     set[SECRET_ENROLL] = (u_dut.u_enroll.stage_a_r !== '0) || (u_dut.u_enroll.stage_b_r !== '0) ||
         (u_dut.u_enroll.carry_r !== '0) || (u_dut.u_enroll.buffer_r !== '0) ||
-        (u_dut.u_enroll.response_r !== '0) || (u_dut.u_enroll.tie_r !== '0);
+        (u_dut.u_enroll.response_r !== '0) || (u_dut.u_enroll.tie_r !== '0) ||
+        (u_dut.u_enroll.lane_a_r !== '0) || (u_dut.u_enroll.lane_b_r !== '0);
     set[SECRET_CODEWORD] = (u_dut.u_encoder.u_rs_enc.codeword_r !== '0);
     set[SECRET_ENCODER] = (u_dut.u_encoder.y_r !== '0) || (u_dut.u_encoder.cand_r !== '0) ||
-        (u_dut.u_encoder.lane_mem_r !== '0);
+        (u_dut.u_encoder.lane_a_r !== '0) || (u_dut.u_encoder.lane_b_r !== '0);
     rm_values = (u_dut.u_pair.u_rm_a.feed_y_r !== '0) ||
         (u_dut.u_pair.u_rm_a.u_top_two.low_r !== '0) ||
         (u_dut.u_pair.u_rm_a.u_top_two.high_r !== '0) ||
@@ -86,6 +88,31 @@
     return set;
   endfunction
 
+  // Share groups of the masked Keccak path, one bit each in mask_groups_set()
+  localparam int unsigned MASK_STATE = 0;
+  localparam int unsigned MASK_CROSS = 1;
+  localparam int unsigned MASK_KEY = 2;
+  localparam int unsigned MASK_MESSAGE = 3;
+  localparam int unsigned MASK_STREAM = 4;
+  localparam int unsigned MASK_VAULT = 5;
+  localparam int unsigned MASK_GROUPS = 6;
+
+  // Set a group's bit while any of its registers is not all zero, an unknown bit
+  // counting as set
+  function automatic logic [MASK_GROUPS-1:0] mask_groups_set();
+    logic [MASK_GROUPS-1:0] set;
+    set = '0;
+    set[MASK_STATE] = (u_dut.u_keccak.state_a_r !== '0) || (u_dut.u_keccak.state_b_r !== '0);
+    set[MASK_CROSS] = (u_dut.u_keccak.cross_a_r !== '0) || (u_dut.u_keccak.cross_b_r !== '0);
+    set[MASK_KEY] = (u_dut.u_keccak.key_a_r !== '0) || (u_dut.u_keccak.key_b_r !== '0);
+    set[MASK_MESSAGE] = (u_dut.u_keccak.message_a_r !== '0) ||
+        (u_dut.u_keccak.message_b_r !== '0);
+    set[MASK_STREAM] = (u_dut.u_keystream.state_r !== '0);
+    set[MASK_VAULT] = (u_dut.u_vault.root_key_a_r !== '0) || (u_dut.u_vault.root_key_b_r !== '0) ||
+        (u_dut.u_vault.slot_key_a_r !== '0) || (u_dut.u_vault.slot_key_b_r !== '0);
+    return set;
+  endfunction
+
   // Tell whether one work RAM row is all zero, an unknown bit counting as set
   function automatic logic wram_row_zero(int unsigned row);
     return u_dut.u_wram.u_ram.mem[row] === '0;
@@ -115,6 +142,28 @@
         (u_dut.u_keccak.o_lane_ready === 1'b1);
     fault.raw_word = u_dut.u_puf_seq.raw_r;
     if (fault.secret_watch === 1'b1) fault.secret_rows_set = secret_rows_set();
+    fault.mask_set = mask_groups_set();
+    fault.keccak_done = u_dut.u_keccak.o_done;
+    fault.seed_done = u_dut.u_keystream.o_seed_done;
+    fault.vault_lane_a = u_dut.u_vault.o_lane_a;
+    fault.vault_lane_b = u_dut.u_vault.o_lane_b;
+  end
+
+  // Note a keystream state that changed from one live value to another, and the
+  // Keccak unit and generator busy flags of the same cycle
+  logic [KS_INSTANCES-1:0][287:0] stream_previous = '0;
+
+  always @(negedge clk) begin
+    fault.stream_live = (u_dut.u_keystream.state_r !== '0);
+    fault.stream_moved = fault.stream_live && (stream_previous !== '0) &&
+        (u_dut.u_keystream.state_r !== stream_previous);
+    fault.stream_busy = u_dut.u_keystream.o_busy;
+    fault.keccak_busy = u_dut.u_keccak.o_busy;
+    stream_previous = u_dut.u_keystream.state_r;
+    if (u_dut.u_keystream.o_seed_done === 1'b1) begin
+      fault.seed_state = u_dut.u_keystream.state_r;
+      fault.seed_dones++;
+    end
   end
 
   // Note the first passing trial of copy A of the GMD sequencer
@@ -327,6 +376,20 @@
     fault.fault_cycle = ctl.cycle;
   endtask
 
+  // Flip bits of the window count, noting the count it held. The flip moves the
+  // window's end, which the dispatcher's check of the end count flags, so that check
+  // stays off until the test turns it on after the reset.
+  bit count_checks_held = 1'b0;
+
+  task automatic flip_window_count(logic [31:0] mask);
+    $assertoff(0, u_dut.u_regs.u_dispatch.u_seq.a_window_left_at_end);
+    count_checks_held = 1'b1;
+    fault.seen = int'(u_dut.u_regs.u_dispatch.u_seq.u_window.u_count.state_r);
+    u_dut.u_regs.u_dispatch.u_seq.u_window.u_count.state_r =
+        u_dut.u_regs.u_dispatch.u_seq.u_window.u_count.state_r ^ mask;
+    fault.fault_cycle = ctl.cycle;
+  endtask
+
   // State of the armed fault
   int unsigned armed_action = 0;
   int unsigned trigger_count = 0;
@@ -362,13 +425,19 @@
         $asserton(0, u_dut.u_pair.u_gmd_b.a_no_symbol_in_trials);
       end
       if (done_checks_held) begin
-        $asserton(0, u_dut.a_clear_in_time);
         $asserton(0, u_dut.a_gmd_clock_at_done);
         $asserton(0, u_dut.u_wram.g_client_check[3].a_req_held);
       end
+      if (count_checks_held) $asserton(0, u_dut.u_regs.u_dispatch.u_seq.a_window_left_at_end);
       checks_held = 1'b0;
       trials_held = 1'b0;
       done_checks_held = 1'b0;
+      count_checks_held = 1'b0;
+      return;
+    end
+    if (action == igp_top_test::FAULT_COUNT_FLIP) begin
+      flip_window_count(fault.mask);
+      fault.fired = 1'b1;
       return;
     end
     armed_action = action;
@@ -459,17 +528,30 @@
           end
         end
       end
+
+      // Trials end with copy A's RS decoder done in the run state
+      igp_top_test::FAULT_TRIAL_ARM: begin
+        if (u_dut.u_pair.u_gmd_a.state_q[u_dut.u_pair.u_gmd_a.ST_RUN] === 1'b1 &&
+            u_dut.u_pair.u_gmd_a.dec_done === 1'b1) begin
+          trigger_count++;
+          if (trigger_count == fault.trigger_at) begin
+            fault.seen = int'(u_dut.u_pair.u_gmd_a.trial_r);
+            fault.fault_cycle = ctl.cycle;
+            fault.armed = 1'b0;
+            fault.fired = 1'b1;
+          end
+        end
+      end
       default: $fatal(1, "unknown armed fault %0d", armed_action);
     endcase
   endtask
 
-  // A stopped or delayed done leaves the window to its count. The response clear
-  // after the encoder's rebuild then waits for the clear at the window end, a
-  // delayed GMD done comes with the decoder clocks stopped, and the clean step can
-  // clear the helper while its work RAM request waits. The assertions on these
-  // three stay off until the reset.
+  // A stopped or delayed done leaves the window to its count. A delayed GMD done
+  // then comes with the decoder clocks stopped, and the clean step can clear the
+  // helper while its work RAM request waits, so these two assertions stay off until
+  // the reset. The response clear bound stays checked, because the rebuild's
+  // scheduled count clears the response when its done is lost.
   task automatic hold_done_checks();
-    $assertoff(0, u_dut.a_clear_in_time);
     $assertoff(0, u_dut.a_gmd_clock_at_done);
     $assertoff(0, u_dut.u_wram.g_client_check[3].a_req_held);
     done_checks_held = 1'b1;

@@ -29,6 +29,26 @@ interface igp_fault_if (
   logic [1:0]  keccak_mode;
   logic        keccak_lane;
 
+  // Masked Keccak path, refreshed at every falling edge: the share groups that are not
+  // all zero, the Keccak done and keystream seed done pulses, and the vault's lane
+  // register ports
+  logic [7:0]  mask_set;
+  logic        keccak_done;
+  logic        seed_done;
+  logic [63:0] vault_lane_a;
+  logic [63:0] vault_lane_b;
+
+  // Keystream state not zero, changed from one live value to another, and the busy
+  // flags of the generator and the Keccak unit
+  logic        stream_live;
+  logic        stream_moved;
+  logic        stream_busy;
+  logic        keccak_busy;
+
+  // Keystream state in the cycle of the last seed done, and the seed dones seen
+  logic [8*288-1:0] seed_state;
+  int unsigned seed_dones;
+
   // PUF raw capture register, which holds each readout word for one cycle
   logic [31:0] raw_word;
 
@@ -85,6 +105,17 @@ interface igp_fault_if (
     secret_rows_set = 0;
     keccak_mode = '0;
     keccak_lane = 1'b0;
+    mask_set = '0;
+    keccak_done = 1'b0;
+    seed_done = 1'b0;
+    vault_lane_a = '0;
+    vault_lane_b = '0;
+    stream_live = 1'b0;
+    stream_moved = 1'b0;
+    stream_busy = 1'b0;
+    keccak_busy = 1'b0;
+    seed_state = '0;
+    seed_dones = 0;
     raw_word = '0;
     fatal_allowed = 1'b0;
     target = 0;

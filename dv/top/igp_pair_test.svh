@@ -576,11 +576,70 @@
       $display("[%0d] %s: done %0d pulse %0d of stage %0d (%0d cycles after the GMD start) %s",
                ctl.cycle, name, net, pulse, stage, due,
                delay == 0 ? "stopped" : $sformatf("delayed %0d", delay));
-      fatal_command({name, ".run"}, OP_RECONSTRUCT, 1'b1, CAUSE_FAULT, lengths);
+      fork
+        watch_window_wipe();
+        fatal_command({name, ".run"}, OP_RECONSTRUCT, 1'b1, CAUSE_FAULT, lengths);
+      join
+      check_window_wipe({name, ".run"}, stage >= 2);
       pair_checked_root({name, ".after"}, lengths);
     end
     check_pair_windows("window_done", lengths);
   endtask
+
+  // Response wipe of a faulted window, from the last response lane to the result
+  int unsigned window_wipe_lanes;
+  int unsigned window_wipe_lane_cycle;
+  int window_wipe_regs_last;
+  int window_wipe_rows_last;
+  logic window_wipe_rdata_at_bound;
+  logic [7:0] window_wipe_regs_seen;
+
+  task automatic watch_window_wipe();
+    window_wipe_lanes = 0;
+    window_wipe_regs_last = -1;
+    window_wipe_rows_last = -1;
+    window_wipe_rdata_at_bound = 1'bx;
+    window_wipe_regs_seen = '0;
+    while (ctl.irq !== 1'b1) begin
+      @(posedge ctl.clk);
+      if (window_wipe_lanes > 0) begin
+        int offset = int'(ctl.cycle - window_wipe_lane_cycle);
+        logic [7:0] regs = fault.secret_set;
+        regs[SECRET_RDATA_BIT] = 1'b0;
+        if (regs != 0) begin
+          window_wipe_regs_last = offset;
+          window_wipe_regs_seen |= regs;
+        end
+        if (offset > 0 && fault.secret_rows_set != 0) window_wipe_rows_last = offset;
+        if (offset == int'(WIPE_RDATA_RECONSTRUCT))
+          window_wipe_rdata_at_bound = fault.secret_set[SECRET_RDATA_BIT];
+      end
+      if (fault.kdf_last_lane === 1'b1) begin
+        window_wipe_lanes++;
+        window_wipe_lane_cycle = ctl.cycle;
+        fault.secret_watch = 1'b1;
+      end
+    end
+    fault.secret_watch = 1'b0;
+  endtask
+
+  // From stage 2 on the rebuild has started, and the response must be wiped within
+  // the bounds of a working block whatever its done does
+  function automatic void check_window_wipe(string name, bit bounded);
+    $display("%s: %0d last response lanes, registers %02h last set %0d cycles after it, rows %0d, read data %b at the bound",
+             name, window_wipe_lanes, window_wipe_regs_seen, window_wipe_regs_last,
+             window_wipe_rows_last, window_wipe_rdata_at_bound);
+    if (!bounded) return;
+    igp_check::equal({name, ": last response lanes taken"}, window_wipe_lanes, 1);
+    igp_check::require($sformatf("%s: registers %02h set %0d cycles after the last lane", name,
+                                 window_wipe_regs_seen, window_wipe_regs_last),
+                       window_wipe_regs_last < int'(WIPE_REGS_RECONSTRUCT));
+    igp_check::require($sformatf("%s: work RAM rows set %0d cycles after the last lane", name,
+                                 window_wipe_rows_last),
+                       window_wipe_rows_last < int'(WIPE_ROWS_RECONSTRUCT));
+    igp_check::equal($sformatf("%s: read data register %0d cycles after the last lane", name,
+                               WIPE_RDATA_RECONSTRUCT), window_wipe_rdata_at_bound, 1'b0);
+  endfunction
 
   // Note the done pulses of the reference window, counted from the GMD start up to
   // the window end, and the last done of each stage
@@ -627,6 +686,75 @@
       default: return schedule_kc[pulse - 1];
     endcase
   endfunction
+
+  // Window count upsets, one bit each, on a record that passes its tag
+
+  localparam int unsigned FAULT_COUNT_FLIP = 46;
+
+  // The dispatcher posts when the count reaches the end count, and the result shows
+  // two cycles later
+  localparam int unsigned WINDOW_END_COUNT = WINDOW_CYCLES - 5;
+
+  task test_window_count();
+    int unsigned lengths[$];
+    int unsigned stage_end[WINDOW_STAGES + 1];
+    int unsigned gmd_offset;
+    int unsigned flips = exp.get_int("count_flips");
+    int unsigned count_bits = exp.get_int("count_bits");
+    logic [31:0] flipped = '0;
+    start_watches();
+    start_device(0, ABORT_SETTLE, PWR_OFF_RESET);
+    load_record("nvm");
+    pair_checked_root("start", lengths);
+    window_schedule("start", stage_end);
+    gmd_offset = start_cycles[0] - env.nvm.last_read_cycle;
+    igp_check::equal("window_count: count bits", count_bits, $clog2(WINDOW_CYCLES + 1));
+    for (int unsigned i = 0; i < flips; i++) begin
+      string name = $sformatf("cf%0d", i);
+      int unsigned stage = exp.get_int({name, ".stage"});
+      int unsigned back = exp.get_int({name, ".back"});
+      count_flip_run(name, gmd_offset + stage_end[stage] - back);
+      flipped |= fault.mask;
+    end
+    igp_check::equal("window_count: bits flipped", flipped, (32'h1 << count_bits) - 1);
+    pair_checked_root("end", lengths);
+    check_pair_windows("window_count", lengths);
+  endtask
+
+  // Flip the count in one cycle of a reconstruct window and check ERR_FAULT. A count
+  // moved up to the end count moves the window's end by the same step.
+  task automatic count_flip_run(string name, int unsigned offset);
+    string run = {name, ".run"};
+    int unsigned first = env.nvm.log.size();
+    int unsigned lengths[$];
+    int unsigned opening;
+    int unsigned held;
+    int unsigned flipped;
+    int unsigned length;
+    clear_log();
+    fault.fired = 1'b0;
+    fault.mask = exp.get({name, ".mask"});
+    fork
+      fatal_command(run, OP_RECONSTRUCT, 1'b0, CAUSE_FAULT, lengths);
+      begin
+        wait_beats(first, REC_WORDS);
+        opening = env.nvm.last_read_cycle;
+        wait_cycle(opening + offset);
+        request(FAULT_COUNT_FLIP);
+        held = fault.seen;
+        flipped = held ^ fault.mask;
+      end
+    join
+    length = window_length(run, first);
+    $display("[%0d] %s: count %0d flipped to %0d %0d cycles into the window, window %0d cycles",
+             ctl.cycle, run, held, flipped, fault.fault_cycle - opening, length);
+    igp_check::require($sformatf("%s: flip in cycle %0d, result in cycle %0d", run,
+                                 fault.fault_cycle, env.irq_rise_cycle),
+                       fault.fault_cycle > opening && fault.fault_cycle < env.irq_rise_cycle);
+    if (flipped <= WINDOW_END_COUNT)
+      igp_check::equal({run, ": window cycles with the count moved"}, length,
+                       WINDOW_CYCLES + held - flipped);
+  endtask
 
   // 7. Every bit of both unit status registers flipped in the cycle of its handoff
 

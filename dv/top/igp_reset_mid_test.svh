@@ -158,6 +158,7 @@
     igp_check::equal({after, ": result status"}, result[7:0], exp.get({after, ".status"}));
     igp_check::equal({after, ": entropy words"}, env.ent.delivered - entropy_before, DRAW_WORDS);
     env.check_vault(after, exp.get({after, ".vault"}));
+    reconstruct_ready_cycle = env.ent.last_cycle;
     apb.read_check({after, ": PWR_OFF after the write"}, REG_PWR_OFF, 32'(MID_OFF));
     apb.read_check({after, ": AGE_CTRL after reset"}, REG_AGE_CTRL, AGE_CTRL_RESET);
     $display("[%0d] %s: status %02h, request rose %0d cycles after the acknowledge fell", ctl.cycle,
@@ -270,4 +271,184 @@
                                  after, ready - off_start), ready - off_start < RO_LONG_OFF);
     do_derive({after, ".derive"});
     do_sideload({after, ".sideload"});
+  endtask
+
+  // Reset in the decode and in a digest permutation of the reconstruct window
+
+  // Reset points, as in gen_reset_mid.py
+  localparam int unsigned POINT_FEED = 1;
+  localparam int unsigned POINT_TRIAL = 2;
+  localparam int unsigned POINT_READ = 3;
+  localparam int unsigned POINT_PERMUTATION = 4;
+
+  // Arms the note of the cycle in which copy A's RS decoder ends a GMD trial
+  localparam int unsigned FAULT_TRIAL_ARM = 47;
+
+  // The trial reset comes this many cycles before the trial's end in the reference
+  // run, and the permutation reset halfway through the permutation
+  localparam int unsigned TRIAL_BACK = 10;
+  localparam int unsigned DIGEST_RATE_LANES = 17;
+  localparam int unsigned PERM_CYCLES = 144;
+
+  // Digest lanes taken by the Keccak unit, by cycle
+  int unsigned digest_lanes[$];
+
+  task automatic watch_digest_lanes();
+    forever begin
+      @(posedge ctl.clk);
+      if (fault.keccak_lane === 1'b1 && fault.keccak_mode === KM_DIGEST)
+        digest_lanes.push_back(ctl.cycle);
+    end
+  endtask
+
+  // Arm the note of the end of one GMD trial, counted from the arming
+  task automatic arm_trial_note(int unsigned trial_end);
+    fault.trigger_at = trial_end;
+    request(FAULT_TRIAL_ARM);
+  endtask
+
+  task test_reset_decode();
+    int unsigned lengths[$];
+    int unsigned resets = exp.get_int("resets");
+    int unsigned trial_end = 0;
+    int unsigned trial_offset = 0;
+    int unsigned perm_gap = 0;
+    int unsigned opening;
+    int unsigned block_lane;
+    start_watches();
+    fork
+      watch_digest_lanes();
+    join_none
+    start_device(0, ABORT_SETTLE, PWR_OFF_RESET);
+    load_record("nvm");
+
+    // Reference run: the trial end and the gap after the first digest block
+    for (int unsigned i = 0; i < resets; i++) begin
+      string name = $sformatf("rs%0d", i);
+      if (exp.get_int({name, ".point"}) == POINT_TRIAL) trial_end = exp.get_int({name, ".at"});
+    end
+    if (trial_end != 0) arm_trial_note(trial_end);
+    digest_lanes.delete();
+    pair_checked_root("ref", lengths);
+    opening = env.nvm.last_read_cycle;
+    if (trial_end != 0) begin
+      if (!fault.fired) $fatal(1, "ref: GMD trial end %0d never seen", trial_end);
+      trial_offset = fault.fault_cycle - opening;
+      request(FAULT_DISARM);
+    end
+    block_lane = first_lane_after(opening, DIGEST_RATE_LANES);
+    if (block_lane == 0 || block_lane + 1 >= digest_lanes.size())
+      $fatal(1, "ref: %0d digest lanes in the window", digest_lanes.size());
+    perm_gap = digest_lanes[block_lane+1] - digest_lanes[block_lane];
+    $display("[%0d] ref: trial end %0d (trial %0d) %0d cycles into the window, %0d digest lanes, %0d cycles between lanes %0d and %0d",
+             ctl.cycle, trial_end, fault.seen, trial_offset, digest_lanes.size(), perm_gap,
+             DIGEST_RATE_LANES, DIGEST_RATE_LANES + 1);
+    igp_check::require($sformatf("ref: %0d cycles after the first digest block, permutation of %0d",
+                                 perm_gap, PERM_CYCLES), perm_gap >= PERM_CYCLES);
+
+    for (int unsigned i = 0; i < resets; i++)
+      reset_decode_run($sformatf("rs%0d", i), trial_offset, lengths);
+
+    check_pair_windows("reset_decode", lengths);
+    $display("[%0d] reset_decode: %0d resets, %0d port groups active after a reset edge", ctl.cycle,
+             resets, mid_loud);
+    igp_check::equal("reset_decode: port groups active after a reset edge", mid_loud, 0);
+  endtask
+
+  // Index of the count-th digest lane after a cycle, zero if there is none
+  function automatic int unsigned first_lane_after(int unsigned cycle, int unsigned count);
+    int unsigned seen = 0;
+    foreach (digest_lanes[i]) begin
+      if (digest_lanes[i] > cycle) seen++;
+      if (seen == count) return i;
+    end
+    return 0;
+  endfunction
+
+  // One reconstruct reset for one edge at its point, an access in the first cycle
+  // after it, and a reconstruct that loads the model's root
+  task automatic reset_decode_run(string name, int unsigned trial_offset,
+                                  ref int unsigned lengths[$]);
+    string run = {name, ".run"};
+    int unsigned point = exp.get_int({name, ".point"});
+    int unsigned at = exp.get_int({name, ".at"});
+    int unsigned first = env.nvm.log.size();
+    int unsigned opening;
+    int unsigned start;
+    int unsigned reset_at;
+    int unsigned lane_at = 0;
+    int unsigned events;
+    string what;
+    clear_log();
+    digest_lanes.delete();
+    if (point == POINT_TRIAL && at > 1) arm_trial_note(at - 1);
+    env.use_readout(run);
+    push_check(run, OP_RECONSTRUCT, 3'd0, 4'd0, 4'd0, 1'b0);
+    wait_beats(first, REC_WORDS);
+    opening = env.nvm.last_read_cycle;
+
+    // Wait for the cycle whose edge the reset takes
+    start = ctl.cycle;
+    forever begin
+      @(negedge ctl.clk);
+      if (ctl.cycle - start > WINDOW_LIMIT) $fatal(1, "%s: reset point never reached", run);
+      if (point == POINT_FEED && feed_cycles.size() >= at) break;
+      if (point == POINT_READ && read_cycles.size() >= at) break;
+      if (point == POINT_TRIAL && ctl.cycle >= opening + trial_offset - TRIAL_BACK) break;
+      if (point == POINT_PERMUTATION) begin
+        int unsigned lane = first_lane_after(opening, at * DIGEST_RATE_LANES);
+        if (lane_at == 0 && lane != 0) lane_at = digest_lanes[lane];
+        if (lane_at != 0 && ctl.cycle >= lane_at + PERM_CYCLES / 2) break;
+      end
+    end
+    reset_at = ctl.cycle;
+    events = point == POINT_FEED ? feed_cycles.size() :
+        point == POINT_READ ? read_cycles.size() : digest_lanes.size();
+    reset_one_edge();
+
+    apb.read_check({run, ": STATUS in the first cycle after reset"}, REG_STATUS, 32'h0000_0400);
+    igp_check::equal({run, ": cycle of the reset edge"}, ctl.reset_cycle, reset_at);
+    igp_check::equal({run, ": o_rst_n after the reset edge"}, ctl.rst_n, 1'b1);
+
+    // Where the reset landed
+    case (point)
+      POINT_FEED: begin
+        what = $sformatf("after feed transfer %0d", events);
+        igp_check::equal({run, ": feed transfers"}, feed_cycles.size(), at);
+        igp_check::equal({run, ": GMD dones before the reset"}, gmd_pulses.size(), 0);
+      end
+      POINT_READ: begin
+        what = $sformatf("after candidate read %0d", events);
+        igp_check::equal({run, ": candidate reads"}, read_cycles.size(), at);
+        igp_check::require({run, ": candidate reads after the GMD done"},
+                           gmd_pulses.size() == 1 && gmd_pulses[0] < read_cycles[0]);
+      end
+      POINT_TRIAL: begin
+        what = $sformatf("%0d cycles before GMD trial end %0d", TRIAL_BACK, at);
+        igp_check::equal({run, ": GMD starts"}, start_cycles.size(), 1);
+        igp_check::equal({run, ": feed transfers"}, feed_cycles.size(), RS_N);
+        igp_check::equal({run, ": GMD dones before the reset"}, gmd_pulses.size(), 0);
+        if (at > 1) begin
+          igp_check::equal({run, ": end of the trial before"}, fault.fired, 1'b1);
+          igp_check::require($sformatf("%s: trial %0d ended in cycle %0d, reset in cycle %0d",
+                                       run, fault.seen, fault.fault_cycle, reset_at),
+                             fault.fault_cycle < reset_at);
+          what = $sformatf("%s, %0d after trial %0d ended", what, reset_at - fault.fault_cycle,
+                           fault.seen);
+          request(FAULT_DISARM);
+        end
+      end
+      default: begin
+        what = $sformatf("%0d cycles after digest lane %0d", reset_at - lane_at, events);
+        igp_check::equal({run, ": digest lanes before the reset"}, events,
+                         at * DIGEST_RATE_LANES);
+        igp_check::equal({run, ": GMD dones before the reset"}, gmd_pulses.size(), 0);
+      end
+    endcase
+    $display("[%0d] %s: one-cycle reset %0d cycles into the window, %s", ctl.cycle, run,
+             reset_at - opening, what);
+
+    env.wait_wipe();
+    env.configure(ABORT_SETTLE, PWR_OFF_RESET);
+    pair_checked_root({name, ".after"}, lengths);
   endtask

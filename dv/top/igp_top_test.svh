@@ -23,6 +23,10 @@ class igp_top_test;
   localparam int unsigned WIPE_WATCH_LIMIT = 5000;
   localparam logic [11:0] UNMAPPED_ADDR = 12'h054;
 
+  // Entropy words of a reconstruct, and of an enroll with its tie words
+  localparam int unsigned DRAW_WORDS = MSG_WORDS + SEED_WORDS + KS_SEED_WORDS;
+  localparam int unsigned ENROLL_WORDS = DRAW_WORDS + PUF_WORDS;
+
   igp_env env;
   igp_apb_driver apb;
   igp_expect exp;
@@ -56,6 +60,12 @@ class igp_top_test;
     $display("[%0d] test %s starts", ctl.cycle, name);
     env.reset();
     if ($test$plusargs("idle_clocks")) fault.clock_watch = 1'b1;
+    if ($test$plusargs("mask_watch")) begin
+      fork
+        watch_kdf_end();
+        watch_stream_frozen();
+      join_none
+    end
     case (name)
       "enroll": test_enroll();
       "reconstruct": test_reconstruct();
@@ -87,6 +97,11 @@ class igp_top_test;
       "status_flip": test_status_flip();
       "reset_mid": test_reset_mid();
       "ro_reset_mid": test_ro_reset_mid();
+      "reset_decode": test_reset_decode();
+      "window_count": test_window_count();
+      "mask_zero": test_mask_zero();
+      "derive_seed": test_derive_seed();
+      "derive_leak": test_derive_leak();
       default: $fatal(1, "unknown test %s", name);
     endcase
     if (fault.clock_watch === 1'b1) check_idle_clocks();
@@ -140,9 +155,14 @@ class igp_top_test;
   endtask
 
   task do_derive(string name);
+    int unsigned entropy_before = env.ent.delivered;
+    if (exp.has({name, ".entropy_at"})) env.ent.seek(exp.get_int({name, ".entropy_at"}));
     env.derive(name, 3'(exp.get_int({name, ".slot"})), 4'(exp.get_int({name, ".parent"})),
                4'(exp.get_int({name, ".policy"})), exp.get({name, ".label"}),
                exp.get({name, ".status"}));
+    if (exp.has({name, ".entropy_used"}))
+      igp_check::equal({name, ": entropy words"}, env.ent.delivered - entropy_before,
+                       exp.get({name, ".entropy_used"}));
   endtask
 
   task do_sideload(string name);
@@ -155,21 +175,25 @@ class igp_top_test;
 
   task do_reconstruct(string name);
     int unsigned entropy_before = env.ent.delivered;
+    int unsigned kdf_before = kdf_ends;
     logic [7:0] status = exp.get({name, ".status"});
     env.use_readout(name);
     env.reconstruct(name, status);
+    check_kdf_ends(name, kdf_before, status);
     if (status == ST_OK || status == ST_ERR_LOCKED)
       igp_check::equal({name, ": entropy words"}, env.ent.delivered - entropy_before,
-                       (status == ST_OK) ? 10 : 0);
+                       (status == ST_OK) ? DRAW_WORDS : 0);
     env.check_vault(name, exp.get({name, ".vault"}));
   endtask
 
   task do_enroll(string name);
     int unsigned entropy_before = env.ent.delivered;
     int unsigned powerups = env.puf.powerups;
+    int unsigned kdf_before = kdf_ends;
     logic [7:0] status = exp.get({name, ".status"});
     env.use_readout(name);
     env.enroll(name, status);
+    check_kdf_ends(name, kdf_before, status);
     if (status == ST_OK || status == ST_ERR_LOCKED)
       igp_check::equal({name, ": entropy words"}, env.ent.delivered - entropy_before,
                        exp.get({name, ".entropy_used"}));
@@ -854,8 +878,6 @@ class igp_top_test;
   localparam int unsigned AT_WINDOW_SIXTEENTH = 6;
   localparam int unsigned AT_BEFORE_RESULT = 7;
   localparam int unsigned AT_ENTROPY_WORD = 8;
-  localparam int unsigned ENROLL_WORDS = 186;
-  localparam int unsigned DRAW_WORDS = 10;
   localparam int unsigned APB_WRITE_CYCLES = 3;
 
   // Gap from the last tie word to the first NVM write, and the window, both measured
@@ -1006,8 +1028,11 @@ class igp_top_test;
     fork
       watch_response_wipe(rdata_bound);
       begin
-        if (ro_source) ro_command(name, opcode);
-        else if (enroll) do_enroll(name);
+        if (ro_source) begin
+          int unsigned kdf_before = kdf_ends;
+          ro_command(name, opcode);
+          check_kdf_ends(name, kdf_before, exp.get({name, ".status"}));
+        end else if (enroll) do_enroll(name);
         else do_reconstruct(name);
         watch_on = 1'b0;
       end
@@ -1378,10 +1403,12 @@ class igp_top_test;
     return env.irq_rise_cycle - env.nvm.last_read_cycle;
   endfunction
 
-  // Every window of a run has one length, within the specification's limit
+  // Every window of a run has the length of the package, within the specification's limit
   function automatic void check_windows(string what, ref int unsigned lengths[$]);
     int unsigned shortest;
     int unsigned longest;
+    igp_check::require($sformatf("%s: package window of %0d cycles over the limit of %0d", what,
+                                 WINDOW_CYCLES, WINDOW_LIMIT), WINDOW_CYCLES <= WINDOW_LIMIT);
     igp_check::require($sformatf("%s: windows measured", what), lengths.size() > 0);
     if (lengths.size() == 0) return;
     shortest = lengths[0];
@@ -1393,6 +1420,7 @@ class igp_top_test;
     $display("%s: %0d windows of %0d to %0d cycles", what, lengths.size(), shortest, longest);
     igp_check::require($sformatf("%s: windows of %0d to %0d cycles differ", what, shortest,
                                  longest), shortest == longest);
+    igp_check::equal($sformatf("%s: window cycles", what), longest, WINDOW_CYCLES);
     igp_check::require($sformatf("%s: window of %0d cycles over the limit of %0d", what, longest,
                                  WINDOW_LIMIT), longest <= WINDOW_LIMIT);
   endfunction
@@ -1703,7 +1731,7 @@ class igp_top_test;
     igp_check::equal({name, ": result opcode"}, result[11:8], OP_RECONSTRUCT);
     igp_check::equal({name, ": result status"}, result[7:0], status);
     if (status == ST_OK)
-      igp_check::equal({name, ": entropy words"}, env.ent.delivered - entropy_before, 10);
+      igp_check::equal({name, ": entropy words"}, env.ent.delivered - entropy_before, DRAW_WORDS);
     env.check_vault(name, exp.get({name, ".vault"}));
     $display("[%0d] %s: status %02h", ctl.cycle, name, result[7:0]);
   endtask
@@ -1752,4 +1780,7 @@ class igp_top_test;
   `include "igp_pair_test.svh"
   // One-cycle resets in mid-readout
   `include "igp_reset_mid_test.svh"
+
+  // Masked Keccak clears, keystream seed draws and derive leakage
+  `include "igp_mask_test.svh"
 endclass

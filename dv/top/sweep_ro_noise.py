@@ -9,10 +9,10 @@ import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
 
-from igp_model import ro, vault  # noqa: E402
+from igp_model import block, ro, vault  # noqa: E402
 
-ENROLL_WORDS = 186
-RECONSTRUCT_WORDS = 10
+ENROLL_WORDS = block.ENROLL_WORDS
+RECONSTRUCT_WORDS = block.DRAW_WORDS
 OUTCOMES = ("trial0", "trial1", "trial2", "trial3", "failed", "health")
 
 

@@ -21,7 +21,7 @@ endef
 # A test given +idle_clocks also checks that the decoder clock gates stay closed from
 # the result of every decode to the next command
 $(eval $(call top_test,enroll,400000))
-$(eval $(call top_test,reconstruct,300000,,+idle_clocks))
+$(eval $(call top_test,reconstruct,300000,,+idle_clocks +mask_watch))
 $(eval $(call top_test,flip,200000))
 $(eval $(call top_test,health,300000))
 $(eval $(call top_test,power,200000))
@@ -31,7 +31,7 @@ $(eval $(call top_test,zeroize,400000))
 # Anti-aging holds each readout's request for 2H + dwell cycles and the off-time
 # is back at 256 cycles, so the zeroize sweep runs for about 1,020,000 cycles
 $(eval $(call top_test,zeroize_steps,1200000))
-$(eval $(call top_test,wipe,5000000))
+$(eval $(call top_test,wipe,5000000,,+mask_watch))
 $(eval $(call top_test,reset,300000))
 $(eval $(call top_test,policy,200000))
 $(eval $(call top_test,agree,12000000,--count 500 --drift 250,+count=750))
@@ -49,6 +49,9 @@ $(eval $(call top_test,pair_idle,400000,,+idle_clocks))
 $(eval $(call top_test,window_code,400000))
 $(eval $(call top_test,window_done,600000))
 $(eval $(call top_test,status_flip,800000))
+# One upset of each window count bit in seventeen reconstructs, each ending with
+# ERR_FAULT, in about 144,000 cycles
+$(eval $(call top_test,window_count,400000))
 # An RO enroll at gate exponent 10 measures 2,816 gates of 1,024 cycles, about
 # 3,000,000 cycles. top_ro runs one with ten reconstructs (two of them at gates 11
 # and 12) in 5,274,000 cycles, top_ro_health four failing enrolls in about 12,000,000 and
@@ -65,6 +68,10 @@ $(eval $(call top_test,ro_cover,3500000))
 # cycles) and in a gate and the count reads of RO reconstructs (about 803,000)
 $(eval $(call top_test,reset_mid,400000))
 $(eval $(call top_test,ro_reset_mid,1500000))
+# One-cycle resets in the RM feed, a GMD trial, the candidate reads of the rebuild and
+# a digest permutation, each followed by a reconstruct that loads the root (about
+# 55,000 cycles)
+$(eval $(call top_test,reset_decode,200000))
 
 # RO agreement: one device at each noise level in CI (about 14,400,000 cycles), the
 # other 35 with make ro-agree
@@ -84,3 +91,9 @@ ro-agree:
 	@$(MAKE) --no-print-directory gen-top_ro_agree_rest
 	@$(MAKE) --no-print-directory vshare-top
 	@$(MAKE) --no-print-directory vlt-top_ro_agree_rest
+
+# Masked Keccak path: zeroize and one-cycle resets in mid-permutation, keystream seed
+# draws with a withheld acknowledge, and fixed against random parent keys of 500 derives
+$(eval $(call top_test,mask_zero,400000,,+mask_watch))
+$(eval $(call top_test,derive_seed,600000,,+mask_watch))
+$(eval $(call top_test,derive_leak,3000000))

@@ -8,9 +8,10 @@ module sideload_arb_harness
     input logic                                i_zeroize,
     input logic    [NUM_PORTS-1:0]             i_sl_req,
     input logic    [NUM_PORTS-1:0][SLOT_W-1:0] i_sl_slot,
-    input logic    [NUM_SLOTS-1:0]             i_slot_valid,
-    input policy_t [NUM_SLOTS-1:0]             i_slot_policy,
-    input logic    [NUM_SLOTS-1:0][ KEY_W-1:0] i_slot_key
+    input logic    [NUM_SLOTS-1:0]             i_next_valid,
+    input policy_t [NUM_SLOTS-1:0]             i_next_policy,
+    input logic    [NUM_SLOTS-1:0][ KEY_W-1:0] i_next_key_a,
+    input logic    [NUM_SLOTS-1:0][ KEY_W-1:0] i_next_key_b
 );
 
   // Other acknowledges a request may wait for, and the cycles from request to acknowledge
@@ -25,9 +26,10 @@ module sideload_arb_harness
       .i_zeroize    (i_zeroize),
       .i_sl_req     (i_sl_req),
       .i_sl_slot    (i_sl_slot),
-      .i_slot_valid (i_slot_valid),
-      .i_slot_policy(i_slot_policy),
-      .i_slot_key   (i_slot_key),
+      .i_next_valid (i_next_valid),
+      .i_next_policy(i_next_policy),
+      .i_next_key_a (i_next_key_a),
+      .i_next_key_b (i_next_key_b),
       .o_sl_ack     (ack),
       .o_sl_err     (),
       .o_sl_key     (),

@@ -19,7 +19,8 @@ module vault_zeroize_harness
     input logic                                    i_wipe_busy,
     input logic                                    i_dispatch_idle,
     input logic                                    i_key_valid,
-    input logic      [        KEY_W-1:0]           i_key,
+    input logic      [        KEY_W-1:0]           i_key_a,
+    input logic      [        KEY_W-1:0]           i_key_b,
     input key_dest_e                               i_key_dest,
     input logic                                    i_root_clear,
     input logic                                    i_root_promote,
@@ -29,6 +30,8 @@ module vault_zeroize_harness
     input logic      [     POLICY_W-1:0]           i_derive_policy,
     input logic      [      LABEL_W-1:0]           i_derive_label,
     input logic                                    i_lane_ready,
+    input logic      [    REFRESH_W-1:0]           i_refresh,
+    input logic                                    i_refresh_valid,
     input logic      [    NUM_PORTS-1:0]           i_sl_req,
     input logic      [    NUM_PORTS-1:0][SLOT_W-1:0] i_sl_slot
 );
@@ -75,7 +78,8 @@ module vault_zeroize_harness
       .i_rst_n         (i_rst_n),
       .i_zeroize       (zeroize_active),
       .i_key_valid     (i_key_valid),
-      .i_key           (i_key),
+      .i_key_a         (i_key_a),
+      .i_key_b         (i_key_b),
       .i_key_dest      (i_key_dest),
       .i_root_clear    (i_root_clear),
       .i_root_promote  (i_root_promote),
@@ -87,9 +91,12 @@ module vault_zeroize_harness
       .o_derive_check  (),
       .o_derive_done   (),
       .o_lane_valid    (),
-      .o_lane          (),
+      .o_lane_a        (),
+      .o_lane_b        (),
       .o_lane_last     (),
       .i_lane_ready    (i_lane_ready),
+      .i_refresh       (i_refresh),
+      .i_refresh_valid (i_refresh_valid),
       .i_sl_req        (i_sl_req),
       .i_sl_slot       (i_sl_slot),
       .o_sl_ack        (sl_ack),
@@ -115,8 +122,9 @@ module vault_zeroize_harness
 
   // Vault contents
   logic vault_empty;
-  assign vault_empty = (u_vault.root_key_r == '0) && !u_vault.root_pending_r &&
-      !u_vault.root_valid_r && (u_vault.slot_key_r == '0) && (u_vault.slot_policy_r == '0) &&
+  assign vault_empty = (u_vault.root_key_a_r == '0) && (u_vault.root_key_b_r == '0) &&
+      !u_vault.root_pending_r && !u_vault.root_valid_r && (u_vault.slot_key_a_r == '0) &&
+      (u_vault.slot_key_b_r == '0) && (u_vault.slot_policy_r == '0) &&
       (u_vault.slot_valid_r == '0);
 
   // Cycles of the flag, saturating past the bound

@@ -1,21 +1,32 @@
-# Key and response cone check
+# Key and response cone check, shared steps
 
 # Read the whole block
 read_slang -DSYNTHESIS -f rtl/igp.f --top igp_top
 proc
 
-# Registers that hold keys, response bits, shares, codewords, decoder values,
-# entropy or the Keccak state. Each name must be the output of its flip-flops, so a
-# renamed register fails, and so does a name left only as a copy of another net,
-# which the cone search would pass over.
-select -assert-min 1 w:u_vault.root_key_r %ci1 t:$dff %i
-select -assert-min 1 w:u_vault.slot_key_r %ci1 t:$dff %i
-select -assert-min 1 w:u_keccak.state_r %ci1 t:$dff %i
-select -assert-min 1 w:u_keccak.key_r %ci1 t:$dff %i
-select -assert-min 1 w:u_keccak.message_r %ci1 t:$dff %i
+# Registers that hold keys or key shares, response bits, shares, codewords, decoder
+# values, entropy, the keystream or the Keccak state. Each name must be the output of
+# its flip-flops, so a renamed register fails, and so does a name left only as a copy
+# of another net, which the cone search would pass over.
+select -assert-min 1 w:u_vault.root_key_a_r %ci1 t:$dff %i
+select -assert-min 1 w:u_vault.root_key_b_r %ci1 t:$dff %i
+select -assert-min 1 w:u_vault.slot_key_a_r %ci1 t:$dff %i
+select -assert-min 1 w:u_vault.slot_key_b_r %ci1 t:$dff %i
+select -assert-min 1 w:u_vault.lane_a_r %ci1 t:$dff %i
+select -assert-min 1 w:u_vault.lane_b_r %ci1 t:$dff %i
+select -assert-min 1 w:u_keccak.state_a_r %ci1 t:$dff %i
+select -assert-min 1 w:u_keccak.state_b_r %ci1 t:$dff %i
+select -assert-min 1 w:u_keccak.cross_a_r %ci1 t:$dff %i
+select -assert-min 1 w:u_keccak.cross_b_r %ci1 t:$dff %i
+select -assert-min 1 w:u_keccak.key_a_r %ci1 t:$dff %i
+select -assert-min 1 w:u_keccak.key_b_r %ci1 t:$dff %i
+select -assert-min 1 w:u_keccak.message_a_r %ci1 t:$dff %i
+select -assert-min 1 w:u_keccak.message_b_r %ci1 t:$dff %i
 select -assert-min 1 w:u_keccak.tag_r %ci1 t:$dff %i
 select -assert-min 1 w:u_encoder.u_rs_enc.codeword_r %ci1 t:$dff %i
-select -assert-min 1 w:u_encoder.lane_mem_r %ci1 t:$dff %i
+select -assert-min 1 w:u_encoder.skid_symbol_r %ci1 t:$dff %i
+select -assert-min 1 w:u_encoder.lane_a_r %ci1 t:$dff %i
+select -assert-min 1 w:u_encoder.lane_b_r %ci1 t:$dff %i
 select -assert-min 1 w:u_encoder.y_r %ci1 t:$dff %i
 select -assert-min 1 w:u_encoder.cls_r %ci1 t:$dff %i
 select -assert-min 1 w:u_encoder.cand_r %ci1 t:$dff %i
@@ -63,7 +74,10 @@ select -assert-min 1 w:u_enroll.offset_r %ci1 t:$dff %i
 select -assert-min 1 w:u_enroll.class_r %ci1 t:$dff %i
 select -assert-min 1 w:u_enroll.carry_r %ci1 t:$dff %i
 select -assert-min 1 w:u_enroll.tie_r %ci1 t:$dff %i
+select -assert-min 1 w:u_enroll.lane_a_r %ci1 t:$dff %i
+select -assert-min 1 w:u_enroll.lane_b_r %ci1 t:$dff %i
 select -assert-min 1 w:u_entropy.hold_data_r %ci1 t:$dff %i
+select -assert-min 1 w:u_keystream.state_r %ci1 t:$dff %i
 select -assert-min 1 w:u_entropy.u_mask_gen.s0_r %ci1 t:$dff %i
 select -assert-min 1 w:u_entropy.u_mask_gen.s1_r %ci1 t:$dff %i
 select -assert-min 1 w:u_entropy.u_mask_gen.mask_r %ci1 t:$dff %i
@@ -85,7 +99,7 @@ select -assert-min 1 w:u_puf_seq.u_ro.out_cls_r %ci1 t:$dff %i
 select -assert-min 1 w:u_puf_seq.raw_cls_r %ci1 t:$dff %i
 select -assert-min 1 w:u_puf_seq.slot_cls_r %ci1 t:$dff %i
 select -set ro_secret w:i_ro_rdata w:u_puf_seq.u_ro.count_r w:u_puf_seq.u_ro.diff_r w:u_puf_seq.u_ro.total_r w:u_puf_seq.u_ro.sum_r w:u_puf_seq.u_ro.bits_r w:u_puf_seq.u_ro.ties_r w:u_puf_seq.u_ro.cls_r w:u_puf_seq.u_ro.out_word_r w:u_puf_seq.u_ro.out_cls_r w:u_puf_seq.raw_cls_r w:u_puf_seq.slot_cls_r
-select -set secret w:u_vault.root_key_r w:u_vault.slot_key_r w:u_keccak.state_r w:u_keccak.key_r w:u_keccak.message_r w:u_keccak.tag_r w:u_encoder.u_rs_enc.codeword_r w:u_encoder.lane_mem_r w:u_encoder.y_r w:u_encoder.cls_r w:u_encoder.cand_r w:u_pair.u_rm_a.feed_y_r w:u_pair.u_rm_a.feed_cls_r w:u_pair.u_rm_a.ping_r w:u_pair.u_rm_a.pong_r w:u_pair.u_rm_a.u_top_two.low_r w:u_pair.u_rm_a.u_top_two.high_r w:u_pair.u_rm_a.u_top_two.sym_r w:u_pair.u_rm_a.u_top_two.margin_r w:u_pair.u_rm_b.feed_y_r w:u_pair.u_rm_b.feed_cls_r w:u_pair.u_rm_b.ping_r w:u_pair.u_rm_b.pong_r w:u_pair.u_rm_b.u_top_two.low_r w:u_pair.u_rm_b.u_top_two.high_r w:u_pair.u_rm_b.u_top_two.sym_r w:u_pair.u_rm_b.u_top_two.margin_r w:u_pair.u_gmd_a.rx_r w:u_pair.u_gmd_a.cand_r w:u_pair.u_gmd_a.chosen_r w:u_pair.u_gmd_a.u_rank.margin_r w:u_pair.u_gmd_a.u_dec.lambda_r w:u_pair.u_gmd_a.u_dec.omega_r w:u_pair.u_gmd_a.u_dec.queue_r w:u_pair.u_gmd_b.rx_r w:u_pair.u_gmd_b.cand_r w:u_pair.u_gmd_b.chosen_r w:u_pair.u_gmd_b.u_rank.margin_r w:u_pair.u_gmd_b.u_dec.lambda_r w:u_pair.u_gmd_b.u_dec.omega_r w:u_pair.u_gmd_b.u_dec.queue_r w:u_pair.feed_y_d_r w:u_pair.feed_cls_d_r w:u_pair.rm_out_d_r w:u_pair.gmd_out_d_r w:u_puf_seq.raw_r w:u_puf_seq.slot_a_r w:u_puf_seq.slot_b_r w:u_puf_seq.ones_r w:u_enroll.buffer_r w:u_enroll.response_r w:u_enroll.offset_r w:u_enroll.class_r w:u_enroll.carry_r w:u_enroll.tie_r w:u_entropy.hold_data_r w:u_entropy.u_mask_gen.s0_r w:u_entropy.u_mask_gen.s1_r w:u_entropy.u_mask_gen.mask_r w:u_wram.u_ram.rdata_r @ro_secret
+select -set secret w:u_vault.root_key_a_r w:u_vault.root_key_b_r w:u_vault.slot_key_a_r w:u_vault.slot_key_b_r w:u_vault.lane_a_r w:u_vault.lane_b_r w:u_keccak.state_a_r w:u_keccak.state_b_r w:u_keccak.cross_a_r w:u_keccak.cross_b_r w:u_keccak.key_a_r w:u_keccak.key_b_r w:u_keccak.message_a_r w:u_keccak.message_b_r w:u_keccak.tag_r w:u_encoder.u_rs_enc.codeword_r w:u_encoder.skid_symbol_r w:u_encoder.lane_a_r w:u_encoder.lane_b_r w:u_encoder.y_r w:u_encoder.cls_r w:u_encoder.cand_r w:u_pair.u_rm_a.feed_y_r w:u_pair.u_rm_a.feed_cls_r w:u_pair.u_rm_a.ping_r w:u_pair.u_rm_a.pong_r w:u_pair.u_rm_a.u_top_two.low_r w:u_pair.u_rm_a.u_top_two.high_r w:u_pair.u_rm_a.u_top_two.sym_r w:u_pair.u_rm_a.u_top_two.margin_r w:u_pair.u_rm_b.feed_y_r w:u_pair.u_rm_b.feed_cls_r w:u_pair.u_rm_b.ping_r w:u_pair.u_rm_b.pong_r w:u_pair.u_rm_b.u_top_two.low_r w:u_pair.u_rm_b.u_top_two.high_r w:u_pair.u_rm_b.u_top_two.sym_r w:u_pair.u_rm_b.u_top_two.margin_r w:u_pair.u_gmd_a.rx_r w:u_pair.u_gmd_a.cand_r w:u_pair.u_gmd_a.chosen_r w:u_pair.u_gmd_a.u_rank.margin_r w:u_pair.u_gmd_a.u_dec.lambda_r w:u_pair.u_gmd_a.u_dec.omega_r w:u_pair.u_gmd_a.u_dec.queue_r w:u_pair.u_gmd_b.rx_r w:u_pair.u_gmd_b.cand_r w:u_pair.u_gmd_b.chosen_r w:u_pair.u_gmd_b.u_rank.margin_r w:u_pair.u_gmd_b.u_dec.lambda_r w:u_pair.u_gmd_b.u_dec.omega_r w:u_pair.u_gmd_b.u_dec.queue_r w:u_pair.feed_y_d_r w:u_pair.feed_cls_d_r w:u_pair.rm_out_d_r w:u_pair.gmd_out_d_r w:u_puf_seq.raw_r w:u_puf_seq.slot_a_r w:u_puf_seq.slot_b_r w:u_puf_seq.ones_r w:u_enroll.buffer_r w:u_enroll.response_r w:u_enroll.offset_r w:u_enroll.class_r w:u_enroll.carry_r w:u_enroll.tie_r w:u_enroll.lane_a_r w:u_enroll.lane_b_r w:u_entropy.hold_data_r w:u_keystream.state_r w:u_entropy.u_mask_gen.s0_r w:u_entropy.u_mask_gen.s1_r w:u_entropy.u_mask_gen.mask_r w:u_wram.u_ram.rdata_r @ro_secret
 
 # Cut the command outcomes that the specification makes readable: tag match,
 # GMD failure, lockstep error, PUF status and the health alert. The lockstep flag
@@ -110,40 +124,9 @@ connect -unset u_puf_seq.o_status
 connect -unset u_puf_seq.o_recov_health
 opt_clean
 
-# No listed register reaches the APB read data, ready, error or the interrupt
-select -set apb_cone w:o_prdata w:o_pready %u w:o_pslverr %u w:o_irq %u %ci*
-select -count @apb_cone
-select -assert-none @apb_cone @secret %i
-log cone check: APB outputs clear of every listed register
-
-# The RO health flags reach software through the cut status alone
-select -assert-none @apb_cone @ro_health %i
-log cone check: APB outputs clear of the RO window and class 0 flags
-
-# Keys stay off the PUF SRAM write data. The complement of each readout word is
-# written back by design, so only the key registers and the key bus are listed.
-select -assert-count 1 w:u_keccak.o_key
-select -assert-count 1 w:key_bus
-select -set keys w:u_vault.root_key_r w:u_vault.slot_key_r w:u_keccak.key_r w:u_keccak.state_r w:u_keccak.o_key w:key_bus
-select -set puf_cone w:o_puf_wdata %ci*
-select -count @puf_cone
-select -assert-none @puf_cone @keys %i
-log cone check: PUF SRAM write data clear of every key register and the key bus
-
-# RO counts stay off the PUF SRAM write data, in the front end and in the
-# sequencer's word, share and class registers that carry RO words too
-select -set ro_words @ro_secret w:u_puf_seq.raw_r w:u_puf_seq.slot_a_r w:u_puf_seq.slot_b_r w:u_puf_seq.ones_r
-select -assert-none @puf_cone @ro_words %i
-log cone check: PUF SRAM write data clear of the RO read data and every RO register
-
-# Cut the helper's read-ahead buffer of record rows. The helper proof shows that it
-# takes only record rows, and the tag reaches the bus only through those rows.
-select -assert-count 1 w:u_helper.u_reader.mem_r
-connect -unset u_helper.u_reader.mem_r
-opt_clean
-
-# No listed register reaches the AHB write data
-select -set ahb_cone w:o_hwdata %ci*
-select -count @ahb_cone
-select -assert-none @ahb_cone @secret %i
-log cone check: AHB write data clear of every listed register
+# Key registers, key shares and the key bus
+select -assert-count 1 w:u_keccak.o_key_a
+select -assert-count 1 w:u_keccak.o_key_b
+select -assert-count 1 w:key_bus_a
+select -assert-count 1 w:key_bus_b
+select -set keys w:u_vault.root_key_a_r w:u_vault.root_key_b_r w:u_vault.slot_key_a_r w:u_vault.slot_key_b_r w:u_vault.lane_a_r w:u_vault.lane_b_r w:u_keccak.key_a_r w:u_keccak.key_b_r w:u_keccak.state_a_r w:u_keccak.state_b_r w:u_keccak.cross_a_r w:u_keccak.cross_b_r w:u_keccak.o_key_a w:u_keccak.o_key_b w:key_bus_a w:key_bus_b
