@@ -29,6 +29,7 @@ UNIT_TESTS = {
     "rsdec": "rsdec",
     "gmd": "gmd",
     "keccak": "keccak",
+    "keystream": "keystream",
     "vault": "top_policy",
     "common": "top_reconstruct",
     "pair": "pair",
