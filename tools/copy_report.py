@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Cells and flip-flops of duplicated instances in a flat netlist."""
+"""Cells and flip-flops of duplicated instances, and of single kept units, in a flat netlist."""
 
 import argparse
 import re
@@ -68,6 +68,12 @@ def parse_copy(text):
     return name, instances.split(",")
 
 
+def parse_unit(text):
+    if text.count("=") != 1:
+        raise ReportError(f"--unit {text} is not INSTANCE=MODULE")
+    return tuple(text.split("="))
+
+
 def under(name, instance):
     return name.startswith(instance + ".")
 
@@ -83,11 +89,13 @@ def main():
     parser.add_argument("--modules", type=Path, help="report by module, where the copies' modules are kept")
     parser.add_argument("--copy-modules", help="the modules of one copy, MODULE,MODULE")
     parser.add_argument("--own-module", help="the module of the instance given to --own")
+    parser.add_argument("--unit", action="append", default=[], help="INSTANCE=MODULE of a unit kept in place")
     args = parser.parse_args()
     name = args.name
 
     try:
         copies = [parse_copy(text) for text in args.copy]
+        units = [parse_unit(text) for text in args.unit]
         cells = parse_netlist(read(args.netlist))
         bits = parse_record(read(args.record))
         estimate = ESTIMATE.search(read(args.log))
@@ -97,6 +105,7 @@ def main():
             raise ReportError("give two or more copies with the same number of instances")
         modules = parse_modules(read(args.modules)) if args.modules else {}
         wanted = (args.copy_modules.split(",") if args.copy_modules else []) + [args.own_module or ""]
+        wanted += [module for _, module in units]
         for module in filter(None, wanted):
             if module not in modules:
                 raise ReportError(f"no cells or area of the module {module} in {args.modules}")
@@ -136,6 +145,18 @@ def main():
             print(f"{name}:   by module ({args.own_module}): {module_cells:,} cells, area {module_area:,.0f} um2")
             if module_cells != len(own):
                 problems.append(f"{args.own} has {len(own)} cells of its own in the netlist, {module_cells} by module")
+
+    # Count each single unit kept in place, from the netlist and by module
+    for instance, module in units:
+        members = [cell for cell in cells if under(cell, instance)]
+        flops = sum(1 for cell in members if FLOP.match(cells[cell]))
+        module_cells, module_area = modules[module]
+        print(f"{name}: {instance} ({module}): {len(members):,} cells, {flops:,} flip-flops, "
+              f"area {module_area:,.0f} um2")
+        if not members:
+            problems.append(f"no cell of {instance} in the netlist")
+        elif module_cells != len(members):
+            problems.append(f"{instance} has {len(members)} cells in the netlist, {module_cells} by module")
 
     first, first_instances = copies[0]
     for copy, _ in copies[1:]:

@@ -24,8 +24,14 @@ SYN_OUT = $(BUILD)/syn
 # Clock gates the full design must keep, one per gated unit
 SYN_NUM_CG := $(shell sed -n 's/^ *localparam int unsigned NUM_CG = \([0-9]*\);.*/\1/p' rtl/pkg/igp_pkg.sv)
 
-# Modules kept whole in place, so that the two decoder copies stay apart
-SYN_KEEP := igp_dec_pair igp_rm_dec igp_gmd
+# Single units reported by cells, flip-flops and area, each as INSTANCE=MODULE: the
+# Keccak unit and its keystream generator
+SYN_UNITS := u_keccak=igp_keccak u_keystream=igp_keystream
+SYN_UNIT_MODULES := $(foreach unit,$(SYN_UNITS),$(word 2,$(subst =, ,$(unit))))
+
+# Modules kept whole, so that the two decoder copies stay apart and the reported units
+# keep their own cells
+SYN_KEEP := igp_dec_pair igp_rm_dec igp_gmd $(SYN_UNIT_MODULES)
 
 # The two copies of the decoder pair, each as NAME=instances, and the pair itself
 SYN_COPIES := A=u_pair.u_rm_a,u_pair.u_gmd_a B=u_pair.u_rm_b,u_pair.u_gmd_b
@@ -47,7 +53,8 @@ SYN_PAIR_MODULE := igp_dec_pair
 # $(3) log, $(4) netlist
 SYN_COPY_CHECK = $(PYTHON) tools/copy_report.py --name $(1) --netlist $(or $(4),$(2)/netlist.v) \
   --record $(2)/registers.tsv --log $(3) $(addprefix --copy ,$(SYN_COPIES)) --own $(SYN_PAIR) \
-  --modules $(2)/cells_by_module.txt --copy-modules $(SYN_COPY_MODULES) --own-module $(SYN_PAIR_MODULE)
+  --modules $(2)/cells_by_module.txt --copy-modules $(SYN_COPY_MODULES) --own-module $(SYN_PAIR_MODULE) \
+  $(addprefix --unit ,$(SYN_UNITS))
 
 # One run: $(1) target, $(2) top, $(3) file list, $(4) SDC, $(5) instances to report on, $(6) defines,
 # $(7) options of the report, $(8) modules to keep, $(9) register paths to report on
