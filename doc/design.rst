@@ -100,8 +100,9 @@ Lane stream
 Clients feed the Keccak unit one 64-bit lane per transfer. A lane moves in a cycle
 with ``o_lane_valid`` and ``i_lane_ready`` both high, and ``o_lane_last`` marks the
 last lane of a message. The dispatcher selects the client (``o_kc_client``) and the
-mode before it starts the Keccak unit. The absorbed lane is the XOR of lane A and
-lane B. Only the encoder drives lane B.
+mode before it starts the Keccak unit. Lane A and lane B are the two shares of the
+lane and enter the two state shares. The helper manager's record stream is public
+and drives lane A only, with lane B zero.
 
 RM feed
 ~~~~~~~
@@ -255,16 +256,16 @@ Each stage ends at a fixed count in a working block. The counts are derived from
      - 2,890
    * - 2, KDF and rebuild
      - Keccak done
-     - 3,131
-     - 241
+     - 3,851
+     - 961
    * - 3, HMAC
      - Keccak done
-     - 3,274
-     - 143
+     - 4,474
+     - 623
    * - 4, tag check
      - Helper done
-     - 3,287 (end count)
-     - 13
+     - 4,482 (end count)
+     - 8
 
 A stage ends in the cycle in which its last done arrives. If that count is not the
 stage's own, the schedule code is set to ``CODE_BAD``. A stage that ends early or late
@@ -414,12 +415,13 @@ RM decoder and the GMD sequencer (each passing it on to its RS decoder) and its
 delay and compare registers. All of them are idle by then, so the clear abandons no
 work. The ranged wipe covers the share rows 268 to 443 after a reconstruct and the
 count rows 268 to 511 after an enroll. It holds the work RAM port for 177 or 245
-cycles. A reconstruct's tag check waits for it by a fixed number of cycles, and an
-enroll's header and digest wait for it before the record is stored.
+cycles. In a reconstruct it is over long before the HMAC ends, so the tag check never
+meets it, and an enroll's header and digest wait for it before the record is stored.
 
-The Keccak state, its key and message registers and the vault keep their contents,
-because the HMAC and the root key need them. The record rows hold only the public
-offsets and classes.
+Both Keccak state shares, the cross terms, the key and message shares, the keystream
+generator and the vault keep their contents, because the rest of the KDF, the HMAC
+and the root key need them. The KDF's end zeroes both state shares and the cross
+terms. The record rows hold only the public offsets and classes.
 
 Secret state
 ~~~~~~~~~~~~
@@ -450,16 +452,19 @@ is listed here, with its name below ``igp_top``.
        (``cls_r``, ``out_cls_r``, ``raw_cls_r``, ``slot_cls_r``) are public
    * - Enrollment engine
      - ``u_enroll.stage_a_r``, ``u_enroll.stage_b_r``, ``u_enroll.carry_r``,
-       ``u_enroll.buffer_r``, ``u_enroll.response_r``, ``u_enroll.tie_r``
+       ``u_enroll.buffer_r``, ``u_enroll.response_r``, ``u_enroll.tie_r``,
+       ``u_enroll.lane_a_r``, ``u_enroll.lane_b_r``
      - Shares of a word pair, the pair rebuilt and its count carry, the five
-       count planes of half a symbol, r of half a symbol, the tie words
+       count planes of half a symbol, r of half a symbol, the tie words, the
+       refreshed lane shares (r XOR u, u)
    * - Encoder
      - ``u_encoder.u_rs_enc.codeword_r``
      - c during an enroll, c_m during a reconstruct
    * - Encoder
-     - ``u_encoder.y_r``, ``u_encoder.cand_r``, ``u_encoder.lane_mem_r``
-     - Masked word r' XOR h XOR RM(c_m) of a symbol, decoded symbol, lane A
-       values RM(decoded) XOR h
+     - ``u_encoder.y_r``, ``u_encoder.cand_r``, ``u_encoder.skid_symbol_r``,
+       ``u_encoder.lane_a_r``, ``u_encoder.lane_b_r``
+     - Masked word r' XOR h XOR RM(c_m) of a symbol, decoded symbol, decoded
+       symbols held in the skid buffer, the refreshed lane shares
    * - RM decoder, copy A and copy B
      - ``u_pair.u_rm_a.feed_y_r``, ``u_pair.u_rm_a.ping_r``,
        ``u_pair.u_rm_a.pong_r``, ``u_pair.u_rm_a.u_top_two.low_r``,
@@ -899,14 +904,115 @@ delay stages, and the clear and reset, which reach both copies in the same cycle
 Keccak unit
 -----------
 
-The Keccak unit computes one round per cycle, so a permutation takes 24 cycles.
-The architecture first folded the round over five cycles (120 per permutation).
-That folding keeps all 1,600 state flops and adds column parity registers and
-quarter muxes, which cost more area than the three quarters of the chi logic it
-saves, and one full round meets 80 MHz at the slow corner with margin. The unit absorbs one lane per cycle,
-pads by mode and builds the HMAC key blocks from its key register. A 256-bit
-message register holds the record digest until the HMAC inner hash absorbs it, and
-then the inner hash until the outer hash absorbs it.
+The Keccak unit holds its state in two shares of 1,600 bits (``state_a_r`` and
+``state_b_r``) and folds each round over six steps, so a permutation takes exactly
+144 cycles. A quarter is the 16 z positions 16q to 16q + 15 of every lane, 80 rows
+of five bits. Take the lane write that ends a block as cycle T. The unit then
+permutes for 144 cycles, and round r, step s falls in cycle T + 1 + 6r + s.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 40 30 20
+
+   * - Step
+     - State write
+     - Cross-term registers
+     - Random bits
+   * - 0
+     - theta, rho and pi on each share, full width
+     - zero
+     - none
+   * - 1
+     - none
+     - products of quarter 0
+     - 400
+   * - 2
+     - chi of quarter 0, iota into share A
+     - products of quarter 1
+     - 400
+   * - 3
+     - chi of quarter 1
+     - products of quarter 2
+     - 400
+   * - 4
+     - chi of quarter 2
+     - products of quarter 3
+     - 400
+   * - 5
+     - chi of quarter 3
+     - zero
+     - none
+
+Chi is computed with domain-oriented masking in ``igp_keccak_chi``. For an output
+bit x XOR (NOT y AND z), share A takes x_a XOR (NOT y_a AND z_a) XOR c_a and share
+B takes x_b XOR (y_b AND z_b) XOR c_b, where c_a = (NOT y_a AND z_b) XOR m and
+c_b = (y_b AND z_a) XOR m are the registered cross terms (``cross_a_r``,
+``cross_b_r``) and m is one fresh bit of the keystream. The state bits of a quarter
+are not written between the step that forms its cross terms and the step that
+writes it, so the inner-share products see stable inputs. Bit 16 x lane + z' of
+``i_rand`` masks the AND of that lane at z = 16q + z'. Outside steps 1 to 4 the
+random input is gated to zero, and those keystream bits are discarded.
+
+Each state bit is written by one source per cycle: the clear, the lane absorb, the
+linear step or the chi write of its own quarter. A lane is absorbed into share A
+from lane A and into share B from lane B. The root label, padding, HMAC pads and
+round constants go into share A only. The key register (K_tag) and the message
+register (the digest, then the inner hash) are held as share pairs (``key_a_r``,
+``key_b_r``, ``message_a_r``, ``message_b_r``). An HMAC key block absorbs
+``key_a_r`` XOR pad into share A and ``key_b_r`` into share B. The KDF and a derive
+put the first four lanes of both shares on ``o_key_a`` and ``o_key_b`` for the key
+pulse. The tag is the only value that the unit combines from its shares, in the
+cycle its register is loaded. The start, the end of every operation and the clear
+zero both state shares and both cross-term registers in one cycle.
+
+The done and key valid outputs come straight from two flops (``done_r``,
+``key_valid_r``), set a cycle ahead from the next FSM, permutation and mode values,
+so they rise in the same cycle as a decode of the current state would. The
+dispatcher's step decode behind the done takes most of the clock period, and a
+decoded done missed the clock at the slow corner.
+
+Keystream generator
+-------------------
+
+``igp_keystream`` holds eight Trivium instances (``state_r``, 8 x 288 bits), each
+computing 64 steps per cycle. Trivium's feedback taps lie at least 66 positions
+from the end of each register, so 64 steps can be computed in parallel from one
+state. The eight instances share one 80-bit key and take the initialization vector
+{B, i}, where B is 77 bits of seed and i is the instance number. A seed draw takes
+six entropy words through the entropy port's fourth client, loads the key and
+vectors and runs the 1,152-step warm-up in 18 cycles with the output discarded.
+
+The generator runs on the Keccak unit's gated clock and steps once in every cycle
+in which the Keccak unit is busy. Bits 399 to 0 of a step go to chi and bits 463 to
+400 are the lane refresh word u. The remaining 48 bits are not used. Every bit is
+therefore used at most once. The unit clear, a zeroize, a reset and the end of a
+derive zero the state, and an all-zero Trivium state gives an all-zero output, so a
+command that runs the Keccak unit must seed it first. The dispatcher does so in the
+seed states below and the top level asserts that the Keccak unit never starts
+without a seeded generator.
+
+Lane refresh
+~~~~~~~~~~~~
+
+The encoder, the enrollment engine and the vault load their lane registers
+(``lane_a_r``, ``lane_b_r``) with one fresh refresh word in both shares. Without it
+lane A of the rebuild is r XOR RM(c_m), whose 64 bits are an affine function of
+eight bits within a symbol. The mean toggle count of the lane register is then
+independent of r, but its variance is not. The refresh makes both lane registers
+uniform, and the XOR of a lane pair is unchanged. A lane register loads only in a
+cycle in which the generator steps, so no two lanes take the same word.
+
+Share joins
+~~~~~~~~~~~
+
+A key's two shares meet only in the sideload acknowledge register. The sideload
+block selects the slot from a port's request in every cycle, whether or not the
+request is granted, so it ANDs each share with the passing grant before the XOR,
+and the plain key forms on no net unless an acknowledge carries it. The Keccak unit
+joins the tag shares in the same way, only in the cycle the tag is taken. Both pairs
+of gated nets (``ack_share_a`` and ``ack_share_b``, ``tag_low_a`` and
+``tag_low_b``) carry keep attributes, so that synthesis does not move the gate
+behind the XOR.
 
 Zeroize
 -------

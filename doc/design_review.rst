@@ -8,8 +8,9 @@ repository that covers it. Rows DR-8 to DR-12 come from the second review, and
 rows from DR-13 on from a review of the landed RTL. Rows AA-1 to AA-4 come from the
 review of the anti-aging plan before its design work, and R-5 from a review of the
 landed dispatcher. Rows RO-1 to RO-4 and R-6 come from the review of the
-ring-oscillator plan before its design work, and rows DD-1 to DD-5 from the review
-of the duplicated decoder plan before its design work. A
+ring-oscillator plan before its design work, rows DD-1 to DD-5 from the review
+of the duplicated decoder plan before its design work, and rows MK-1 to MK-5 from
+the review of the masked Keccak plan before its design work. A
 covering run marked *planned* does not exist yet, and the known-issues list carries
 it.
 
@@ -375,3 +376,65 @@ it.
        the first compare stage and either copy's transfer count (each caught in the
        next window). ``make py-idle_power`` counts the toggles with both copies
        idle. ``pair_lockstep`` proves that the flag is cleared only by reset.
+   * - MK-1
+     - The plan put share B of the Keccak state and the cross terms under the
+       response wipe, which fires three cycles after the last response lane. That
+       lane is the third of the sixth KDF block, so the label, the padding and the
+       last permutation still follow it. Zeroing share B there gives a random root
+       key and tag key (every reconstruct ``ERR_TAG``, every enroll tag wrong), and
+       a wipe through the unit's clear zeroes the keystream generator, which then
+       runs the rest of the KDF and the HMAC with no randomness.
+     - high
+     - The response wipe covers the lane registers of the encoder and the
+       enrollment engine, and leaves the state shares, cross terms, key and message
+       shares and the generator alone. The KDF's end zeroes both state shares and
+       the cross terms, where the state is reset for the HMAC.
+     - ``top_wipe`` checks the lane registers within the wipe bound.
+       ``top_reconstruct`` and ``top_wipe`` check both state shares and both cross
+       terms at the end of every KDF. ``top_agree``, ``top_ro_agree`` and
+       ``top_enroll`` keep the model's keys, tags and records.
+   * - MK-2
+     - With a generator that stepped a fixed number of times per permutation,
+       every lane of a block, absorbed while no permutation runs, would take the
+       same refresh word u. It then cancels out of the lane register's transitions
+       and brings back the leak the refresh was added for.
+     - medium
+     - The generator steps in every cycle in which the Keccak unit is busy, and a
+       lane register loads only in such a cycle, so each lane and each chi step
+       takes bits of its own step. No random bit serves two lanes or two chi steps.
+     - ``encoder_leak`` fails on the deliberate test bug M70 (one refresh word kept
+       for a whole rate block). The lane load assertions of the encoder,
+       enrollment engine and vault and the generator's step assertions run in every
+       test.
+   * - MK-3
+     - Without the refresh, every bit of r XOR RM(c_m) is balanced and RM(1,7)
+       holds the all-one word, so a lane register's mean toggle count is 32 for
+       every r. A first-order test cannot fail on a missing refresh, the refresh
+       lies outside the Keccak unit's testbench, and no functional test sees it,
+       because u cancels.
+     - medium
+     - A second-order test applies Welch's t to the centred square of each lane
+       register's toggle count, fixed against random response, in the encoder's
+       unit test, and fixed against random parent key in a derive test.
+     - ``encoder_leak`` fails on the deliberate test bug M69 (refresh removed).
+       ``top_derive_leak`` runs the same statistic on the vault's lane registers.
+   * - MK-4
+     - With one toggle total per cycle, about 1,600 flip-flops toggle at random in
+       a chi cycle, so one chi random bit tied to zero shifts the mean by about 0.5
+       and passes. Read per flip-flop at 4.5, a KDF and an HMAC make millions of
+       tests and about 16 false failures in a correct design.
+     - medium
+     - Welch's t per flip-flop bit and per cycle, with a Bonferroni threshold for
+       a family-wise false-failure rate of 10^-3 (6.28 for the 3,048,576 tests of
+       the run).
+     - ``keccak_leak`` in CI (1,000 runs per group) and ``make keccak-leak``
+       (10,000). Both fail on the deliberate test bugs M67 (one chi random bit tied
+       to zero) and M68 (a key share register loaded with both shares).
+   * - MK-5
+     - In an enroll the enrollment engine fed plain r as lane A with lane B zero,
+       so the first KDF block held r unmasked in the lane register and the first
+       linear step.
+     - low
+     - The enrollment engine splits r at its lane output into r XOR u and u.
+     - ``top_enroll`` and ``top_agree`` keep the model's records and tags.
+       ``keccak_leak`` covers the state from absorption on.

@@ -882,12 +882,13 @@ Zeroize
 ~~~~~~~
 
 Writing 1 to ``ZEROIZE`` (or a fatal alert) starts a zeroize. It does not queue and
-posts no result. In its first cycle the root key and all eight slots are cleared,
+posts no result. In its first cycle both shares of the root key and of all eight slots are cleared,
 and from then until the zeroize ends no key is loaded into the vault. The zeroize
 then ends the running command without a result, empties the command queue, records
 the number of discarded commands in ``DISCARDED``, drops the PUF SRAM and RO
-power requests and the entropy request, clears the Keccak state and decoder registers and
-wipes the work RAM. It ends with ``INTR_STATE.zeroize_done``. The lock and the
+power requests and the entropy request, clears both Keccak state shares, the cross
+terms, the key and message shares, the keystream generator and the decoder
+registers, and wipes the work RAM. It ends with ``INTR_STATE.zeroize_done``. The lock and the
 result queue are kept. An AHB burst in flight completes its remaining beats, with
 read data discarded and write data driven as zero. A second zeroize request while
 one runs is ignored. Sideload requests during a zeroize get error acknowledges.
@@ -917,7 +918,7 @@ A reconstruct reads the SRAM, fetches the record and checks the header before it
 timed window opens. The window opens with the last data beat of the record on the
 AHB port (the cycle in which ``i_hready`` completes it) and closes with the cycle in
 which ``RESULT`` first shows the result and ``INTR_STATE.result`` is set. The closing
-cycle is always 3,292 cycles after the opening cycle, and this length depends on no response bit, record bit, error pattern, outcome or
+cycle is always 4,487 cycles after the opening cycle, and this length depends on no response bit, record bit, error pattern, outcome or
 fault. ``OK``, ``ERR_DECODE``, ``ERR_TAG`` and ``ERR_FAULT`` close the window at the
 same cycle. Sideload requests and APB accesses do not change it. An RO reconstruct
 has the same window as an SRAM one.
@@ -927,8 +928,18 @@ count. Inside the window the decode and digest, the KDF, the HMAC and the tag ch
 each end at a fixed count. The outcome of the tag check stands only when every one
 of them ended at its own count. If one ends early, late or not at all, the window
 still closes at its fixed length, the root key and the datapath are cleared and the
-result is ``ERR_FAULT``. A fault inside the window therefore never changes its
-length and never leaves the block waiting.
+result is ``ERR_FAULT``. A fault inside the window never leaves the block waiting,
+and a fault outside the window count never changes the window's length.
+
+The window count itself is a register. An upset of one of its bits moves the count,
+and with it the window's end, by the value of that bit, and the result is always
+``ERR_FAULT`` because no later stage then ends at its own count. The count is 1 in
+the first cycle of the decode and reaches its end count, 4,482, two cycles before
+``RESULT`` shows the result. Let the count be c when bit b flips. If that bit was 1, the
+window is 4,487 + 2^b cycles long. If it was 0, the window is
+4,487 - min(2^b, 4,482 - c) cycles long, and a count pushed past the end count
+posts the result two cycles after the upset. The count has 13 bits, so the window
+is between 391 and 8,583 cycles long under one such upset.
 
 The result is ``ERR_FAULT`` also when a unit status outside its defined set was seen
 inside the window, when one of the window's decision codes (see Decoder pair) holds
@@ -997,7 +1008,9 @@ An enroll or reconstruct wipes the response as soon as the KDF has absorbed it.
 Take the cycle in which the Keccak unit accepts the last of the 88 response lanes
 as cycle 0. From the cycle in the table on, every register copy of the response r,
 its shares, its one-counts, the codeword c, the mask codeword c_m and the decoded
-word reads zero (the PUF raw capture and write data registers included), and so does every work RAM row that held shares or counts. The
+word reads zero (the PUF raw capture and write data registers and the lane A and
+lane B registers of the encoder and the enrollment engine included), and so does
+every work RAM row that held shares or counts. The
 work RAM's read data register is zeroed one cycle after the rows.
 
 .. list-table::
@@ -1018,11 +1031,20 @@ work RAM's read data register is zeroed one cycle after the rows.
      - 251 at the latest
 
 In a reconstruct the wipe runs at a fixed point inside the timed window, which
-keeps one length. The bounds hold in a working block. A fault that stops the
-rebuild's end in stage 2 delays the wipe to the clear at the window's end, and the
-reconstruct then ends with ``ERR_FAULT``. In an enroll it ends before the first NVM write of the record.
-The Keccak unit's state and key registers and the vault are not wiped, because the
-HMAC and the keys need them. A zeroize or reset wipes the whole work RAM instead.
+keeps one length. The block starts it once, at the first of two events: the
+rebuild reports its end, or the window count reaches the cycle in which the rebuild
+ends in a working block. The bounds therefore hold whatever the encoder
+does. A rebuild that is still running at that count is cut off by the clear, and
+the reconstruct then ends with ``ERR_FAULT``. In an enroll the wipe ends before the
+first NVM write of the record.
+
+The Keccak unit's state shares, cross terms, key and message shares, the keystream
+generator and the vault are not wiped, because the rest of the KDF, the HMAC and
+the keys need them. The last response lane is the third lane of the sixth KDF
+block, so the root label, the padding and the last permutation still follow it.
+Both state shares and the cross terms are zero from the cycle after the KDF ends,
+where the state is reset for the HMAC. A zeroize or reset wipes the whole work RAM
+instead.
 
 Response and code
 -----------------
@@ -1222,6 +1244,66 @@ discards both keys. A reconstruct computes the same values from the decoded
 response, and the root key becomes valid only when all 224 tag bits match. The tag
 comparison always covers every bit.
 
+Masking
+-------
+
+Every value that depends on the response or on a key is held in two Boolean
+shares, A and B, from the lane outputs of the encoder and the enrollment engine to
+the sideload acknowledge register. Either share alone is independent of the secret,
+and only their XOR carries it. This covers the Keccak state, the tag key register,
+the message register (the record digest and then the HMAC inner hash), the root key
+and every slot key in the vault, and the parent key lanes of a derive. Public data
+enters share A only, with share B zero: the record stream, the root and context
+labels, the policy lane, the padding, the HMAC pads and the round constants.
+
+The Keccak unit computes chi with domain-oriented masking. Each of the two
+cross-share products of an AND is combined with one fresh random bit and registered
+before it is added to its own share. The random bits come from a keystream
+generator of eight Trivium instances with distinct initialization vectors, seeded
+from the entropy port at the start of every enroll, reconstruct and derive (see
+Entropy order). After its warm-up the generator steps once in every cycle in which
+the Keccak unit is busy and in no other. Every random bit masks one AND of chi, in
+both of its cross terms, or one lane, in both of its shares, and no bit serves two
+ANDs, two lanes or two cycles. Its state is zero after reset,
+after the unit clear at the end of an enroll or reconstruct, after a zeroize, and
+after a derive.
+
+Each lane that carries response or key shares takes one fresh 64-bit word u of the
+generator into both shares before the lane registers. The encoder's rebuild lanes
+are (A XOR u, B XOR u), the enrollment engine's response lanes (r XOR u, u), and the
+vault's parent key lanes (A XOR u, B XOR u). The XOR of a lane pair is unchanged,
+so keys, tags and statuses are those of an unmasked block.
+
+The secret is held unmasked at these points only:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Point
+     - Reason
+   * - PUF raw capture and write data registers
+     - The health tests need the plain word, and its Hamming weight is exposed by
+       their count of ones anyway (see Anti-aging writes).
+   * - RO counts, differences, sums and compare results
+     - The classes and the bits are computed from plain counts (see RO health
+       tests).
+   * - Enroll one-counts, the enrollment engine's response register, the
+       encoder's codeword during an enroll (with the public offset it gives r), and
+       the RO enroll's response in the work RAM
+     - Enrollment runs once in a trusted environment.
+   * - Record digest and tag
+     - Both are public values of the record. The tag is combined from its shares
+       when it is stored and compared in plain with the record's tag.
+   * - Sideload acknowledge data
+     - The port carries the plain key, so the shares meet in its register for the
+       acknowledge cycle. Each share is gated by the granted request before the
+       two are combined, so they meet only for an acknowledge that carries a key.
+
+The masking protects against an attacker who observes one register at a time.
+Glitches, coupling between wires and combinations of several observations are not
+covered, as the known issues describe.
+
 Entropy order
 -------------
 
@@ -1241,6 +1323,9 @@ The model must take entropy words in the order the block draws them.
      - 2
      - Seed of the share mask generator
    * -
+     - 6
+     - Seed of the keystream generator
+   * -
      - 176
      - Tie words, drawn in PUF word order. Bit b of tie word w decides response
        bit 32w + b when its one-count is exactly 8 (PUF SRAM) or its sum S is 0
@@ -1251,15 +1336,31 @@ The model must take entropy words in the order the block draws them.
    * -
      - 2
      - Seed of the share mask generator
+   * -
+     - 6
+     - Seed of the keystream generator
+   * - DERIVE
+     - 6
+     - Seed of the keystream generator, drawn once the derive checks pass
 
-An enroll draws its message and seed words before the first readout. With the PUF
+An enroll draws its message and seed words, 16 in all, before the first readout. With the PUF
 SRAM it draws its tie words during the majority pass, after all 16 readouts have
 passed their health tests. With the RO array it draws tie word g during the
 readout, after the 16th measurement of group g and whatever its data, so an RO
-enroll that reaches the end of its readout has drawn all 186 words, even one that
-then fails a health test. A reconstruct draws all ten words before its readout. DERIVE and LOCK draw no
-entropy. A command that fails stops drawing at the point where it fails, so an
-enroll that fails a readout has drawn ten words. The mask codeword does not change a correct result, but it
+enroll that reaches the end of its readout has drawn all 192 words, even one that
+then fails a health test. A reconstruct draws all 16 words before its readout, so
+no word is drawn inside its timed window. A derive draws its six seed words after
+its checks pass and before the Keccak unit starts, and a derive that its checks
+refuse draws none. LOCK draws no entropy. A command that fails stops drawing at the
+point where it fails, so an enroll that fails a readout has drawn 16 words.
+
+The block waits as long as the entropy source withholds an acknowledge, in a seed
+draw as in every other draw. A command therefore never runs the Keccak unit, and a
+reconstruct never opens its window, without a seeded keystream generator. A zeroize
+during such a wait ends the command without a result, and a reset ends it as well.
+The seed words never change a key, a tag or a status, because the generator's
+output only masks values that are later combined again. They only move the
+position of the words drawn after them. The mask codeword does not change a correct result, but it
 decides which candidate wins a tie in the soft decoder, because the decoder works
 on the masked word y = r' XOR h XOR RM(c_m), which equals RM(c XOR c_m) plus the
 error pattern.

@@ -10,17 +10,19 @@ Not built or not run yet
 * Gate-level simulation runs without timing annotation. Only ``top_reconstruct``
   and the reset test run on the netlists (``make gate``, ``make gate-routed``),
   because the fault test reaches names that a netlist does not keep.
-* CI stays near its half-hour aim only because ``make coverage`` reads the
-  Verilator runs of ``make test`` and the mutants run in the simulator first. A
-  whole ``.ci/run`` on a clean clone took 26 min 20 s on the otherwise idle 8-core
-  build machine (19 min of it in ``make test``, whose longest single run is the
-  Verilator run of ``top_ro_agree``) and 29 min 25 s with other jobs beside it. A slower or smaller machine will go past half an hour.
+* CI is at its half-hour aim, with no margin. A whole ``.ci/run`` of release 1.4 on
+  a clean clone took 30 min 15 s on the 8-core build machine with one other
+  single-core job beside it, 20 min 52 s of it in ``make test``, whose longest single
+  run is the Verilator run of ``top_ro_agree``, and 34 min 36 s with a layout run
+  beside it as well. Release 1.3 took 26 min 20 s on the otherwise idle machine. The
+  masked Keccak tests, the longer window and the leakage tests added the
+  difference. A slower or busier machine goes past half an hour.
 * The kit's KLayout DRC deck has not been run in full on the merged layout (only its
   front-end tables, on an earlier layout), and its LVS not at all. DRC rests on the
   router's own check (``make pnr``).
-* Later work of the requirements that is not started: masking through the Keccak
-  unit, generalized concatenated codes and an attestation key pair. Anti-aging
-  writes, the ring-oscillator input and the duplicated decoder are built.
+* Later work of the requirements that is not started: generalized concatenated
+  codes and an attestation key pair. Anti-aging writes, the ring-oscillator input,
+  the duplicated decoder and the masked Keccak unit are built.
 
 Limits of the design
 --------------------
@@ -32,9 +34,39 @@ Limits of the design
 * The share mask generator is a xoroshiro64 state with a byte-wise sum as output.
   It is cheap and gives uniform masks, but it is not a cryptographic generator, so
   a probing attacker who sees several masks may predict later ones.
-* The Keccak unit computes one round per cycle instead of the five-cycle folding
-  first planned (see the design guide). Area was compared by estimate only, not by
-  building the folded version.
+* The masking is first order in a model of register toggles. Each flip-flop's
+  toggle in each cycle is tested on its own, and only the lane registers are also
+  tested at second order. Glitches in the combinational logic, coupling between
+  wires, and combinations of several registers or cycles are not covered. The chi
+  logic combines both shares of a row in one cone of gates before the cross terms
+  are registered, so a glitch there can combine them.
+* The secret is unmasked at the points the specification lists under Masking: the
+  PUF raw capture and write data registers, the RO front end's counts and sums, the
+  enroll one-counts, the enrollment engine's response register, the encoder's
+  codeword during an enroll and the RO enroll's response in the work RAM, the record
+  digest and tag, and the sideload acknowledge key register. The gating of the tag
+  shares and of the acknowledge key shares before their XOR rests on keep attributes
+  on the gated nets. A hand check of the synthesized, layout and routed netlists of
+  the final RTL found every gated net ahead of its XOR (see the synthesis guide),
+  but no make target repeats it. The tag register holds the plain tag, so the
+  first-order leakage test leaves it out by name.
+* The keystream generator is Trivium with an 80-bit key and a 77-bit seeded part of
+  its initialization vector, drawn from the entropy port at the start of every
+  command. Its state is not masked, so an attacker who reads it can predict every
+  later mask of that command. 48 bits of each 512-bit step are not used. The
+  generator is checked against the project's own Python Trivium model only, not
+  against published test vectors, so a bit-order difference from the standard
+  cipher would not be seen.
+* The chi proof covers the combinational chi module for every input and random bit.
+  The one-cycle pipelining of the cross terms in the Keccak unit is checked by
+  assertions in simulation only.
+* ``top_derive_leak`` fails on a copy whose vault lane A holds the plain parent key
+  (mutant row M85), but not on a copy without the vault's lane refresh. That copy
+  was run once outside the mutant table and passed with a largest \|t\| of 1.48.
+  Each run of the test loads its parent key freshly from the Keccak unit, whose
+  output shares are new every time, so a missing vault refresh does not show in
+  it. The refresh is meant for repeated derives from one stored share pair, which
+  the test does not model.
 * Every RM symbol waits 48 cycles in the feed buffer so that the decoder's latency
   is fixed (108 cycles from acceptance to output). Throughput is unchanged.
 * The reset port reaches ``o_pready`` and ``o_pslverr`` through one gate, within the
@@ -90,9 +122,9 @@ Limits of the design
   first compare stage or of any other register of a copy is not compared until the
   decoder's clock next runs. The next decode either overwrites it or is caught by
   it, and a clear overwrites it, as the specification states.
-* The window count is one plain register. An upset of it moves the end count, so
-  the result is posted early or late, always with ``ERR_FAULT`` because the stage
-  ends no longer match their counts, but the window then has another length.
+* The window count sits in the flop wrapper, but an upset of it still moves the
+  window's end, between 391 and 8,583 cycles as the specification states, always
+  with ``ERR_FAULT``. The length is constant only for faults outside the count.
 * The two tag compares are kept apart by keep attributes on their accumulators and
   nets only. No check shows that synthesis shares no gate between the two cones, so
   one upset in a shared gate could change both compares alike.
@@ -100,11 +132,13 @@ Limits of the design
   A change of the tag check, the Keccak unit or the rebuild that changes a stage's
   length makes every reconstruct end with ``ERR_FAULT``. The ``regs`` unit test
   takes its delays from the same constants, so only the top-level tests catch it.
-* If the encoder's done in window stage 2 is lost to a fault, the response, its
-  shares and the decoded word stay in the datapath registers and the share rows
-  until the clear at the window's end (about 190 cycles) instead of the bound of the
-  specification's response wipe. The reconstruct still ends with ``ERR_FAULT`` and
-  a fatal zeroize.
+* Synthesis meets setup at the slow corner by only 0.07 ns before layout (``make
+  synth``). The latest path runs from the dispatcher's command register through the
+  step decode of the dispatch sequencer, 64 gates long, into the post state bit. Its
+  slack moves between builds, and on one release 1.4 revision the same decode
+  behind the Keccak unit's done missed the clock, which the registered done and key
+  valid outputs of the Keccak unit fixed. After layout the block meets setup by
+  1.079 ns (``make pnr``).
 * The vault's derive check is decided from the vault's registers in the cycle it is
   read and is not a status register, so its codes (``OK``, ``ERR_SLOT_LOCKED``,
   ``ERR_PARENT``, ``ERR_NO_ROOT``) are not spaced apart like the unit status codes.
@@ -165,9 +199,8 @@ Limits of the tests
   design, from the fault to the reset that follows it (the testbench guide lists
   them): the dispatcher's two unit-status assertions in ``top_status_fault``,
   ``top_status_flip`` and ``regs``, the GMD sequencers' ``a_no_symbol_in_trials``
-  for the repeated feed transfer of ``top_pair_fault``, and ``a_clear_in_time``,
-  ``a_gmd_clock_at_done`` and one work RAM handshake assertion in
-  ``top_window_done``. Verilator ignores the scope of ``$assertoff``, so there every
+  for the repeated feed transfer of ``top_pair_fault``, and ``a_gmd_clock_at_done``
+  and one work RAM handshake assertion in ``top_window_done``. Verilator ignores the scope of ``$assertoff``, so there every
   assertion, the testbench's port checks included, is off over those cycles. The
   simulator keeps the rest on. The ``pair`` test holds off the pair's own assertions
   in its faulted runs.
@@ -217,10 +250,10 @@ Limits of the tests
   would mostly go unseen. The check reads the enables, not the gated clocks, so the
   test enable input and the latch cell are not covered by it.
 * The pair's no-fault proof assumes that nothing is fed and no word is started in the
-  three cycles after a clear or reset. The block meets this because a clear ends a
-  command or starts a zeroize, and no assertion in ``igp_top`` checks it. The
-  two-pair timing proof takes the lockstep lemmas of each pair as assumptions, which
-  the lockstep proof proves under the same input rules.
+  three cycles after a clear or reset. ``igp_top`` asserts the same rule in
+  simulation (``a_pair_idle_after_clear``), but no proof at the top level shows it.
+  The two-pair timing proof takes the lockstep lemmas of each pair as assumptions,
+  which the lockstep proof proves under the same input rules.
 * The ``pair`` test in CI flips every register of the pair but only about 1,840 of
   its 12,514 flip-flop bits. ``make pair-campaign`` flips every bit, outside CI. Its
   still-used cycles are an approximation from the fault-free trace: a register that
@@ -239,13 +272,6 @@ Limits of the tests
   changed a copy A output without a lockstep error in 59 of 400 such runs of ``make
   pair-campaign``, because a value held longer than two cycles goes wrong in both
   copies alike. This is reported as a figure, not a target.
-* Assertions of the form "reset disabled, antecedent, then a consequent one edge
-  later" were corrected for a reset held for exactly one edge in the PUF sequencer,
-  the queues, the dispatcher, the encoder, the helper manager and the alert
-  controller. The same form remains in other units (work RAM, entropy port,
-  enrollment engine, decoders, Keccak unit, vault, decoder pair). The one-cycle
-  reset tests in mid-readout fire none of them, and no test holds reset for one
-  edge in mid-decode.
 * The equivalence check allows merged registers, so it does not show that copy B is
   still present. The synthesis copy check does, and it relies on the decoder modules
   being kept whole.

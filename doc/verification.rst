@@ -2,10 +2,10 @@ Igil-PUF verification
 =====================
 
 The block is verified by self-checking simulation of every unit and of the whole
-block, by formal proofs at small sizes, by line, branch and cover-point coverage,
-and by deliberate one-line test bugs (mutants). Expected values come from the
-transaction-level model in ``dv/model`` or from an independent implementation,
-never from the design.
+block, by leakage tests of the masked Keccak path, by formal proofs at small sizes,
+by line, branch and cover-point coverage, and by deliberate one-line test bugs
+(mutants). Expected values come from the transaction-level model in ``dv/model`` or
+from an independent implementation, never from the design.
 
 Test plan
 ---------
@@ -17,20 +17,30 @@ model or its own expected values, the RTL assertions that guard the same behavio
 in every run, and the formal proofs of the section below. A proof column left empty
 means that no proof covers the feature yet.
 
-Two runs are too long for CI and have make targets of their own, outside ``make
-test``. ``make pair-campaign`` flips every flip-flop bit of the decoder pair, and
-``make ro-agree`` runs the RO agreement responses that ``top_ro_agree`` leaves out.
-Both run in Verilator only.
+Three runs are too long for CI and have make targets of their own, outside ``make
+test``. ``make pair-campaign`` flips every flip-flop bit of the decoder pair, ``make
+ro-agree`` runs the RO agreement responses that ``top_ro_agree`` leaves out, and
+``make keccak-leak`` runs the Keccak leakage test with ten times the runs of
+``keccak_leak``. All three run in Verilator only.
 
 CI (``.ci/run``) runs ``make lint``, ``make elab``, ``make test`` with the coverage
 points in its Verilator builds, ``make coverage`` over those runs, ``make formal``
 and ``make mutants``. ``make test`` runs all its simulator and Verilator runs as one
 make graph, the longest first, so a test's two runs go on in parallel and each
-Verilator run waits only for its own build. On a clean clone with an empty home
-folder, on the otherwise idle 8-core build machine, the whole run took 26 min 20 s:
-1 min for set-up, lint and elab, 19 min for ``make test``, 4 s for ``make
-coverage``, 3 min for ``make formal`` and 4 min for ``make mutants``. With another
-long simulation and other builds beside it, the same run took 29 min 25 s.
+Verilator run waits only for its own build. On a clean clone of the final release
+1.4 RTL with an empty home folder, on the 8-core build machine with only the one-core
+``make ro-agree`` beside it, the whole run took 30 min 15 s: 42 s for set-up, lint
+and elab, 20 min 52 s for ``make test``, 4 s for ``make coverage``, 4 min 55 s for
+``make formal`` and 3 min 41 s for ``make mutants``. The step times are read from
+the times of the files each step writes. An earlier run of the same tests, with a
+layout run on four cores beside it as well, took 34 min 36 s.
+
+The ``regs`` unit test is built in Verilator without C++ optimization (``-O0``),
+because the C++ of its long straight-line test sequence took most of the build.
+Measured with ``make vlt-regs`` while a whole ``.ci/run`` loaded the same 8-core
+machine, the ``-O0`` model took 134 s to build and 125 s to run, and a model built
+with the usual ``-O2`` took 304 s and 71 s, so the test is ready about two minutes
+sooner.
 
 Features
 ~~~~~~~~
@@ -68,10 +78,18 @@ Features
        pushed. It waits alone in the queue for the wipe, loads the model's root
        and powers up no earlier than 2,000 cycles after the acknowledge fell.
        ``top_pair_idle``: a reset at feed transfer 20 with a ``STATUS`` read in the
-       first cycle after it leaves no lockstep error. ``enroll``: a reset in the
-       writes stops every PUF access from the first reset cycle, and the first
-       request after it waits for the off-time. ``puf_ro_small``: ten one-cycle
-       resets, each followed by quiet outputs. ``helper``: reset in a burst.
+       first cycle after it leaves no lockstep error. ``top_reset_decode``:
+       one-cycle resets at RM feed transfer 20, inside GMD trial 1, after candidate
+       read 22 of the rebuild and halfway through the first permutation of the
+       record digest, each landing where the test expects it, with a ``STATUS``
+       read in the first cycle after reset, no port output active after the edge,
+       and a reconstruct that loads the model's root. ``top_mask_zero``: a one-cycle
+       reset in mid-permutation of a KDF and of an HMAC leaves every Keccak share,
+       cross term, keystream state bit and vault key share zero from the first
+       cycle after the edge. ``keystream``: reset in mid-draw. ``enroll``: a reset
+       in the writes stops every PUF access from the first reset cycle, and the
+       first request after it waits for the off-time. ``puf_ro_small``: ten
+       one-cycle resets, each followed by quiet outputs. ``helper``: reset in a burst.
        ``gmd``, ``rsdec`` and ``rmdec``: reset while a word is in flight.
        ``wram_macro``: reset under traffic and the wipe after it
      - ``a_quiet_in_reset``, ``a_enables_in_reset``, ``a_reset_stops``, the
@@ -252,12 +270,59 @@ Features
        through a non-exportable parent, each key fetched by its engine and equal to
        the model's. ``top_agree``: 500 responses at mean p_b 0.22 and 250 drifted
        ones (mean p_b 0.36) give the model's status, vault state and derived key for
-       each, with one window length for every response. ``keccak`` and
-       ``model``: SHA3-256, SHAKE256 and HMAC-SHA3-256 against ``hashlib`` and
-       ``cryptography``
+       each, with one window length for every response. ``model``: SHA3-256,
+       SHAKE256 and HMAC-SHA3-256 against ``hashlib`` and ``cryptography``
      - ``a_key_dest_root``, ``a_key_dest_slot``, ``a_key_quiet``,
        ``a_key_with_done``
      -
+   * - Masked Keccak unit
+     - ``keccak``: 64 digests, KDFs, HMACs and derives against ``hashlib``, Python's
+       ``hmac`` and ``cryptography``, with every secret lane split into two random
+       shares and the public clients' share B zero. The keystream generator runs
+       beside the unit as in the block, with random seeds and reseeds. Every
+       permutation takes 144 cycles (24 rounds of 6), a KDF of 88 lanes takes 958
+       cycles and an HMAC 622. The key shares are zero outside the key pulse, and
+       both state shares and both cross terms are zero after every end, clear and
+       reset. ``keccak_leak`` and ``make keccak-leak``: see Leakage tests.
+       ``top_reconstruct``, ``top_wipe``, ``top_mask_zero`` and ``top_derive_seed``
+       (``+mask_watch``): both state shares and both cross terms are zero in the
+       cycle after every KDF done
+     - ``a_perm_length``, ``a_rand_in_form``, ``a_cross_quiet``, ``a_chi_shares``,
+       ``a_clear_state``, ``a_clear_registers``, ``a_kc_start_seeded``,
+       ``a_lane_while_stepping``, ``a_busy_steps``
+     - ``keccak_chi``, ``key_cone``
+   * - Keystream generator
+     - ``keystream``: 8 seeds of 160 steps each against a Trivium reference written
+       from the equations of the specification, which is checked bit for bit
+       against a 64-step unrolled form of itself (not against published vectors).
+       Stalls of the entropy port, among them an acknowledge withheld for 400
+       cycles, clears in mid-draw and in the warm-up, reset in mid-draw and
+       reseeds. Each seed draws exactly 6 words, the state after the warm-up equals
+       the reference, the seed done comes 18 cycles after the last word, the
+       outputs stay frozen in every cycle without a step and read zero after a
+       clear. ``top_derive_seed``: a refused derive draws no seed word and an
+       accepted one draws 6, and the generator state at the seed done of a
+       reconstruct and of two derives equals the model's. An acknowledge withheld
+       for 3,000 cycles in the seed draws of an enroll, a reconstruct and a derive
+       holds the command with no result, NVM beat, power-up or Keccak lane, and the
+       command then ends with the model's result. A zeroize in the hold ends the
+       command without a result. ``+mask_watch``: a live keystream changes only
+       after a busy cycle of the Keccak unit or of the generator
+     - ``a_draw_no_step``, ``a_warm_one_step``, ``a_seed_done_pulse``,
+       ``a_clear_zeroes``, ``a_req_in_draw``, ``a_seed_words``, ``a_onehot``, and
+       in ``igp_top`` ``a_keystream_frozen``, ``a_keystream_cleared`` and
+       ``a_idle_unseeded``
+     - ``key_cone``
+   * - Lane refresh
+     - ``encoder``: both lane registers carry the model's shares under the refresh
+       word the testbench drives, fresh for every lane. ``enroll`` and
+       ``enroll_ro``: the two lane shares give the model's response, with share B
+       the driven word. ``encoder_leak`` and ``top_derive_leak``: see Leakage
+       tests. ``top_wipe``: the lane registers of the encoder and the enrollment
+       engine are among the registers of the response wipe
+     - ``a_lane_load_fresh`` of the encoder, the enrollment engine and the vault,
+       ``a_public_lane_b``
+     - ``key_cone``
    * - Derive and sideload
      - ``top_policy``: the derive order of checks, every outcome on every port
        (key, empty slot, non-exportable slot, slot of another port) with the
@@ -265,7 +330,8 @@ Features
        loop with the round-robin order and the spacing of every acknowledge, and a
        slot replaced while an engine fetches it, each acknowledge carrying the old
        or the new key. ``top_zeroize``: every engine requests during a zeroize and
-       gets an error acknowledge
+       gets an error acknowledge. ``top_derive_seed``: derives from the root and from
+       a non-exportable slot give the model's keys on their ports
      - ``a_one_ack``, ``a_key_on_ack``, ``a_ack_had_req``, ``a_ack_port``,
        ``a_pending_or_ack``, ``a_key_only_on_ack``, the testbench's ``a_sl_*`` set
      - ``sideload_arb``
@@ -284,8 +350,14 @@ Features
        a queued derive, and a late, long wipe. ``top_age_abort``: a zeroize after the
        write of word 2 and one in a dwell of 3,000, each with the PUF port quiet from
        cycle 3 of the ``ZEROIZE`` write on and a reconstruct after it that loads the
-       model's root. ``top_fault``: a fatal alert starts a zeroize
+       model's root. ``top_fault``: a fatal alert starts a zeroize.
+       ``top_mask_zero``: a zeroize in mid-permutation of a reconstruct's KDF and
+       of its HMAC, with the Keccak state shares and the vault key shares live when
+       it comes, leaves every Keccak share, cross term, keystream state bit and vault
+       key share zero within 64 cycles of the ``ZEROIZE`` write (2 cycles in the
+       runs), and a reconstruct then loads the model's root
      - ``a_zeroize_clears``, ``a_zeroize_stays_empty``, ``a_zeroize_only_empties``,
+       ``a_zeroize_shares``,
        ``a_no_start_in_zeroize``, ``a_end_after_wipe``, ``a_enables_in_zeroize``,
        ``a_clear_stops``
      - ``vault_zeroize``, ``zeroize_wiring``
@@ -293,9 +365,13 @@ Features
      - ``top_wipe``: in an enroll and in reconstructs that pass and fail their tag,
        every register that holds the response (the PUF write data register
        included) and every share or count row reads zero from the specification's
-       bound on. ``enroll``: a clear leaves no share, raw word or write data in the
+       bound on, the lane share registers of the encoder and the enrollment engine
+       included. ``top_window_done``: the same bounds in every run that stops or
+       delays a done of stage 2, 3 or 4, a stopped and a delayed rebuild done
+       included. ``enroll``: a clear leaves no share, raw word or write data in the
        sequencer
-     - ``a_clear_in_time``, ``a_clear_with_wipe``, ``a_clear_units_idle``,
+     - ``a_busy_clear_faults``, ``a_range_once``, ``a_clear_in_time``,
+       ``a_clear_with_wipe``, ``a_clear_units_idle``,
        ``a_range_in_time``, ``a_store_after_wipe``, ``a_secret_clear_in_kdf``,
        ``a_range_wipe_with_clear``, ``a_clear_zeroes``
      -
@@ -365,14 +441,14 @@ Features
        ``ERR_FAULT`` with no root key and no NVM write, ``o_alert_fatal`` within
        four cycles of ``RESULT`` showing it, ``ALERT_CAUSE`` bit 18, an empty vault,
        ``DISCARDED`` equal to the queued derives, every kind of push refused and an
-       error acknowledge for every slot, and every window of the test is 3,292
+       error acknowledge for every slot, and every window of the test is 4,487
        cycles. After a reset the next reconstruct passes. ``top_status_flip``:
        every bit of the PUF status register flipped in the done cycle of a
        reconstruct readout, every bit of the helper status register in the done
        cycles of the fetch, the digest and the tag check, and one bit in each done
        cycle of an enroll's seventh readout, header, digest, tag write and store.
        Each posts ``ERR_FAULT`` with the ``fault`` cause alone, the digest and tag
-       check faults at a window of 3,292 cycles
+       check faults at a window of 4,487 cycles
      - ``a_puf_fault_posted``, ``a_helper_fault_posted``, ``a_read_fail_clears``,
        ``a_window_fault_no_promote``, ``a_derive_fault_no_start``,
        ``a_result_defined``, ``a_puf_status_known`` and ``a_hlp_status_known``
@@ -380,12 +456,14 @@ Features
      -
    * - Timed window
      - ``top_window``: one window length for ``OK`` and ``ERR_TAG`` with engines and
-       APB reads busy inside one window, at most 6,000 cycles, no entropy inside.
+       APB reads busy inside one window, equal to ``WINDOW_CYCLES`` (4,487) and at
+       most 6,000 cycles, no entropy inside.
        ``regs``: a window of ``WINDOW_CYCLES`` - 3 cycles from the fetch done for
        ``OK``, ``ERR_DECODE`` and ``ERR_TAG`` from the responder, and for every
        ``ERR_FAULT`` of the window check below. ``encoder`` and ``helper``:
        schedules that depend on no data. The decoder pair, window and status fault
-       tests hold every window to 3,292 cycles
+       tests hold every window to 4,487 cycles, except the runs of
+       ``top_window_count``, whose upset moves the window's end
      - ``a_window_decode``, ``a_window_kdf``, ``a_window_hmac``,
        ``a_window_check``, ``a_window_post``, ``a_count_in_window``, and the
        ``a_*_schedule`` assertions of the RM decoder, RS decoder and GMD sequencer
@@ -407,8 +485,16 @@ Features
        a reference run (the encoder, GMD, helper and Keccak dones of stage 1, the
        Keccak and encoder dones of stage 2, the Keccak done of stage 3 and the
        helper done of stage 4). Both top-level tests expect
-       ``ERR_FAULT`` with the ``fault`` cause alone at a window of 3,292 cycles,
-       and a reconstruct after the reset that loads the model's root
+       ``ERR_FAULT`` with the ``fault`` cause alone at a window of 4,487 cycles,
+       and a reconstruct after the reset that loads the model's root.
+       ``top_window_count``: each of the 13 bits of the window count flipped once,
+       and some again at other counts (17 runs), on a record that passes its tag.
+       Every run posts ``ERR_FAULT``. While the flipped count is at most the end
+       count (4,482), the window is 4,487 cycles minus the step of the flip (new
+       count less old). A count pushed past the end count is held to
+       ``ERR_FAULT`` only. ``regs``: an upset of every count bit, and exactly one
+       response clear in a reconstruct whose rebuild done comes on time, 100 cycles
+       early, never or 150 cycles late, the last two ending with ``ERR_FAULT``
      - ``a_one_stage``, ``a_promote_codes_good``, ``a_window_left_at_end``,
        ``a_window_posts_at_end``, ``a_window_fault_no_promote``,
        ``a_post_no_done``
@@ -458,7 +544,9 @@ Features
    * - Work RAM and clock gates
      - ``wram_macro``: every client, wipe requests in traffic and read data kept
        through a wipe, on a model of the SRAM macro's pins. ``idle``: fewer than 5%
-       of flops toggle over 10,000 idle cycles. ``enroll`` runs the PUF sequencer
+       of flops toggle over 10,000 idle cycles. In release 1.4 ``make
+       py-idle_power`` counted no toggle in any of the 32,485 flop bits, the 2,321
+       of the keystream generator included. ``enroll`` runs the PUF sequencer
        behind a clock gate that its clock request keeps open through the off-time.
        ``top_pair_idle``, ``top_reconstruct`` and ``top_window``: the RM and GMD
        gate enables are low after every decode until the next command
@@ -466,13 +554,16 @@ Features
      - ``wram_mux``
 
 Reset may be held low for a single clock edge, and ``top_reset_mid``,
-``top_ro_reset_mid`` and ``puf_ro_small`` do so. An assertion that spans a clock
-edge must then take ``i_rst_n`` into its antecedent as well as into ``disable iff``,
-because at that edge reset has already risen when the attempt starts while the
-antecedent still samples the state before reset. The assertions of the PUF
-sequencer, the encoder, the helper with its bus manager and record reader, the
-register file, the alert controller and the top level have this form. Those of the
-other units do not yet, and none of them fired in the one-cycle reset tests.
+``top_ro_reset_mid``, ``top_reset_decode``, ``top_mask_zero`` and ``puf_ro_small`` do
+so. An assertion that spans a clock edge must then take ``i_rst_n`` into its
+antecedent as well as into ``disable iff``, because at that edge reset has already
+risen when the attempt starts while the antecedent still samples the state before
+reset. In release 1.3 the assertions of the PUF sequencer, the encoder, the helper
+with its bus manager and record reader, the register file, the alert controller and
+the top level had this form. In release 1.4 the rest of them were given it, in the
+common units, the GMD sequencer, the RM and RS decoders, the decoder pair, the Keccak
+unit, the enrollment engine, the encoder, the vault, the register file and the alert
+controller, and the keystream generator has it from its first version.
 
 Corner cases of the requirements
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -572,7 +663,7 @@ The RO agreement run holds 100 noisy, 500 stressed (lambda 0.8273) and 100 nomin
 one device of each kind, reconstructed ten, ten and eight times. The generator
 requires the noisy CI device to fail at least one tag and to pass after trial 0 at
 least once, and the test requires the same of the RTL. ``make ro-agree`` runs the
-other 672 in Verilator, about 243 million cycles or two hours of one core.
+other 672 in Verilator, about 235 million cycles or two and a half hours of one core.
 
 .. list-table::
    :header-rows: 1
@@ -581,14 +672,16 @@ other 672 in Verilator, about 243 million cycles or two hours of one core.
    * - Test
      - Result
    * - ``make run-top_window``
-     - 3,292 cycles for every window
+     - 4,487 cycles for every window, the package's ``WINDOW_CYCLES``
    * - ``make run-top_agree``
-     - All 750 reconstructs agree with the model, and every window is 3,292 cycles.
-       598 end with ``OK`` and 152 with ``ERR_TAG``. The drifted responses pass at
-       GMD trials 0 to 3 in 52, 28, 12 and 6 cases, as in release 1.0
+     - All 750 reconstructs agree with the model, and every window is 4,487 cycles.
+       598 end with ``OK`` and 152 with ``ERR_TAG``. The 500 responses at mean
+       p_b 0.22 all pass at GMD trial 0, and the drifted responses pass at GMD
+       trials 0 to 3 in 52, 28, 12 and 6 cases, as in release 1.3
    * - ``make run-top_ro_agree``
-     - All 28 responses agree with the model, with one window length. The noisy
-       device passes at trials 0 to 3 in 3, 1, 1 and 0 cases and fails its tag in 3
+     - All 28 responses agree with the model, and every window is 4,487 cycles. The
+       noisy device passes at trials 0 to 3 in 3, 1, 1 and 0 cases and fails its tag
+       in 3
    * - ``make ro-agree``, noisy devices
      - All 92 responses agree with the model. They pass at trials 0 to 3 in 63, 3,
        9 and 1 cases, and 16 fail their tag. With the CI part the 100 noisy
@@ -598,23 +691,134 @@ other 672 in Verilator, about 243 million cycles or two hours of one core.
        stressed devices and 90 of the nominal ones
    * - ``make ro-agree``, whole run
      - 672 responses of 35 devices, 118,272 compare words with none different,
-       672 first passing trials compared, every window 3,292 cycles, 39,053
-       checks. The run took 137 min on one core beside other jobs
+       672 first passing trials compared, every window 4,487 cycles, 39,727
+       checks. The run took 150 min on one core beside other jobs
 
-The ``top_agree`` figures come from its Verilator run, and its simulator run was
-not made in this release. The ``top_ro_agree`` figures come from its simulator
-run. Those runs were made on this release before the decoder pair's clock requests
-lost their compare-stage terms and gained copy A's done, the last changes of the
-RTL's logic, and both tests pass in CI on the final RTL. The whole ``make ro-agree``
-run was made on the final RTL.
-``top_window`` passed on the RTL with the window check and the decoder pair in
-place.
+Every outcome of the RO runs is the same as in release 1.3, only the window is
+longer. The ``top_window``, ``top_agree`` and ``top_ro_agree`` rows were measured on
+the final release 1.4 RTL, and the Verilator run of ``top_agree`` took 277 s. ``make
+ro-agree`` ran on RTL revision ``66ed35b``. The later RTL changes gate the sideload
+key shares, keep the gated share nets, register the Keccak unit's done and key valid
+outputs with the same cycle behaviour, and add one assertion, and ``top_ro_agree``
+passes on the final RTL with the same outcomes.
+
+Leakage tests
+~~~~~~~~~~~~~
+
+The masked path is tested for leakage in a model of register toggles. A test runs
+two groups of runs in a random order, one with a fixed secret and one with a random
+secret, and draws every mask, refresh word and generator seed afresh in both. At
+each sample point it records the toggles of a flip-flop bit or a register and
+compares the two groups there with Welch's t. The design passes when no \|t\|
+reaches the two-sided Bonferroni bound over all the tests of the run at a
+family-wise error of 10^-3, so a design that does not leak in this model fails a run
+with a probability of at most 10^-3. The Keccak test takes the bound from the normal
+distribution, which its thousand runs a group allow, and the lane tests take it from
+Student's t with one degree of freedom less than the runs of a group (``threshold``
+in ``igp_model.stats``, whose quantiles the model tests check against printed
+tables). ``keccak_leak``, ``encoder_leak`` and ``top_derive_leak`` run in ``make
+test``, and ``make keccak-leak`` runs the Keccak test with 10,000 runs a group
+outside it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Test
+     - Runs
+     - Sample
+     - Statistic
+   * - ``keccak_leak``, ``make keccak-leak``
+     - The Keccak unit with the keystream generator beside it. Each run clears both,
+       seeds the generator from fresh entropy words, runs a KDF of the 256-bit
+       secret (four lanes in two shares with a fresh mask for each lane, then the
+       label and the padding, one permutation) and an HMAC under the KDF's tag key
+       (the inner and outer key blocks and their permutations), 779 cycles in all
+     - Every flip-flop bit of the two units in every cycle, from the start of the
+       KDF to two cycles after the HMAC done
+     - Welch's t of the toggle rate of each (bit, cycle). A pair that toggles in
+       every run or in none is no test, and one that is constant in each group but
+       differs between them fails
+   * - ``encoder_leak``
+     - The encoder alone, 300 rebuilds a group, a fixed response against a fresh
+       random one, each with a random mask codeword and a fresh refresh word in
+       every cycle. The Keccak side takes 17 lanes and then waits 25 cycles
+     - The toggles of each lane register (``lane_a_r``, ``lane_b_r``) from one lane
+       transfer to the next, at each of the 88 lanes (176 tests)
+     - Welch's t of the centred square of the toggle count, centred on the mean of
+       both groups. This is a second-order test at one register and lane position
+   * - ``top_derive_leak``
+     - The whole block, 500 derives of slot 5 from slot 4, whose key the derive
+       before it makes from a fixed or a random label (see ``dv/top/README.rst``)
+     - The toggles of the vault's two lane registers up to each of the 9 lanes of
+       the second derive (18 tests)
+     - As in ``encoder_leak``
+
+``dv/unit/keccak/list_leak_flops.py`` finds the flip-flops of the Keccak test from
+the sources. slang gives every register written in an ``always_ff`` and Yosys counts
+the flip-flop bits of each, and the two must agree. Of the 7,593 bits it lists,
+``tag_r`` (224 bits) is left out by name, because it holds the plain tag, which is
+public and depends on the secret by design. The testbench checks the width of every
+listed register. Every fixed-secret run must also give the same key and tag, and a
+run that does not is counted and fails the test once the statistics are printed.
+
+.. list-table:: Leakage test results of release 1.4
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - Result
+   * - ``make run-keccak_leak``
+     - 1,000 fixed and 1,069 random runs, 7,369 bits listed, 3,048,576 (bit,
+       cycle) tests against a bound of 6.28. Largest \|t\| 5.77 in the simulator
+       (``u_dut.state_b_r[69]`` in cycle 12) and 5.31 in Verilator. The run took
+       53 s in the simulator and 98 s in Verilator, 55 s of it for the build
+   * - ``make keccak-leak``
+     - 10,031 fixed and 10,000 random runs in Verilator. Largest \|t\| 5.82
+       (``state_a_r[391]`` in cycle 777). The run on the final RTL took 373 s of
+       simulation beside other jobs
+   * - ``make run-encoder_leak``
+     - Bound 4.621 over 176 tests. Largest \|t\| 2.79 at lane A and 2.46 at lane B in
+       the simulator, 2.92 and 2.63 in Verilator
+   * - ``make run-top_derive_leak``
+     - Bound 4.102 over 18 tests. Largest \|t\| 1.77 at lane A and 1.01 at lane B
+
+``keccak_leak`` and ``encoder_leak`` are shown to fail on planted leaks. Mutant rows
+M67 and M68 tie one chi random bit to zero and load share A of the key register with
+both shares, and ``keccak_leak`` fails on both. M69 and M70 leave the refresh word
+out of the encoder's lane shares and keep one refresh word for a whole rate block,
+and ``encoder_leak`` fails on both. M85 puts the plain parent key into the vault's
+lane A and leaves lane B zero, and ``top_derive_leak`` fails on it. ``python3
+dv/mutants/run.py`` caught all five in the simulator, and the mutant guide gives
+their figures. A copy without the vault's lane refresh, run once outside the table,
+passed ``top_derive_leak`` (see the known issues). The test also fails when a lane
+register never toggles in a run, so that a probe that reads a constant cannot pass.
+
+The toggle model leaves out the following, and a pass says nothing about them:
+
+* Glitches. Only flip-flop outputs are sampled, once a cycle, so transitions inside
+  the combinational logic are not seen. The chi logic joins both shares of a row in
+  one cone before the cross terms are registered, which is where a glitch can
+  combine them.
+* Coupling between wires and every other physical effect of the layout.
+* Combinational leakage in general, from any net that is not a flip-flop output.
+* Higher-order leakage. The Keccak test is first order, one bit in one cycle at a
+  time. The lane tests add the second order at the lane registers only, one register
+  and one lane position at a time. Combinations of several bits, registers or cycles
+  are not tested.
+* The unmasked points that the specification lists under Masking. The Keccak test
+  leaves the tag register out, and the lane tests sample the lane registers alone.
+* The quality of the block's own randomness. The Keccak test splits its secret
+  lanes with the testbench's random words and seeds the real generator from them,
+  and the encoder test drives its refresh words from the testbench.
 
 Decoder pair fault campaign
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The decoder pair must turn every single upset of its flip-flops that changes what
-copy A hands to the block into a lockstep error. The ``pair`` test and ``make
+copy A hands to the block into a lockstep error. Release 1.4 changed only
+assertions in the pair and its units, so the figures of this section come from
+release 1.3 and the campaign was not run again. The ``pair`` test and ``make
 pair-campaign`` check this by flipping one flip-flop bit per run, with a deposit
 from the testbench on the named register.
 
@@ -917,7 +1121,7 @@ lasted half a cycle and no difference was seen to time the late lockstep error f
 Results
 ^^^^^^^
 
-.. list-table:: Decoder pair fault campaign on the final RTL
+.. list-table:: Decoder pair fault campaign on the release 1.3 RTL
    :header-rows: 1
    :widths: 16 16 16 16 12 24
 
@@ -1143,6 +1347,25 @@ property is never hit over the merged runs.
    * - ``lockstep_cause_cg``
      - ``igp_alert_pwr``
      - ``ALERT_CAUSE.lockstep`` rises
+   * - ``c_seed_done``, ``c_step_seeded``
+     - ``igp_keystream``
+     - A seed draw ends after its warm-up, and the seeded generator steps
+   * - ``c_clear_in_draw``, ``c_clear_in_warm``
+     - ``igp_keystream``
+     - A clear finds the generator drawing its seed words, and warming up
+   * - ``c_ack_withheld``
+     - ``igp_keystream``
+     - The generator's entropy request waits 64 cycles for its acknowledge
+   * - ``c_enroll_seed``, ``c_reconstruct_seed``, ``c_derive_seed``
+     - ``igp_dispatch_seq``
+     - The seed draw step of an enroll, a reconstruct and a derive runs
+   * - ``c_zeroize_in_seed``
+     - ``igp_dispatch_seq``
+     - A zeroize comes during a seed draw step
+   * - ``fallback_clear_cg``
+     - ``igp_dispatch_seq``
+     - The response clear starts at the rebuild's scheduled end count, without the
+       rebuild's done
 
 Every cover point takes its signals into flops of its own cover module and covers
 those flops. Verilator 5.052 samples some signals of a ``cover property`` after the
@@ -1151,7 +1374,8 @@ property`` of a combinational signal and a flop counted a cycle that never
 occurred. The flops hold no defined value before the first edge, so no point counts
 anything at that edge. A point that follows a reset (``c_reset_in_*``) records the
 command kind in the cycle before the first reset edge. ``fault_cg``,
-``lockstep_cause_cg``, ``pair_cg`` and the points of the window are covergroups,
+``lockstep_cause_cg``, ``pair_cg``, ``fallback_clear_cg`` and the points of the
+window are covergroups,
 because the tests that reach them call ``$assertoff``, and Verilator 5.052 applies
 ``$assertoff`` to every assertion and ``cover property`` of the model, whatever
 scope it names. In release 1.2 only the RO points and ``fault_cg`` had this form.
@@ -1207,8 +1431,9 @@ names the file, the source text of the excluded statement (after an optional anc
 line, written ``anchor >> text``) and the kind of point, so the exclusion follows
 the statement when lines move. Only code that the design cannot reach, and
 simulation-only code, is excluded. The file holds 10 exclusions, and none was
-added for the anti-aging logic, the status maps, the RO source, the decoder pair or
-the window check. The dispatcher's ``ERR_DECODE``
+added for the anti-aging logic, the status maps, the RO source, the decoder pair,
+the window check, the masked Keccak unit, the lane refresh or the keystream
+generator. The dispatcher's ``ERR_DECODE``
 arm needs no exclusion. The four-trial block never takes it, but ``regs`` reaches
 it through a behavioural GMD unit that reports a failed decode.
 
@@ -1232,81 +1457,68 @@ it through a behavioural GMD unit that reports a failed decode.
 Figures
 ~~~~~~~
 
-The figures below were measured by ``make coverage`` in the CI run of the release 1.3
-RTL (48 tests). Points are
-counted once per source statement, whatever the number of instances and tests that
-reach them.
+The figures below were measured by ``make coverage`` in the CI run of the release 1.4
+RTL (56 tests). Points are counted once per source statement, whatever the
+number of instances and tests that reach them. Each cell gives the points reached of
+the points in the folder.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 20 20 40
+   :widths: 30 35 35
 
    * - Unit folder
      - Lines
      - Branches
-     - Points never reached
    * - ``alert``
-     - 4 of 4
-     - 14 of 14
-     -
+     - 4 of 4 (100.0%)
+     - 14 of 14 (100.0%)
    * - ``common``
-     - 34 of 34
-     - 64 of 64
-     -
+     - 34 of 34 (100.0%)
+     - 64 of 64 (100.0%)
    * - ``encoder``
-     - 22 of 22
-     - 60 of 60
-     -
+     - 22 of 22 (100.0%)
+     - 68 of 68 (100.0%)
    * - ``enroll``
-     - 50 of 50
-     - 116 of 116
-     -
+     - 53 of 53 (100.0%)
+     - 116 of 116 (100.0%)
    * - ``gmd``
-     - 18 of 18
-     - 34 of 34
-     -
+     - 18 of 18 (100.0%)
+     - 34 of 34 (100.0%)
    * - ``helper``
-     - 32 of 32
-     - 92 of 92
-     -
+     - 32 of 32 (100.0%)
+     - 92 of 92 (100.0%)
    * - ``keccak``
-     - 41 of 41
-     - 54 of 54
-     -
+     - 42 of 42 (100.0%)
+     - 64 of 64 (100.0%)
+   * - ``keystream``
+     - 15 of 15 (100.0%)
+     - 34 of 34 (100.0%)
    * - ``pair``
-     - 18 of 18
-     - 28 of 28
-     -
+     - 18 of 18 (100.0%)
+     - 28 of 28 (100.0%)
    * - ``puf``
-     - 79 of 79
-     - 197 of 198
-     - The upper clamp of the gate exponent in ``igp_puf_ro`` (see below)
+     - 79 of 79 (100.0%)
+     - 197 of 198 (99.5%)
    * - ``regs``
-     - 97 of 108
-     - 160 of 160
-     - The ten arms of ``puf_result``, ``helper_result`` and ``derive_result`` in
-       ``igp_dispatch_seq`` (see below) and the ``default`` arm of the dispatcher
-       state decoder, which only a corrupted state reaches
+     - 99 of 110 (90.0%)
+     - 164 of 164 (100.0%)
    * - ``rmdec``
-     - 46 of 46
-     - 82 of 82
-     -
+     - 46 of 46 (100.0%)
+     - 82 of 82 (100.0%)
    * - ``rsdec``
-     - 50 of 50
-     - 52 of 52
-     -
+     - 50 of 50 (100.0%)
+     - 52 of 52 (100.0%)
    * - ``top``
-     - 7 of 7
-     - none
-     -
+     - 7 of 7 (100.0%)
+     - none in the folder
    * - ``vault``
-     - 32 of 32
-     - 40 of 40
-     -
+     - 36 of 36 (100.0%)
+     - 50 of 50 (100.0%)
    * - Whole block
-     - 530 of 541 (98.0%)
-     - 993 of 994 (99.9%)
-     -
+     - 555 of 566 (98.1%)
+     - 1,059 of 1,060 (99.9%)
+
+The points never reached are the ten ``case`` arms of the three status maps of ``igp_dispatch_seq`` (lines 92 to 95, 101 to 104, 110 and 111), the ``default`` arm of the dispatcher's state decoder (``igp_dispatch`` 304, see the known issues) and the upper arm of the gate clamp in ``igp_puf_ro`` (216).
 
 Verilator 5.052 never counts a ``case`` arm that ends in ``return``. The status
 maps ``puf_result``, ``helper_result`` and ``derive_result`` are built of such
@@ -1322,9 +1534,8 @@ unit tests, whose configuration is zero before the first readout. No test drives
 gate above 12. The upper arm is counted as a miss, not excluded, because a unit test
 can reach it by driving a gate of 13 to 15 into the front end.
 
-Every one of the 156 bins and cover properties was hit in the same run, the 144 of
-release 1.2 in their flopped form and the twelve new points of the decoder pair and
-the window check included (release 1.2 hit its 144 in the same way). The zeroize bins of the enroll, reconstruct and derive steps are hit by
+Of the 166 bins and cover properties, all 166 were hit in the same
+run. The zeroize bins of the enroll, reconstruct and derive steps are hit by
 ``regs``, and those of the enroll read and store, the reconstruct fetch and decode
 and the derive run by the top-level tests too. ``top_ro_cover`` alone hits the RO
 zeroize points in the stop wait and the enroll gap, the RO reset points in the stop
@@ -1344,7 +1555,9 @@ Formal proofs
 ``make formal`` runs every proof under ``formal/``. Each proof is a folder that
 holds one ``.sby`` file named after the folder and its harness files. A structural
 check on the whole block holds a Yosys script (``.ys``) named in the same way
-instead, and passes when Yosys ends without error. The runner copies ``rtl/``
+instead, or one script per task named after the folder and the task
+(``key_cone_apb.ys``) with the steps they share in a script of another name, and
+passes when Yosys ends without error. The runner copies ``rtl/``
 and ``formal/`` into ``$(BUILD)/formal/src``, runs the proofs in parallel
 (``JOBS``), each in its own folder under ``$(BUILD)/formal`` and under a wall-clock
 limit (``FORMAL_TIMEOUT``, 180 s), and prints the mode, engine, bound and result
@@ -1367,15 +1580,19 @@ A ``prove`` task with ``abc pdr`` is unbounded. A ``prove`` task with ``smtbmc``
 a k-induction, and the depth given is k, so it is unbounded as well once it passes.
 A ``cover`` task is a bounded search and states its depth. Every harness resets the
 design in its first cycle and leaves reset free afterwards unless the table says
-otherwise. ``make formal`` holds 34 proof tasks in 16 proofs, five of them in the
-two decoder pair proofs of this release. The run times of the pair proofs and of the
-key cone check come from ``make formal FORMAL_ONLY=pair_lockstep,ct_pair,key_cone``
-on the final RTL, in which all six tasks passed. One ``make formal`` with ``JOBS=3``
-on the final RTL passed all 34 tasks. In release 1.2 one ``make formal``
-with ``JOBS=4`` ran the 29 tasks of that release in 110 s while other jobs loaded
-the 8-core build machine, and the run times of the zeroize proof and the off-time
-proof come from that run. The run times of the other information flow and ordering
-proofs come from an earlier run of the 24 tasks then in place, which took 127 s with
+otherwise. ``make formal`` holds 37 tasks in 17 proofs. The count was made as
+``formal/run.py`` finds the tasks, not from a run: every task that ``sby
+--dumptasks`` lists for a proof file (one for a file without tasks) and every task
+script of a structural check. Release 1.4 added ``keccak_chi`` with one task and
+split ``key_cone`` into three. The run times of ``keccak_chi``, ``key_cone`` and
+``vault_zeroize`` come from ``make formal
+FORMAL_ONLY=keccak_chi,key_cone,vault_zeroize JOBS=2`` on the release 1.4 RTL, in
+which all six tasks passed. The run times of the pair proofs come from ``make formal
+FORMAL_ONLY=pair_lockstep,ct_pair,key_cone`` on the release 1.3 RTL. In release 1.2
+one ``make formal`` with ``JOBS=4`` ran the 29 tasks of that release in 110 s while
+other jobs loaded the 8-core build machine, and the run time of the off-time proof
+comes from that run. The run times of the other information flow and ordering proofs
+come from an earlier run of the 24 tasks then in place, which took 127 s with
 ``JOBS=4`` on the same machine.
 
 Constant time
@@ -1506,7 +1723,9 @@ clear free afterwards. It states these input rules as assumptions:
   (``pair_lockstep`` task ``nofault`` and ``ct_pair`` only).
 * Nothing is fed and no word is started in the three cycles after a clear or
   reset. The block meets this, because a clear ends a command or starts a
-  zeroize, and the work RAM wipe follows both.
+  zeroize, and the work RAM wipe follows both. ``igp_top`` asserts the same rule
+  (``a_pair_idle_after_clear``, with a settle count that reset and the pair's
+  clear zero), so every top-level test checks the assumption in the block.
 
 The rules on the GMD start and on candidate reads after done are not needed and
 not assumed. The copies' own assertions are left out, because they keep to the
@@ -1547,22 +1766,54 @@ Lockstep (``pair_lockstep``)
        ``a_gmd_clock_at_read`` check in simulation. Faults, which the pair test
        injects in simulation.
 
+Masked chi
+~~~~~~~~~~
+
+Masked chi (``keccak_chi``)
+
+.. list-table::
+   :widths: 22 78
+
+   * - Unit
+     - ``igp_keccak_chi``, the chi and cross-term logic of one z-quarter
+   * - Size
+     - Full size, 80 rows of five bits, one fresh bit for each AND
+   * - Property
+     - For every value of both input shares and every random bit, the XOR of the
+       two output shares equals plain chi of the XOR of the input shares
+       (``a_chi_shares``). The harness feeds the cross terms that the module forms
+       straight back into its write half, because the unit writes no bit of a
+       quarter between the cycle that forms its cross terms and the cycle that
+       writes it.
+   * - Engine
+     - smtbmc with Yices
+   * - Mode and bound
+     - Prove, k-induction, k = 1. The harness holds no state, so the base case
+       covers every input and the proof is exhaustive.
+   * - Run time
+     - 4 s
+   * - Leaves out
+     - The one-cycle pipeline of the cross terms in ``igp_keccak`` and the order of
+       the quarters, which ``a_chi_shares``, ``a_cross_quiet`` and
+       ``a_rand_in_form`` check in simulation, and every statement about leakage.
+       A design whose shares join correctly can still leak (see Leakage tests).
+
 Information flow, zeroize and ordering
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The claim that no key or response bit reaches ``o_prdata`` or ``o_hwdata`` is
-proved in three steps. The cone check on the whole block shows that no register
-holding a key, response bit, share, codeword, decoder value, entropy word or
+The claim that no key or response bit reaches ``o_prdata`` or ``o_hwdata`` is proved
+in three steps. The cone check on the whole block shows that no register holding a
+key, response bit, share, codeword, decoder value, entropy word, keystream state or
 Keccak state is in the input cone of the APB outputs, once the five outcomes that
 the specification makes readable are cut. It is structural, so it cannot miss a
-path, but it says nothing about what the cut outcomes and the control registers
-in the cone carry. For the AHB write data the check also cuts the helper's
-read-ahead buffer, and the two-copy helper proof covers that buffer. It shows that
-the helper's bus outputs depend on work RAM read data only in the cycle after the
-helper's own granted read of a record row. The APB proof shows that the registered
-read data holds a value only in the ready cycle of an accepted read. The register
-front end has no input that carries a key, so a two-copy proof of it would have
-nothing to vary, and the cone check takes its place.
+path, but it says nothing about what the cut outcomes and the control registers in
+the cone carry. For the AHB write data the check also cuts the helper's read-ahead
+buffer, and the two-copy helper proof covers that buffer. It shows that the helper's
+bus outputs depend on work RAM read data only in the cycle after the helper's own
+granted read of a record row. The APB proof shows that the registered read data
+holds a value only in the ready cycle of an accepted read. The register front end
+has no input that carries a key, so a two-copy proof of it would have nothing to
+vary, and the cone check takes its place.
 
 The claim for ``o_puf_wdata`` is narrower. The complement of each SRAM readout word
 is written back by design, so the SRAM response may reach the port, and the cone
@@ -1579,48 +1830,53 @@ Key and response cone (``key_cone``)
    * - Size
      - Full size
    * - Property
-     - With the tag code, the GMD failure, the lockstep error, the PUF status and
-       the health alert cut where their units drive them, neither the RO read data
-       input ``i_ro_rdata`` nor any of 71 listed registers is in the input cone of
-       ``o_prdata``, ``o_pready``, ``o_pslverr`` or ``o_irq``: root and slot keys,
-       Keccak state, key, message and tag registers, the codeword, the encoder
-       lanes and feed, the RM decoder feed and FHT buffers and the GMD and RS
+     - Three tasks share one setup script, which reads the block, checks every
+       listed register and cut point, and cuts the tag code, the GMD failure, the
+       lockstep error, the PUF status and the health alert where their units drive
+       them. ``apb``: neither the RO read data input ``i_ro_rdata`` nor any of 85
+       listed registers is in the input cone of ``o_prdata``, ``o_pready``,
+       ``o_pslverr`` or ``o_irq``. The list holds both shares of the root and slot
+       keys, the vault's lane registers, both Keccak state shares, both chi cross
+       terms, the Keccak key and message shares and the tag register, the keystream
+       state, the codeword, the encoder's skid buffer, lane shares, feed and
+       candidate symbol, the RM decoder feed and FHT buffers and the GMD and RS
        decoder values of both decoder copies, the pair's feed and compare delay
-       registers, the PUF
-       readout and shares with their ones count and classes, the enrollment counts
-       and response, the entropy word, the mask generator, the work RAM read
-       register, and the RO front end's counts, differences, sums, compare results,
-       tie flags and finished word and classes. The RO window and class 0 flags and
-       the class 0 count are not cut, and none of them is in that cone either, so
-       they reach software only as ``ERR_HEALTH`` and the health alert. With the
-       helper's read-ahead buffer cut as well, neither the RO read data nor any
-       listed register is in the cone of ``o_hwdata``. None of the root and slot
-       keys, the Keccak key and state registers, the Keccak key output and the key
-       bus is in the cone of ``o_puf_wdata``, and neither are the RO read data, the
-       RO registers above and the sequencer's raw word, share and ones registers,
-       which carry RO words as well. Each listed register must be the output of its
-       own flip-flops and each cut point must exist, so a renamed register, or a
-       name left only as a copy of another net (which the cone search passes over),
-       fails the check.
+       registers, the PUF readout and shares with their ones count and classes, the
+       enrollment counts, response and lane shares, the entropy word, the mask
+       generator, the work RAM read register, and the RO front end's counts,
+       differences, sums, compare results, tie flags and finished word and classes.
+       The RO window and class 0 flags and the class 0 count are not cut, and none
+       of them is in that cone either, so they reach software only as ``ERR_HEALTH``
+       and the health alert. ``ahb``: with the helper's read-ahead buffer cut as
+       well, neither the RO read data nor any listed register is in the cone of
+       ``o_hwdata``. ``puf``: no share of the root and slot keys, the vault's lane
+       registers, the Keccak key shares, state shares and cross terms, the Keccak
+       key outputs and the key buses is in the cone of ``o_puf_wdata``, and neither
+       are the RO read data, the RO registers above and the sequencer's raw word,
+       share and ones registers, which carry RO words as well. Each listed register
+       must be the output of its own flip-flops and each cut point must exist, so a
+       renamed register, or a name left only as a copy of another net (which the
+       cone search passes over), fails the check.
    * - Engine
      - Yosys ``select`` on the flattened design
    * - Mode and bound
      - Structural, unbounded
    * - Run time
-     - 90 s
+     - 43 s (``apb``), 41 s (``puf``) and 45 s (``ahb``)
    * - Leaves out
      - What the five cut outcomes carry (each is a result code or alert cause of
        the specification), timing that reaches the outputs through control registers
        (the cone holds the control registers of every unit, and the constant-time
        proofs cover the decoders), the sideload key ports, which carry keys by
        design, and the SRAM response on ``o_puf_wdata``, which the write-back carries
-       by design. The cut of the PUF status hides any path from a listed register
-       into that status, and a copy of the RTL that set the health status from a
-       class bit passed the check. An RO enroll writes its raw word into the offset
-       rows of the work RAM before the majority pass adds the codeword in place, and
-       the check cannot tell such a row from an offset row, because the helper takes
-       record rows by design (``top_ro`` compares the stored record with the
-       model's).
+       by design. A structural cone says nothing about masking, because both shares
+       of a value are listed alike. The cut of the PUF status hides any path from a
+       listed register into that status, and a copy of the RTL that set the health
+       status from a class bit passed the check. An RO enroll writes its raw word
+       into the offset rows of the work RAM before the majority pass adds the
+       codeword in place, and the check cannot tell such a row from an offset row,
+       because the helper takes record rows by design (``top_ro`` compares the
+       stored record with the model's).
 
 The lockstep error is cut because it is readable by design, as
 ``ALERT_CAUSE.lockstep`` and through ``ERR_FAULT``. It compares every output of
@@ -1631,8 +1887,8 @@ stages hold copy A's symbols, margins and candidate symbols. The decoded data th
 reached the clock enables and, through the gated clocks, the APB outputs. With
 the requests on control flags only, it passes without a cut of the clock requests.
 
-The check was run on copies of the RTL with one leak planted in each, and failed on
-every leak but the one into the PUF status: ``o_prdata`` ORed with an
+The check was run on copies of the release 1.3 RTL with one leak planted in each,
+and failed on every leak but the one into the PUF status: ``o_prdata`` ORed with an
 ``i_ro_rdata`` bit, ``o_hwdata`` XORed with an ``i_ro_rdata`` bit and with the
 class bits of the sequencer's output, a sum bit, a count bit and an output class
 bit each fed into the RO front end's busy or state-check output, the RO window flag
@@ -1705,23 +1961,26 @@ Zeroize (``vault_zeroize``)
    * - Size
      - Full size, eight slots
    * - Property
-     - From the second cycle of the zeroize flag until it drops, the root key, its
-       pending and valid bits and the eight slot keys, policies and valid bits are
-       all zero, under any other inputs. This meets the 64-cycle bound with 63 cycles
-       to spare. While the flag is set, no sideload port carries a non-zero key, every
-       sideload acknowledge is an error acknowledge and every clock enable is high.
-       The start pulse marks the first flag cycle. The zeroize request, the state
-       check inputs, the posted ``ERR_FAULT`` input and the lockstep inputs of
-       ``igp_alert_pwr`` are all free, so the flag may rise from any of them.
+     - From the second cycle of the zeroize flag until it drops, both shares of the
+       root key, its pending and valid bits and both shares of the eight slot keys,
+       their policies and valid bits are all zero, under any other inputs, the key
+       shares and the refresh word driven in free. This meets the 64-cycle bound
+       with 63 cycles to spare. While the flag is set, no sideload port carries a
+       non-zero key, every sideload acknowledge is an error acknowledge and every
+       clock enable is high. The start pulse marks the first flag cycle. The zeroize
+       request, the state check inputs, the posted ``ERR_FAULT`` input and the
+       lockstep inputs of ``igp_alert_pwr`` are all free, so the flag may rise from
+       any of them.
    * - Engine
      - ``abc pdr``, and smtbmc with Yices for the cover task
    * - Mode and bound
-     - Prove, unbounded. Cover, depth 24, reaches a derive whose key arrives in the
-       first flag cycle with a valid root and slot, a root key on the key bus and a
-       sideload acknowledge during the flag, a flag of 8 cycles, and a flag raised
-       by a posted ``ERR_FAULT`` with no other fatal cause.
+     - Prove, unbounded. Cover, depth 40 for the longer derive of release 1.4,
+       reaches a derive whose key arrives in the first flag cycle with a valid root
+       and slot, a root key on the key bus and a sideload acknowledge during the
+       flag, a flag of 8 cycles, and a flag raised by a posted ``ERR_FAULT`` with no
+       other fatal cause.
    * - Run time
-     - 16 s and 2 s
+     - 74 s and 4 s
    * - Leaves out
      - The clock gate (the vault runs on the ungated clock here, and the zeroize
        wiring check covers its enable), a fault that flips vault flops directly,
@@ -1913,357 +2172,13 @@ the count to its maximum, the proof failed, the last two on ``a_count_ahead``.
 Mutants
 -------
 
-The mutant table ``dv/mutants/table.csv`` holds 63 deliberate test bugs. Each is a
-one-line fault that ``make mutants`` plants in a copy of the committed tree, never in
-the product, and each row names the test that must catch it. ``draw.py`` drew the
-lines once with ``shuf`` and a fixed random source, half from control logic
-(decisions, state, counters and handshakes) and half from the rest, and took each
-fault from a fixed operator list. Later draws only add rows, and a row leaves the
-table only when its line is gone or it does not build. A draw can be limited to the
-lines changed since a revision in chosen files. Rows M33 to M40 were drawn that way
-over the anti-aging logic, rows M41 to M52 over the RO logic of release 1.2, and
-rows M54 to M65 over the decoder pair, window check and status code lines of this
-release with the command below. M61 left the table with its line, and M66 was drawn
-over the final decoder pair in its place::
-
-    python3 dv/mutants/draw.py --since 5f0f0ae --files rtl/pair \
-        rtl/regs/igp_window_check.sv rtl/regs/igp_dispatch_seq.sv \
-        rtl/encoder/igp_encoder.sv rtl/helper/igp_helper.sv \
-        rtl/alert/igp_alert_pwr.sv rtl/top/igp_top.sv rtl/puf/igp_puf_seq.sv \
-        --count 12 --control 6
-
-M53 was written by hand and not drawn (see Release 1.3 rows below). ``draw.py``
-skips every line of an assertion that stands outside the ``SYNTHESIS`` guard, and
-the condition of an elaboration check that ends in ``$error`` or ``$fatal``.
-
-``dv/mutants/README.rst`` keeps the history of every row that left, moved or
-survived, and the draw commands of the earlier rows. You run the enabled rows with
-``make mutants`` (every row with ``make mutants-all``), which works in
-``$(BUILD)/mutants`` and writes ``results.csv`` there. ``dv/mutants/run.py --check
---all`` only finds the line of every row, and you should run it after any RTL change.
-
-A row counts as caught only when its test builds and then fails on a check, an
-assertion or the testbench's cycle watchdog. A build error or a wall-clock time-out
-catches nothing. At most two rows may be waived, each with its reason in the table.
-
-Each row runs its test in the simulator first, because that needs no build. The row
-is caught there only when the sources compiled and a failure was reported at a
-simulation time. Any other ending (a pass, a compile error, a crash or a time-out)
-runs the same test in Verilator, as every row ran before. ``results.csv`` names the
-simulator that caught each row, and ``ROW.log`` beside it keeps the start and end of
-each log of the row. The copy of the tree is removed after its run, so the runs need
-the disk of only as many copies as run at once. The tables below name the check that
-caught each row in Verilator when the row was first run. In the simulator the first
-failure of a row can come from another check, and its log names it. Of the 63 rows,
-61 are caught in the simulator. M66 passes there and is caught in Verilator, and M22
-is waived.
-
-.. list-table:: Mutants (``make mutants``)
-   :header-rows: 1
-
-   * - Unit folder
-     - Control rows
-     - Data rows
-     - Tests
-   * - ``alert``
-     - 1
-     - 2
-     - ``regs``
-   * - ``common``
-     - 1
-     - 2
-     - ``top_reconstruct``, ``wram_macro``
-   * - ``encoder``
-     - 0
-     - 2
-     - ``encoder``
-   * - ``enroll``
-     - 5
-     - 7
-     - ``enroll``, ``enroll_ro``
-   * - ``helper``
-     - 0
-     - 4
-     - ``helper``
-   * - ``keccak``
-     - 2
-     - 0
-     - ``keccak``
-   * - ``pair``
-     - 2
-     - 1
-     - ``pair``
-   * - ``puf``
-     - 8
-     - 9
-     - ``enroll``, ``puf_ro_small``, ``top_wipe``
-   * - ``regs``
-     - 11
-     - 1
-     - ``regs``
-   * - ``rmdec``
-     - 1
-     - 1
-     - ``rmdec``
-   * - ``rsdec``
-     - 1
-     - 1
-     - ``rsdec``
-   * - ``vault``
-     - 0
-     - 1
-     - ``top_policy``
-
-The pool of the anti-aging draw held 32 control and 12 data lines. Only one of
-them, the ``AGE_CTRL`` write decode, was in the register file, and it was not
-drawn, so all eight rows come from the PUF sequencer. They run against the enroll
-unit test, which drives the sequencer with anti-aging on, and the first run of each
-through ``dv/mutants/run.py`` caught it.
-
-.. list-table:: Anti-aging mutants
-   :header-rows: 1
-   :widths: 12 14 74
-
-   * - Row
-     - Kind
-     - Caught by
-   * - M33
-     - control
-     - The testbench's SRAM check (PUF access without power)
-   * - M34
-     - control
-     - The testbench's power request timing check
-   * - M35
-     - control
-     - The RTL assertion ``a_hold_no_wrap``
-   * - M36
-     - control
-     - The testbench's one-hot check
-   * - M37
-     - data
-     - The testbench's power request timing check
-   * - M38
-     - data
-     - The testbench's cycle watchdog
-   * - M39
-     - data
-     - The testbench's power request timing check
-   * - M40
-     - data
-     - The RTL assertion ``a_no_overflow``
-
-The split of the PUF sequencer moved 16 rows into ``igp_puf_sram``,
-``igp_pwr_hs``, ``igp_enroll_majority`` or to other lines of their files, and each
-names its new line. The rows of M23, M34, M36, M37 and M40 carry the new text of the
-same logic. The RO draw's pool held 225 control and 83 data lines, because the files
-of the split sequencer are new in full, and no row came from the register file or
-the alert controller.
-
-.. list-table:: RO mutants
-   :header-rows: 1
-   :widths: 10 12 16 62
-
-   * - Row
-     - Kind
-     - Test
-     - Caught by
-   * - M41
-     - control
-     - ``enroll_ro``
-     - The testbench's lane check
-   * - M42
-     - control
-     - ``puf_ro_small``
-     - The testbench's one-hot check
-   * - M43
-     - control
-     - ``puf_ro_small``
-     - The RTL assertion ``a_slot_zero``
-   * - M44
-     - control
-     - ``puf_ro_small``
-     - The testbench's word check (equal counts)
-   * - M45
-     - control
-     - ``enroll_ro``
-     - The testbench's cycle watchdog
-   * - M46
-     - control
-     - ``enroll``
-     - The testbench's one-hot check
-   * - M47
-     - data
-     - ``enroll_ro``
-     - The testbench's cycle watchdog
-   * - M48
-     - data
-     - ``enroll``
-     - The testbench's cycle watchdog
-   * - M49
-     - data
-     - ``enroll``
-     - ``a_clear_drops`` of ``igp_pwr_hs``
-   * - M50
-     - data
-     - ``helper``
-     - The testbench's RO header row check
-   * - M51
-     - data
-     - ``enroll``
-     - The status check of the RO reconstruct on a sound array
-   * - M52
-     - data
-     - ``enroll``
-     - ``a_reset_drops`` of ``igp_pwr_hs``
-
-M51 survived its first run, because the enroll test drove the sequencer with the
-SRAM source only. The test now runs two RO reconstructs through the sequencer: a
-sound array, whose shares must recombine to the model's compare words with status
-``OK``, and an array with one dead oscillator, which must end with the model's
-health failure. The mutant fails the sound array's status check.
-
-``make mutants`` in ``.ci/run`` on a clean clone of release 1.2 ran all 50 rows of
-that release: 48 were caught, and M15 and M22 survived as waived. An earlier run
-had left M05, M17 and M24 unbuilt on a top-level testbench that did not build at its
-revision, and M49, M51 and M52 uncaught before the checks described here were
-added.
-
-In release 1.2 M15 and M22 were waived as equivalent. M15 leaves two done bits of
-the dispatcher set for one more cycle, into the posting state, which reads neither
-of them. It is caught in this release (see Release 1.3 rows), and only M22 keeps its
-waiver. M22
-changes a flag of the alert controller that never decides the end of a zeroize,
-because the work RAM raises its wipe flag in the cycle after the zeroize starts.
-Neither was proved equivalent by a tool. An equivalence run on M15 with the
-dispatcher alone left its state free and did not finish the proof.
-
-M49 and M52 set the failure flag of a power handshake where the design clears it,
-M49 on a clear and M52 at reset. The block reads the flag only with the
-sequencer's done, after a start that clears it again, so neither changes a result.
-The handshake's assertions ``a_clear_drops`` and ``a_reset_drops`` now also require
-the flag to be low after a clear or a reset, and both rows fail them in the enroll
-test.
-
-Release 1.3 rows
-~~~~~~~~~~~~~~~~
-
-The decoder pair, the window check and the four-bit status codes moved 22 rows
-without changing their text. Every row now names the line it resolves to, so
-``run.py --check --all`` finds each one at its own line. The mutant guide lists the
-moves under Release 1.3.
-
-M53 is a directed row, written to check that the response wipe test sees an RO
-front end register that keeps its value after the response clear. It keeps
-``bits_r`` of ``igp_puf_ro`` when a word moves on or a clear arrives, so the last
-word of a readout stays in the build register through the wipe, while every word
-stays correct. Its test is ``top_wipe``, which caught it through the RO front end's
-assertion ``a_idle_zero`` during the RO enroll, before the test's own RO wipe check
-was reached. With the design assertions switched off in the same build, the wipe
-check reported it at the first RO command, with the build register still set 1,718
-cycles after the last response lane where the bound is 6, while the SRAM commands
-before it passed their wipe checks.
-
-The pool of the release 1.3 draw held 46 control and 17 data lines out of 998
-changed lines. The draw took five rows from the window check and the dispatcher,
-three from the decoder pair, two from the helper's tag compare, one from the window
-check's fault expression and one from the alert controller's lockstep cause.
-
-.. list-table:: Release 1.3 mutants
-   :header-rows: 1
-   :widths: 8 10 10 34 38
-
-   * - Row
-     - Kind
-     - Test
-     - Fault
-     - Result
-   * - M53
-     - data
-     - ``top_wipe``
-     - ``bits_r`` of the RO front end kept through the clear
-     - Caught by ``a_idle_zero``, and by the RO wipe check with assertions off
-   * - M54
-     - control
-     - ``regs``
-     - The window fault output fires while the schedule code is good
-     - Caught
-   * - M55
-     - control
-     - ``regs``
-     - The end count no longer marks the schedule bad when stage 4 has not ended
-     - Caught
-   * - M56
-     - control
-     - ``regs``
-     - Stage 1 ends on the step enable alone
-     - Caught
-   * - M57
-     - control
-     - ``regs``
-     - The post at the end count does not end the step
-     - Survived its first run (see below)
-   * - M58
-     - control
-     - ``regs``
-     - Stage 2 waits for the Keccak and encoder done bits as one mask
-     - Caught
-   * - M59
-     - control
-     - ``pair``
-     - The RM compare stages stay at their reset value out of reset
-     - Caught
-   * - M60
-     - data
-     - ``pair``
-     - The feed index error of copy A is set by reset
-     - Caught
-   * - M62
-     - data
-     - ``helper``
-     - The difference compare ORs the tag bits where it XORs them
-     - Caught
-   * - M63
-     - data
-     - ``regs``
-     - The lockstep flag posts a fault only with a tag code outside its set
-     - Caught
-   * - M64
-     - data
-     - ``regs``
-     - The lockstep cause is never set
-     - Caught
-   * - M65
-     - data
-     - ``helper``
-     - The difference bit starts each tag check set
-     - Caught
-   * - M66
-     - control
-     - ``pair``
-     - The GMD clock request needs both GMD copies busy where either will do
-     - Survived its first run (see below)
-
-M57 is the twin of M15 at the post of a reconstruct. Without the end of the step,
-the dispatcher keeps its record of the done bits seen in the window for one more
-cycle, into the posting state, which reads none of them and clears the record
-itself, so no output changes. No third waiver is allowed. The dispatcher now asserts
-that a step which posts leaves no done bit behind (``a_post_no_done``), which both
-M57 and M15 break. Through that assertion the ``regs`` test catches M15 on the final
-RTL, so M15 lost its waiver. A check of the same rule in a scratch copy of the
-``regs`` test failed M57 as well, and the unchanged design passed it.
-
-M61 held the RM clock request high. It survived its run, because a request stuck
-high changes no decoded value, compare or flag, and its line then left the design
-with the compare-stage terms of the clock requests. M66 survived its first run for
-the reverse reason. In a working pair one GMD copy is busy alone only in copy B's
-first cycles, which the delayed start covers, and in its last two, which the busy
-history covers, so the request is unchanged in every fault-free run. After an upset
-the compare sees the busy flags differ without a clock, so the result, lockstep and
-silent-run checks pass as well. The ``pair`` test now also checks that each request
-is high while either copy of its side is busy, which M66 breaks. No test checks that
-a request falls once the pair is idle, which is the gap M61 showed.
-
-Of the 22 moved rows, 20 were caught again, and M15 and M22 survived as waived in
-their first run. Of the new rows every one but M57 and M66 was caught in its first
-run. M56 and M58 were also run with the design assertions off, and the ``regs``
-responder then reported a Keccak start while busy ten cycles after the assertion.
+The mutants are deliberate one-line test bugs, each planted by ``make mutants`` in a
+copy of the committed tree and run against the test that its row names. A row counts
+as caught only when its test builds and then fails on a check, an assertion or the
+testbench's cycle watchdog. You run the rows of the enabled units with ``make
+mutants`` and every row with ``make mutants-all``, and ``python3 dv/mutants/run.py
+--check --all`` finds the line of every row without running it. The table
+(``dv/mutants/table.csv``), the draw commands, the waivers, the history of every row
+that moved, left or survived and the results of each release are kept in
+``dv/mutants/README.rst``. The directed rows of the leakage tests are described
+under Leakage tests above.
