@@ -206,8 +206,8 @@ was detected, an upset of the window count moves the window's end (always with
 test's count already does, the RO front end holds counts and sums unmasked, the RO
 thresholds rest on a stated frequency scale, the masking is first order in a model
 of register toggles without glitches or coupling, the keystream generator's state is
-not masked, the vault's second-order lane test has not been shown to fail on a
-planted bug, the kit's own DRC and LVS decks are not run on the layout, gate-level
+not masked, the vault's second-order lane test does not fail on a copy without the
+vault's refresh word, the kit's own DRC and LVS decks are not run on the layout, gate-level
 simulation runs without timing annotation, the share mask generator is not a
 cryptographic generator, and some proofs run at small sizes only or leave parts out,
 as the verification guide says.
