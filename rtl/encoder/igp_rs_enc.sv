@@ -130,7 +130,8 @@ module igp_rs_enc
 
 `ifndef SYNTHESIS
   a_clear_zeroes :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |=> (codeword_r == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && i_clear |=> (codeword_r == '0));
 
   a_single_action :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_init && i_word_valid));

@@ -313,7 +313,7 @@ module igp_ahb_mgr
   // Beats after the first are SEQ at the next word
   a_seq_increment :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_htrans != HTRANS_IDLE) && i_hready ##1 (o_htrans == HTRANS_SEQ) |->
+      i_rst_n && (o_htrans != HTRANS_IDLE) && i_hready ##1 (o_htrans == HTRANS_SEQ) |->
       (o_haddr == $past(
       o_haddr
   ) + 32'd4) && $stable(
@@ -337,7 +337,7 @@ module igp_ahb_mgr
 
   // A data phase follows an accepted address and lasts until HREADY
   a_data_phase_follows :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) data_phase_r |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) && data_phase_r |-> $past(
       (o_htrans[1] && i_hready) || (data_phase_r && !i_hready)
   ));
 

@@ -638,7 +638,7 @@ module igp_puf_ro
 
   // The run lasts exactly 2^e cycles unless a clear cuts it
   a_run_length :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) && $fell(
       o_ro_run
   ) && !$past(
       i_clear
@@ -653,7 +653,8 @@ module igp_puf_ro
       o_ro_cs |-> measured_r && (low_run_r >= SEEN_W'(RO_STOP)));
 
   a_read_powered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ro_cs |-> $past(i_powered));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(i_rst_n) && o_ro_cs |-> $past(i_powered));
 
   a_run_cs_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_ro_run && o_ro_cs));
@@ -664,18 +665,21 @@ module igp_puf_ro
       o_ro_cs |-> ({1'b0, o_ro_pair} == reads_seen_r) && (reads_seen_r < (RO_PAIR_W + 1)'(PAIRS)));
 
   a_reads_complete :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(o_ro_run) |-> !measured_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(i_rst_n) && $rose(o_ro_run) |-> !measured_r);
 
   a_readout_complete :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) finished |-> !measured_r);
 
   // The next run waits two cycles after the last read
   a_gap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(o_ro_cs) |-> !o_ro_run);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(i_rst_n) && $past(o_ro_cs) |-> !o_ro_run);
 
   // The group holds from the run rise to the last read, and the pair shows only with a read
   a_group_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_ro_run || measured_r) && !$rose(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(i_rst_n) && (o_ro_run || measured_r) && !$rose(
       o_ro_run
   ) && !$past(
       i_clear
@@ -704,12 +708,12 @@ module igp_puf_ro
 
   a_clear_zeroes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_clear |=> (count_r == '0) && (diff_r == '0) && (total_r == '0) && (sum_r == '0) &&
+      i_rst_n && i_clear |=> (count_r == '0) && (diff_r == '0) && (total_r == '0) && (sum_r == '0) &&
       (bits_r == '0) && (ties_r == '0) && (cls_r == '0));
 
   a_clear_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_clear |=> !o_ro_run && !o_ro_cs && (o_ro_pair == '0) && (o_ro_group == '0) &&
+      i_rst_n && i_clear |=> !o_ro_run && !o_ro_cs && (o_ro_pair == '0) && (o_ro_group == '0) &&
       !o_finish && !o_word_valid && (o_word == '0) && (o_word_cls == '0) && !o_ent_req &&
       !o_window_fail && !o_class0_fail && !o_busy);
 
@@ -787,10 +791,10 @@ module igp_puf_ro
 
   // The finish is one pulse, after the last read of the readout
   a_finish_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_finish |=> !o_finish);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && o_finish |=> !o_finish);
 
   a_finish_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_finish |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) && o_finish |-> $past(
       o_ro_cs && (o_ro_pair == LAST_PAIR)
   ) && fsm_r[R_DRAIN]);
 `endif

@@ -550,13 +550,13 @@ module igp_puf_seq
   // A clear leaves no response word or share behind
   a_clear_zeroes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_clear |=> (raw_r == '0) && (wdata_r == '0) && (slot_a_r == '0) && (slot_b_r == '0) &&
+      i_rst_n && i_clear |=> (raw_r == '0) && (wdata_r == '0) && (slot_a_r == '0) && (slot_b_r == '0) &&
       (raw_cls_r == '0) && (slot_cls_r == '0));
 
   // A clear drops both requests and ends every access at once, and so does reset
   a_clear_stops :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_clear |=> !o_puf_pwr_req && !o_puf_cs && !o_puf_we && !o_ro_pwr_req && !o_ro_run &&
+      i_rst_n && i_clear |=> !o_puf_pwr_req && !o_puf_cs && !o_puf_we && !o_ro_pwr_req && !o_ro_run &&
       !o_ro_cs && (o_ro_group == '0) && (o_ro_pair == '0) && !o_ent_req);
 
   a_reset_stops :
@@ -581,7 +581,8 @@ module igp_puf_seq
 
   // No read data taken after the power drops
   a_no_read_after_drop :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(o_puf_pwr_req) |-> !o_puf_cs);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(i_rst_n) && $fell(o_puf_pwr_req) |-> !o_puf_cs);
 
   // Write data only with a write, and each write carries the complement of the word
   // read two cycles before
@@ -589,7 +590,8 @@ module igp_puf_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_puf_we |-> (o_puf_wdata == '0));
 
   a_write_complement :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_puf_we |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(i_rst_n, 2) && $past(i_rst_n) && o_puf_we |-> $past(
       reading, 2
   ) && (o_puf_addr == $past(
       o_puf_addr, 2
@@ -648,7 +650,7 @@ module igp_puf_seq
 
   // Done is a single pulse
   a_done_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && o_done |=> !o_done);
 `endif
 
 endmodule

@@ -277,13 +277,13 @@ module igp_puf_sram
   // Without anti-aging the request falls in the cycle after the last word is sampled
   a_release_after_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      !i_clear && !age_r && (active && last_capture) |=> $fell(
+      i_rst_n && !i_clear && !age_r && (active && last_capture) |=> $fell(
       i_pwr_req
   ));
 
   // With anti-aging the request is high for 2H + dwell cycles, H up to the last write
   a_release_after_dwell :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) && $fell(
       i_pwr_req
   ) && all_written_r && !$past(
       i_clear
@@ -291,7 +291,7 @@ module igp_puf_sram
 
   // An early fall with anti-aging on is a power-up that never reached the powered phase
   a_no_early_release :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) && $fell(
       i_pwr_req
   ) && age_r && !$past(
       i_clear

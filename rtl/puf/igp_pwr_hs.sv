@@ -268,7 +268,8 @@ module igp_pwr_hs #(
 
   // A clear drops the request at once and leaves no failure behind, and so does reset
   a_clear_drops :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |=> !o_pwr_req && !o_fail);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && i_clear |=> !o_pwr_req && !o_fail);
 
   a_reset_drops :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_pwr_req && !o_fail);
@@ -276,11 +277,12 @@ module igp_pwr_hs #(
   // The request rises only after the acknowledge was low, and the powered phase
   // starts only after the acknowledge rose
   a_req_after_ack_low :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(o_pwr_req) |-> $past(!ack_sync));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(i_rst_n) && $rose(o_pwr_req) |-> $past(!ack_sync));
 
   // The request rises only after the off-time, whatever made it fall
   a_rise_after_off :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) && $rose(
       o_pwr_req
   ) |-> (low_run_r >= (TIMER_W + 1)'(i_off)));
 
@@ -296,7 +298,7 @@ module igp_pwr_hs #(
   // The request falls in the cycle after the release
   a_release_drops :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fsm_r[H_ON] && i_release && !i_clear |=> $fell(
+      i_rst_n && fsm_r[H_ON] && i_release && !i_clear |=> $fell(
       o_pwr_req
   ));
 
