@@ -927,19 +927,19 @@ permutes for 144 cycles, and round r, step s falls in cycle T + 1 + 6r + s.
      - products of quarter 0
      - 400
    * - 2
-     - chi of quarter 0, iota into share A
+     - chi of quarter 0, iota bits 0 to 15 into share A
      - products of quarter 1
      - 400
    * - 3
-     - chi of quarter 1
+     - chi of quarter 1, iota bits 16 to 31 into share A
      - products of quarter 2
      - 400
    * - 4
-     - chi of quarter 2
+     - chi of quarter 2, iota bits 32 to 47 into share A
      - products of quarter 3
      - 400
    * - 5
-     - chi of quarter 3
+     - chi of quarter 3, iota bits 48 to 63 into share A
      - zero
      - none
 

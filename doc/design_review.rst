@@ -417,7 +417,9 @@ it.
        register's toggle count, fixed against random response, in the encoder's
        unit test, and fixed against random parent key in a derive test.
      - ``encoder_leak`` fails on the deliberate test bug M69 (refresh removed).
-       ``top_derive_leak`` runs the same statistic on the vault's lane registers.
+       ``top_derive_leak`` runs the same statistic on the vault's lane registers. It
+       fails on M85 (plain parent key in lane A) but not on a copy without the
+       vault's refresh word, as the known issues say.
    * - MK-4
      - With one toggle total per cycle, about 1,600 flip-flops toggle at random in
        a chi cycle, so one chi random bit tied to zero shifts the mean by about 0.5
@@ -436,5 +438,7 @@ it.
        linear step.
      - low
      - The enrollment engine splits r at its lane output into r XOR u and u.
-     - ``top_enroll`` and ``top_agree`` keep the model's records and tags.
-       ``keccak_leak`` covers the state from absorption on.
+     - ``enroll`` and ``enroll_ro`` check that the two lane shares give the model's
+       response, with share B the driven refresh word. ``top_enroll`` and
+       ``top_agree`` keep the model's records and tags. ``keccak_leak`` covers the
+       state from absorption on.

@@ -904,6 +904,10 @@ no further write. ``o_ro_pwr_req``, ``o_ro_run`` and ``o_ro_cs`` are low and
 ``o_ro_group`` and ``o_ro_pair`` are zero from the same cycle. The off-time of each
 domain then applies as after any other fall of its request.
 
+Both Keccak state shares, the cross terms, the key and message shares and the
+keystream generator's state are zero at the latest 64 cycles after cycle 0, the
+bound within which the vault zeroizes every slot.
+
 A result of ``ERR_FAULT`` is a fatal event. ``ALERT_CAUSE.fault`` (with
 ``ALERT_CAUSE.lockstep`` when the decoder copies differed) and ``o_alert_fatal``
 are set at the latest in the fourth cycle after the cycle in which

@@ -139,6 +139,12 @@ Limits of the design
   behind the Keccak unit's done missed the clock, which the registered done and key
   valid outputs of the Keccak unit fixed. After layout the block meets setup by
   1.079 ns (``make pnr``).
+* Nothing in the hardware checks that the keystream generator is seeded while the
+  Keccak unit runs. An all-zero generator state gives zero masks, chi random bits
+  and refresh words, and the unit still computes the right keys, so a fault that
+  skips the seed draw or clears the generator during a command would unmask that
+  command with no change at the ports. ``a_kc_start_seeded`` and ``a_busy_steps``
+  in ``igp_top`` check it in simulation only.
 * The vault's derive check is decided from the vault's registers in the cycle it is
   read and is not a status register, so its codes (``OK``, ``ERR_SLOT_LOCKED``,
   ``ERR_PARENT``, ``ERR_NO_ROOT``) are not spaced apart like the unit status codes.
@@ -161,6 +167,17 @@ Limits of the tests
   GMD failure, the lockstep error, the PUF status and the health alert, which the
   specification makes readable. Timing that reaches the APB outputs through control registers is left
   to the constant-time proofs.
+* Nothing but the leakage tests checks how the chi random bits are used. The chi
+  proof and ``a_chi_shares`` check that the output shares XOR to the right value,
+  which also holds with every random bit tied to zero or one bit fed to two ANDs.
+  The first-order leakage test catches a tied bit (mutant row M67).
+* Some assertions of the masked path restate the assignment they check and cannot
+  fail on their own: ``a_req_in_draw`` in the keystream generator, the random-bit
+  part of ``a_rand_in_form`` in the Keccak unit, and the ``ks_step`` term of
+  ``a_lane_while_stepping`` in ``igp_top``, which holds whenever the Keccak unit is
+  busy. That each lane takes its own refresh word rests on the lane units' own
+  assertions, such as the encoder's ``a_lane_load_fresh``, and on the lane leakage
+  tests.
 * The work RAM mux proof has no cover task, because no grant happens before the
   512-cycle wipe after reset ends.
 * ``rtl/igp_sg13g2.f`` is not linted, because the lint tools have no model of the
@@ -184,8 +201,9 @@ Limits of the tests
   run, so nothing at the ports confirms which internal step each one meets. The
   register unit test, with behavioural units behind the dispatcher, and the
   ``zeroize_cg`` cover points show the steps.
-* The vault has no unit test of its own. It is covered by the top-level tests and
-  its assertions.
+* The vault has no unit test of its own. It runs in the top-level tests
+  ``top_policy``, ``top_zeroize``, ``top_mask_zero``, ``top_derive_seed`` and
+  ``top_derive_leak``, with its assertions on, and in the ``vault_zeroize`` proof.
 * The top-level testbench checks the number of entropy words drawn only for commands
   that end with ``OK`` or ``ERR_LOCKED``.
 * The register front end test leaves the dispatcher's response clear and ranged
@@ -226,7 +244,8 @@ Limits of the tests
   six standard deviations. The reliability figure uses exact Gaussians.
 * The RO unit tests compute their expected values in the testbench with a simpler
   count model than the shared array model, which only the top-level tests use.
-* The SRAM model reads the two parameters of the dissertation's Section 3.1 as an
+* The SRAM model reads the two parameters of Section 3.1 of "Channel Coding for Hardware-Intrinsic
+  Security" as an
   unbiased array (mean zero) with a spread set by the target error rate. Biased
   arrays are not modelled.
 * The decoder pair proofs run every side of the pair on one ungated clock, so they

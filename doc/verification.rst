@@ -546,7 +546,8 @@ Features
        through a wipe, on a model of the SRAM macro's pins. ``idle``: fewer than 5%
        of flops toggle over 10,000 idle cycles. In release 1.4 ``make
        py-idle_power`` counted no toggle in any of the 32,485 flop bits, the 2,321
-       of the keystream generator included. ``enroll`` runs the PUF sequencer
+       of the keystream generator included (2,317 in synthesis, and the 4-bit
+       counter ``taken_r`` of its assertions). ``enroll`` runs the PUF sequencer
        behind a clock gate that its clock request keeps open through the off-time.
        ``top_pair_idle``, ``top_reconstruct`` and ``top_window``: the RM and GMD
        gate enables are low after every decode until the next command
@@ -563,7 +564,12 @@ with its bus manager and record reader, the register file, the alert controller 
 the top level had this form. In release 1.4 the rest of them were given it, in the
 common units, the GMD sequencer, the RM and RS decoders, the decoder pair, the Keccak
 unit, the enrollment engine, the encoder, the vault, the register file and the alert
-controller, and the keystream generator has it from its first version.
+controller, and the keystream generator has it from its first version. A scan of
+every RTL assertion for this form then found 24 more that spanned an edge without
+reset in their antecedent, in the RS encoder, the bus manager, the PUF sequencer,
+the SRAM and RO front ends and the power handshake, and they were given it too. Those
+that look back with ``$past``, ``$rose`` or ``$fell`` take ``$past(i_rst_n)`` into
+their antecedent, as the GMD sequencer's and the decoder pair's already did.
 
 Corner cases of the requirements
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1430,10 +1436,10 @@ Every exclusion is a line of ``dv/coverage/exclusions.txt`` with its reason. A l
 names the file, the source text of the excluded statement (after an optional anchor
 line, written ``anchor >> text``) and the kind of point, so the exclusion follows
 the statement when lines move. Only code that the design cannot reach, and
-simulation-only code, is excluded. The file holds 10 exclusions, and none was
-added for the anti-aging logic, the status maps, the RO source, the decoder pair,
-the window check, the masked Keccak unit, the lane refresh or the keystream
-generator. The dispatcher's ``ERR_DECODE``
+simulation-only code, is excluded. The file holds 11 exclusions. The one added in
+release 1.4 is a constant function of the keystream generator, and none was added
+for the anti-aging logic, the status maps, the RO source, the decoder pair, the
+window check, the masked Keccak unit or the lane refresh. The dispatcher's ``ERR_DECODE``
 arm needs no exclusion. The four-trial block never takes it, but ``regs`` reaches
 it through a behavioural GMD unit that reports a failed decode.
 
@@ -1443,7 +1449,8 @@ it through a behavioural GMD unit that reports a failed decode.
 
    * - Excluded
      - Reason
-   * - Constant functions in ``igp_rs_enc``, ``igp_rs_dec`` and ``igp_gf_inv``
+   * - Constant functions in ``igp_rs_enc``, ``igp_rs_dec``, ``igp_gf_inv`` and
+       ``igp_keystream``
      - They compute constant tables while the model is built and are never called
        in simulation
    * - ``default`` arms of the encoder and helper operation decoders

@@ -146,7 +146,7 @@ coverage points, so `make coverage` only reads those runs, and each mutant runs 
 the simulator first and in Verilator only when the simulator does not catch it. A
 whole run of release 1.4 on a clean clone took 30 min 15 s on the 8-core build
 machine with the one-core `make ro-agree` beside it, and 34 min 36 s with a layout
-run beside it as well (`.ci/run`). The team's own simulator, synthesis, layout and
+run beside it as well in an earlier run of the same tests (`.ci/run`). The team's own simulator, synthesis, layout and
 equivalence tools are reached only through `tools/`, which also lists their
 versions ([tools/README.rst](tools/README.rst)). Python packages are listed in
 `dv/requirements.txt`.
@@ -170,7 +170,7 @@ clock gate for synthesis and layout.
 | RTL and model agreement | 500 responses at p_b 0.22 | 500 at 0.22 and 250 drifted to mean p_b 0.36, every status and key equal. First pass at GMD trial 0 to 3 in 552, 28, 12 and 6 responses, 152 decodes wrong and ended `ERR_TAG`, as the model says and as in release 1.3 | `make run-top_agree` |
 | Keccak unit function | SHA3-256, SHAKE256 and HMAC-SHA3-256 with random shares and seeds | 64 digests, KDFs, HMACs and derives equal to Python's `hashlib`, `hmac` and the `cryptography` package, with random input shares, generator seeds and reseeds; every permutation 144 cycles | `make run-keccak` |
 | First-order leakage of the Keccak unit | no (flip-flop, cycle) test past the bound for a family-wise error of 10^-3 | 1,000 fixed and 1,069 random runs, 3,048,576 tests over the 7,369 listed bits in a KDF and an HMAC, bound 6.28, largest |t| 5.77; with 10,000 runs a group, largest |t| 5.82. A copy with one chi random bit tied to zero and one that loads a key share with both shares fail it | `make run-keccak_leak`, `make keccak-leak`, `make mutants` (M67, M68) |
-| Second-order leakage of the lane registers | no lane test past the bound for a family-wise error of 10^-3 | encoder: 300 rebuilds a group, 176 tests, bound 4.621, largest |t| 2.79; vault: 500 derives, 18 tests, bound 4.102, largest |t| 1.77. An encoder copy without the refresh word and one that keeps it over a block fail the encoder test, and a vault copy with the plain key in lane A fails the vault test. A vault copy without its refresh word passes the vault test, a known weakness | `make run-encoder_leak`, `make run-top_derive_leak`, `make mutants` (M69, M70, M85) |
+| Second-order leakage of the lane registers | no lane test past the bound for a family-wise error of 10^-3 | encoder: 300 rebuilds a group, 176 tests, bound 4.621, largest |t| 2.79 in the simulator and 2.92 in Verilator; vault: 500 derives, 18 tests, bound 4.102, largest |t| 1.77. An encoder copy without the refresh word and one that keeps it over a block fail the encoder test, and a vault copy with the plain key in lane A fails the vault test. A vault copy without its refresh word passes the vault test, a known weakness | `make run-encoder_leak`, `make run-top_derive_leak`, `make mutants` (M69, M70, M85) |
 | Keystream seed draw | before any secret reaches the Keccak unit, never inside the window | 6 seed words in every enroll, reconstruct and derive, in the specification's entropy order, an acknowledge withheld during each draw, and the generator warmed up 18 cycles after the last word | `make run-top_derive_seed`, `make run-keystream` |
 | Zeroize and reset in mid-permutation | every share, cross term and generator bit zero within the bound, next reconstruct loads the key | zeroize and one-cycle resets in a KDF and in an HMAC permutation; both state shares and the cross terms also zero after every KDF | `make run-top_mask_zero` |
 | Anti-aging stress balance | every cell at its complement at least as long as at its power-up value | 0 of 5,632 cells unbalanced in every readout of an enroll (16 readouts) and of the reconstructs; request high exactly 2H + dwell in every readout (H 551 cycles in a reconstruct, at most 880 in an enroll) | `make run-top_age` |
@@ -185,9 +185,9 @@ clock gate for synthesis and layout.
 | Decision codes, window length check and status codes | never `OK` on a fault, no hang | each tag match, window fault and schedule code bit forced, each window done stopped or delayed, and every bit of both unit status registers flipped at the reconstruct handoffs (one bit at each enroll handoff) gives `ERR_FAULT` | `make run-top_window_code`, `make run-top_window_done`, `make run-top_status_flip` |
 | One-cycle reset in mid-operation | ports quiet, access in the first cycle after, next reconstruct loads the key | in the SRAM reads, complement writes and dwell, in an RO gate and count read, in the RM feed, a GMD trial, the candidate reads of the rebuild and a permutation, with every assertion on | `make run-top_reset_mid`, `make run-top_ro_reset_mid`, `make run-top_reset_decode` |
 | Line and branch coverage of the RTL | at least 90% each | lines 555 of 566 (98.1%), branches 1,059 of 1,060 (99.9%), 166 of 166 cover points hit, the keystream seed draw of each command, a withheld entropy acknowledge, a zeroize in a seed draw and the response clear at the rebuild's scheduled count included | `make coverage` |
-| Formal proofs | every proof passes | 37 proof tasks in 17 proofs pass: constant time of the RM decoder, RS decoder and GMD sequencer (induction, small and full size) and of the decoder pair (two pairs, induction, small size), the pair's lockstep flag (never set without a fault, cleared only by reset, induction), the masked chi row (output shares XOR to chi of the input shares for every input and random bit), vault zeroize (both key shares), sideload arbiter, queues, work RAM mux, AHB manager, APB read data with the RO gate bound, helper write data, the power handshake's off-time (induction), the RO measurement rule (induction), the key cone over every register, Keccak shares and generator included (three tasks), and the zeroize wiring checks | `make formal` |
-| Mutants | 30 rows, caught or waived (at most two); later draws only add rows | 81 rows, these being deliberate test bugs on copies: 14 drawn over the masked units and the dispatcher's seed states (7 in control logic) and five directed leakage rows; 80 caught by their tests (79 in the simulator, M66 only in Verilator), M22 waived as equivalent with its reason. M16 left the table with its line | `make mutants` |
-| Synthesis, slow corner, before layout | setup not negative | 196,623 cells, setup slack 0.07 ns (layout estimate) and 0.074 ns (ideal clock), 11 clock gates, no latch; Keccak unit 43,302 cells, 5,276 flip-flops, 657,823 um²; keystream generator 15,209 cells, 2,317 flip-flops, 254,931 um²; decoder copies A and B 34,642 cells and 5,657 flip-flops each, none merged across them; the gated key and tag share nets kept ahead of their XOR | `make synth` |
+| Formal proofs | every proof passes | 37 proof tasks in 17 proofs pass: constant time of the RM decoder, RS decoder and GMD sequencer (unbounded, small and full size) and of the decoder pair (two pairs, induction, small size), the pair's lockstep flag (never set without a fault, cleared only by reset, induction), the masked chi row (output shares XOR to chi of the input shares for every input and random bit), vault zeroize (both key shares), sideload arbiter, queues, work RAM mux, AHB manager, APB read data with the RO gate bound, helper write data, the power handshake's off-time (induction), the RO measurement rule (induction), the key cone over every register, Keccak shares and generator included (three tasks), and the zeroize wiring checks | `make formal` |
+| Mutants | 30 rows, caught or waived (at most two); later draws only add rows | 81 rows, these being deliberate test bugs on copies: 14 drawn over the masked units, the dispatcher's seed states and the window check's rebuild end (7 in control logic) and five directed leakage rows; 80 caught by their tests (79 in the simulator, M66 only in Verilator), M22 waived as equivalent with its reason. M16 left the table with its line | `make mutants` |
+| Synthesis, slow corner, before layout | setup not negative | 196,623 cells, setup slack 0.07 ns (layout estimate) and 0.074 ns (ideal clock), 11 clock gates, no latch; Keccak unit 43,302 cells, 5,276 flip-flops, 657,823 um²; keystream generator 15,209 cells, 2,317 flip-flops, 254,931 um²; decoder copies A and B 34,642 cells and 5,657 flip-flops each, none merged across them; the gated key and tag share nets kept ahead of their XOR, checked by hand on the netlists and not by a make target | `make synth` |
 | Layout of the whole block, slow and fast corners | all nets routed, no DRC violation, no negative slack | 251,666 nets routed, 0 DRC and 0 antenna violations; setup 1.079 and 1.919 ns, hold 0.540 and 0.116 ns; die grown to 2,477.8 um square at the same 55% utilization | `make pnr` |
 | Equivalence of netlists and RTL | proved | synthesized netlist equivalent to the RTL, routed netlist equivalent to the synthesized netlist register by register, both from the RTL in the tree by its digest | `make equiv` |
 | Gate-level simulation | one top-level test, known control outputs from X | `top_reconstruct` passes its 606 checks on the synthesized and the routed netlist; every control output known after reset (10,272 checks) | `make gate`, `make gate-routed` |
