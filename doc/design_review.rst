@@ -85,7 +85,8 @@ it.
      - medium
      - The top-two tracker is pipelined.
      - ``make synth-rmdec`` and ``make synth`` time the tracker at the slow corner
-       before layout (1.8 ns of slack at 12.5 ns in the full design).
+       before layout. In release 1.4 ``make synth`` gives 1.591 ns of slack at
+       12.5 ns inside it and 0.719 ns on the path into it from ``i_rst_n``.
    * - DR-8
      - Sixteen readouts tie at eight ones for about 3% of cells at a mean error of
        0.15. A fixed tie rule gives those cells a known value, and a class that

@@ -2176,6 +2176,45 @@ On copies of ``igp_pwr_hs`` in which the off-time check was always true, the
 acknowledge did not restart the count, the limit was two cycles short, or reset set
 the count to its maximum, the proof failed, the last two on ``a_count_ahead``.
 
+RO measurements
+~~~~~~~~~~~~~~~
+
+RO measurement rule (``ro_meas``)
+
+.. list-table::
+   :widths: 22 78
+
+   * - Unit
+     - ``igp_puf_ro``, the RO front end, with its class module
+   * - Size
+     - Two groups of two pairs (``prove``, ``cover``) and of four pairs
+       (``prove_four``). The block has 32 pairs a group.
+   * - Property
+     - Watched at the RO port by counters of the harness: a run lasts exactly
+       2^e cycles of the gate length taken at the start, clamped as the front end
+       clamps it, unless a clear cuts it (``a_run_length``, ``a_run_bound``); a
+       pair is read only after the stop time of a measurement and while powered
+       (``a_read_stop``, ``a_read_powered``), never in a run cycle
+       (``a_run_cs_apart``); each pair is read once a measurement, in order, and
+       all of them before the next run, which waits at least a cycle after the last
+       read (``a_read_order``, ``a_reads_complete``, ``a_gap``); the group holds
+       from the run's rise to the read of the last pair (``a_group_stable``).
+       Reset is held in the first cycle, and every input is free afterwards.
+   * - Engine
+     - smtbmc with Yices
+   * - Mode and bound
+     - Prove, k-induction, k = 3, closed by lemmas that tie the front end's timer
+       and read pointer to the harness counts state by state. Cover, depth 1,040
+       from step 1,025, with the inputs fixed to one reconstruct at the shortest
+       gate, reaches the read of the last pair.
+   * - Run time
+     - 1 s, 2 s and 58 s in the CI run of release 1.4
+   * - Leaves out
+     - The counts, differences, sums, classes and tie bits, which the ``puf_ro``
+       and ``puf_ro_small`` unit tests check. The front end's own assertions are
+       not read, as the proof reads the design as synthesis does. ``abc pdr`` had
+       not finished after 600 s.
+
 Mutants
 -------
 
