@@ -46,9 +46,10 @@ Limits of the design
   codeword during an enroll and the RO enroll's response in the work RAM, the record
   digest and tag, and the sideload acknowledge key register. The gating of the tag
   shares and of the acknowledge key shares before their XOR rests on keep attributes
-  on the gated nets. A hand check of the synthesized, layout and routed netlists of
-  the final RTL found every gated net ahead of its XOR (see the synthesis guide),
-  but no make target repeats it. The tag register holds the plain tag, so the
+  on the gated nets. A solver script kept outside the repository found, on the
+  synthesized, layout and routed netlists of the final RTL, every gated net zero
+  while its gate is off and ahead of its XOR (see the synthesis guide), but no make
+  target repeats it. The tag register holds the plain tag, so the
   first-order leakage test leaves it out by name.
 * The keystream generator is Trivium with an 80-bit key and a 77-bit seeded part of
   its initialization vector, drawn from the entropy port at the start of every

@@ -187,7 +187,7 @@ clock gate for synthesis and layout.
 | Line and branch coverage of the RTL | at least 90% each | lines 555 of 566 (98.1%), branches 1,059 of 1,060 (99.9%), 166 of 166 cover points hit, the keystream seed draw of each command, a withheld entropy acknowledge, a zeroize in a seed draw and the response clear at the rebuild's scheduled count included | `make coverage` |
 | Formal proofs | every proof passes | 37 proof tasks in 17 proofs pass: constant time of the RM decoder, RS decoder and GMD sequencer (unbounded, small and full size) and of the decoder pair (two pairs, induction, small size), the pair's lockstep flag (never set without a fault, cleared only by reset, induction), the masked chi row (output shares XOR to chi of the input shares for every input and random bit), vault zeroize (both key shares), sideload arbiter, queues, work RAM mux, AHB manager, APB read data with the RO gate bound, helper write data, the power handshake's off-time (induction), the RO measurement rule (induction), the key cone over every register, Keccak shares and generator included (three tasks), and the zeroize wiring checks | `make formal` |
 | Mutants | 30 rows, caught or waived (at most two); later draws only add rows | 81 rows, these being deliberate test bugs on copies: 14 drawn over the masked units, the dispatcher's seed states and the window check's rebuild end (7 in control logic) and five directed leakage rows; 80 caught by their tests (79 in the simulator, M66 only in Verilator), M22 waived as equivalent with its reason. M16 left the table with its line | `make mutants` |
-| Synthesis, slow corner, before layout | setup not negative | 196,623 cells, setup slack 0.07 ns (layout estimate) and 0.074 ns (ideal clock), 11 clock gates, no latch; Keccak unit 43,302 cells, 5,276 flip-flops, 657,823 um²; keystream generator 15,209 cells, 2,317 flip-flops, 254,931 um²; decoder copies A and B 34,642 cells and 5,657 flip-flops each, none merged across them; the gated key and tag share nets kept ahead of their XOR, checked by hand on the netlists and not by a make target | `make synth` |
+| Synthesis, slow corner, before layout | setup not negative | 196,623 cells, setup slack 0.07 ns (layout estimate) and 0.074 ns (ideal clock), 11 clock gates, no latch; Keccak unit 43,302 cells, 5,276 flip-flops, 657,823 um²; keystream generator 15,209 cells, 2,317 flip-flops, 254,931 um²; decoder copies A and B 34,642 cells and 5,657 flip-flops each, none merged across them; the gated key and tag share nets ahead of their XOR in the synthesized, layout and routed netlists, checked by a solver script outside the repository and not by a make target | `make synth` |
 | Layout of the whole block, slow and fast corners | all nets routed, no DRC violation, no negative slack | 251,666 nets routed, 0 DRC and 0 antenna violations; setup 1.079 and 1.919 ns, hold 0.540 and 0.116 ns; die grown to 2,477.8 um square at the same 55% utilization | `make pnr` |
 | Equivalence of netlists and RTL | proved | synthesized netlist equivalent to the RTL, routed netlist equivalent to the synthesized netlist register by register, both from the RTL in the tree by its digest | `make equiv` |
 | Gate-level simulation | one top-level test, known control outputs from X | `top_reconstruct` passes its 606 checks on the synthesized and the routed netlist; every control output known after reset (10,272 checks) | `make gate`, `make gate-routed` |
