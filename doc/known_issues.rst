@@ -13,8 +13,9 @@ Not built or not run yet
 * CI is at its half-hour aim, with no margin. A whole ``.ci/run`` of release 1.4 on
   a clean clone took 30 min 15 s on the 8-core build machine with one other
   single-core job beside it, 20 min 52 s of it in ``make test``, whose longest single
-  run is the Verilator run of ``top_ro_agree``, and 34 min 36 s with a layout run
-  beside it as well. Release 1.3 took 26 min 20 s on the otherwise idle machine. The
+  run is the Verilator run of ``top_ro_agree``. Runs with more beside it took
+  longer: 34 min 36 s with a layout run as well, and 36 min 33 s on the final RTL
+  with a one-core solver run as well, 26 min 29 s of it in ``make test``. Release 1.3 took 26 min 20 s on the otherwise idle machine. The
   masked Keccak tests, the longer window and the leakage tests added the
   difference. A slower or busier machine goes past half an hour.
 * The kit's KLayout DRC deck has not been run in full on the merged layout (only its
