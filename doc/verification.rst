@@ -784,8 +784,9 @@ run that does not is counted and fails the test once the statistics are printed.
        53 s in the simulator and 98 s in Verilator, 55 s of it for the build
    * - ``make keccak-leak``
      - 10,031 fixed and 10,000 random runs in Verilator. Largest \|t\| 5.82
-       (``state_a_r[391]`` in cycle 777). The run on the final RTL took 373 s of
-       simulation beside other jobs
+       (``state_a_r[391]`` in cycle 777). The run took 373 s of simulation beside
+       other jobs. A second run, on the final RTL revision ``7d21b02``, gave the same
+       largest \|t\| in 502 s
    * - ``make run-encoder_leak``
      - Bound 4.621 over 176 tests. Largest \|t\| 2.79 at lane A and 2.46 at lane B in
        the simulator, 2.92 and 2.63 in Verilator
