@@ -706,7 +706,7 @@ other 672 in Verilator, about 235 million cycles or two and a half hours of one 
 Every outcome of the RO runs is the same as in release 1.3, only the window is
 longer. The ``top_window``, ``top_agree`` and ``top_ro_agree`` rows were measured on
 the final release 1.4 RTL, and the Verilator run of ``top_agree`` took 277 s. ``make
-ro-agree`` ran on RTL revision ``66ed35b``. The later RTL changes gate the sideload
+ro-agree`` ran on an earlier build of this release, not kept in the history. The later RTL changes gate the sideload
 key shares, keep the gated share nets, register the Keccak unit's done and key valid
 outputs with the same cycle behaviour, and add one assertion, and ``top_ro_agree``
 passes on the final RTL with the same outcomes.
