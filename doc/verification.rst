@@ -701,15 +701,16 @@ other 672 in Verilator, about 235 million cycles or two and a half hours of one 
    * - ``make ro-agree``, whole run
      - 672 responses of 35 devices, 118,272 compare words with none different,
        672 first passing trials compared, every window 4,487 cycles, 39,727
-       checks. The run took 150 min on one core beside other jobs
+       checks. On RTL revision ``80e697a`` the run took 156 min on one core beside
+       other jobs, 152 min of it in simulation. An earlier run took 150 min
 
 Every outcome of the RO runs is the same as in release 1.3, only the window is
 longer. The ``top_window``, ``top_agree`` and ``top_ro_agree`` rows were measured on
 the final release 1.4 RTL, and the Verilator run of ``top_agree`` took 277 s. ``make
-ro-agree`` ran on an earlier build of this release, not kept in the history. The later RTL changes gate the sideload
-key shares, keep the gated share nets, register the Keccak unit's done and key valid
-outputs with the same cycle behaviour, and add one assertion, and ``top_ro_agree``
-passes on the final RTL with the same outcomes.
+ro-agree`` ran to the end on RTL revision ``80e697a``, which differs from the final
+RTL ``7d21b02`` only in the antecedents of 24 assertions, with every assertion on. An
+earlier whole run, on a build of this release not kept in the history, gave the same
+figures.
 
 Leakage tests
 ~~~~~~~~~~~~~

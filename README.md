@@ -167,7 +167,7 @@ clock gate for synthesis and layout.
 | Window count upset | never `OK` | one upset of each of the 13 count bits, and bits 0 and 12 again early and late: 17 runs, every one `ERR_FAULT`, windows of 391 to 8,583 cycles as the specification gives | `make run-top_window_count` |
 | Window of every agreement reconstruct | one length, at most 6,000 cycles | 4,487 cycles in all 750 | `make run-top_agree` |
 | Window of RO reconstructs | the SRAM window, one length | 4,487 cycles for the five SRAM and four RO reconstructs of `top_window` (two pass, two end `ERR_TAG`) and for the 28 RO reconstructs of `top_ro_agree` | `make run-top_window`, `make run-top_ro_agree` |
-| RO agreement of RTL and model | 500 responses at mean bit error 0.22, 100 at lambda 0.0378 and 100 enrolled at lambda 0.0378 and reconstructed at lambda 1.70, gate e = 10 | in CI, 28 responses from three devices agree on status, key, vault, first passing GMD trial and the 176 compare words of each reconstruct, the 8 noisy ones passing at trials 0 to 2 (3, 1 and 1) or ending `ERR_TAG` (3), as the model says, every window 4,487 cycles. The other 672 run outside CI (on an earlier build of this release, not kept in the history, whose later RTL changes keep every cycle) and all agree on status, key, first passing trial and compare words, every window 4,487 cycles: the 92 noisy ones pass at trials 0 to 3 in 63, 3, 9 and 1 cases and 16 end `ERR_TAG`, and the 580 stressed and nominal ones pass at trial 0, as in release 1.3 | `make run-top_ro_agree` (CI), `make ro-agree` |
+| RO agreement of RTL and model | 500 responses at mean bit error 0.22, 100 at lambda 0.0378 and 100 enrolled at lambda 0.0378 and reconstructed at lambda 1.70, gate e = 10 | in CI, 28 responses from three devices agree on status, key, vault, first passing GMD trial and the 176 compare words of each reconstruct, the 8 noisy ones passing at trials 0 to 2 (3, 1 and 1) or ending `ERR_TAG` (3), as the model says, every window 4,487 cycles. The other 672 run outside CI (on RTL revision `80e697a`, which differs from the final RTL only in assertion antecedents) and all agree on status, key, first passing trial and compare words, every window 4,487 cycles: the 92 noisy ones pass at trials 0 to 3 in 63, 3, 9 and 1 cases and 16 end `ERR_TAG`, and the 580 stressed and nominal ones pass at trial 0, as in release 1.3 | `make run-top_ro_agree` (CI), `make ro-agree` |
 | RTL and model agreement | 500 responses at p_b 0.22 | 500 at 0.22 and 250 drifted to mean p_b 0.36, every status and key equal. First pass at GMD trial 0 to 3 in 552, 28, 12 and 6 responses, 152 decodes wrong and ended `ERR_TAG`, as the model says and as in release 1.3 | `make run-top_agree` |
 | Keccak unit function | SHA3-256, SHAKE256 and HMAC-SHA3-256 with random shares and seeds | 64 digests, KDFs, HMACs and derives equal to Python's `hashlib`, `hmac` and the `cryptography` package, with random input shares, generator seeds and reseeds; every permutation 144 cycles | `make run-keccak` |
 | First-order leakage of the Keccak unit | no (flip-flop, cycle) test past the bound for a family-wise error of 10^-3 | 1,000 fixed and 1,069 random runs, 3,048,576 tests over the 7,369 listed bits in a KDF and an HMAC, bound 6.28, largest |t| 5.77; with 10,000 runs a group, largest |t| 5.82. A copy with one chi random bit tied to zero and one that loads a key share with both shares fail it | `make run-keccak_leak`, `make keccak-leak`, `make mutants` (M67, M68) |
