@@ -10,12 +10,16 @@ Not built or not run yet
 * Gate-level simulation runs without timing annotation. Only ``top_reconstruct``
   and the reset test run on the netlists (``make gate``, ``make gate-routed``),
   because the fault test reaches names that a netlist does not keep.
-* CI is at its half-hour aim, with no margin. A whole ``.ci/run`` of release 1.4 on
-  a clean clone took 30 min 15 s on the 8-core build machine with one other
-  single-core job beside it, 20 min 52 s of it in ``make test``, whose longest single
-  run is the Verilator run of ``top_ro_agree``. Runs with more beside it took
-  longer: 34 min 36 s with a layout run as well, and 36 min 33 s on the final RTL
-  with a one-core solver run as well, 26 min 29 s of it in ``make test``. Release 1.3 took 26 min 20 s on the otherwise idle machine. The
+* CI is past its half-hour aim. A whole ``.ci/run`` on a clean clone of the final
+  release 1.4 RTL took 32 min 22 s on the otherwise idle 8-core build machine, 23 min
+  2 s of it in ``make test``, whose longest single run is the Verilator run of
+  ``top_ro_agree`` (13 min). Earlier runs of the same tests took 30 min 15 s with one
+  other single-core job beside them, 34 min 36 s with a layout run as well, and
+  36 min 33 s with a one-core solver run beside ``make ro-agree``. ``make test``
+  holds about 150 min of work for eight cores, so it is bound by the total more than
+  by its longest run. No test was moved out of CI. Moving a long run such as that one
+  to a separate target would shorten the run by about its share of the total, which
+  was not measured. Release 1.3 took 26 min 20 s on the otherwise idle machine. The
   masked Keccak tests, the longer window and the leakage tests added the
   difference. A slower or busier machine goes past half an hour.
 * The kit's KLayout DRC deck has not been run in full on the merged layout (only its

@@ -36,7 +36,11 @@ the times of the files each step writes. An earlier run of the same tests, with 
 layout run on four cores beside it as well, took 34 min 36 s. The last run, on a clean
 clone of the final RTL with ``make ro-agree`` and a one-core solver run beside it,
 passed in 36 min 33 s: 48 s for set-up, lint and elab, 26 min 29 s for ``make
-test``, and 9 min 16 s for coverage, formal and mutants together.
+test``, and 9 min 16 s for coverage, formal and mutants together. A run on a clean
+clone of the final commit, on the otherwise idle machine, passed in 32 min 22 s:
+54 s for set-up, lint and elab, 23 min 2 s for ``make test``, 3 s for ``make
+coverage``, 4 min 49 s for ``make formal`` and 3 min 34 s for ``make mutants``. That
+is 2 min 22 s past the half-hour aim, and the known issues say so.
 
 The ``regs`` unit test is built in Verilator without C++ optimization (``-O0``),
 because the C++ of its long straight-line test sequence took most of the build.

@@ -144,10 +144,11 @@ three separate targets above.
 coverage, formal and mutants. Its `make test` builds the Verilator models with the
 coverage points, so `make coverage` only reads those runs, and each mutant runs in
 the simulator first and in Verilator only when the simulator does not catch it. A
-whole run of release 1.4 on a clean clone took 30 min 15 s on the 8-core build
-machine with the one-core `make ro-agree` beside it. Runs of the same tests with more
-beside it took longer: 34 min 36 s with a layout run as well, and 36 min 33 s on the
-final RTL with a one-core solver run as well (`.ci/run`). The team's own simulator, synthesis, layout and
+whole run on a clean clone of the final release 1.4 RTL took 32 min 22 s on the
+otherwise idle 8-core build machine, 2 min 22 s past the half-hour aim (`.ci/run`).
+Earlier runs of the same tests took 30 min 15 s with the one-core `make ro-agree`
+beside it, 34 min 36 s with a layout run as well, and 36 min 33 s with a one-core
+solver run beside `make ro-agree`. The team's own simulator, synthesis, layout and
 equivalence tools are reached only through `tools/`, which also lists their
 versions ([tools/README.rst](tools/README.rst)). Python packages are listed in
 `dv/requirements.txt`.
