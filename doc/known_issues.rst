@@ -15,9 +15,9 @@ Not built or not run yet
   2 s of it in ``make test``, whose longest single run is the Verilator run of
   ``top_ro_agree`` (13 min). Earlier runs of the same tests took 30 min 15 s with one
   other single-core job beside them, 34 min 36 s with a layout run as well, and
-  36 min 33 s with a one-core solver run beside ``make ro-agree``. ``make test``
-  holds about 150 min of work for eight cores, so it is bound by the total more than
-  by its longest run. No test was moved out of CI. Moving a long run such as that one
+  36 min 33 s with a one-core solver run beside ``make ro-agree``. The whole run
+  used 154 min of processor time, most of it in ``make test`` on eight cores, so
+  ``make test`` is bound by its total work more than by its longest run. No test was moved out of CI. Moving a long run such as that one
   to a separate target would shorten the run by about its share of the total, which
   was not measured. Release 1.3 took 26 min 20 s on the otherwise idle machine. The
   masked Keccak tests, the longer window and the leakage tests added the
