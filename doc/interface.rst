@@ -703,8 +703,8 @@ Every register is 32 bits wide. Unlisted bits read as zero. The C header
      - ``ALERT_CAUSE``
      - RO
      - 0
-     - [3:0] recov: power, health, bus, sideload; [19:16] fatal: fsm, mismatch,
-       fault, lockstep
+     - [3:0] recov: power, health, bus, sideload; [20:16] fatal: fsm, mismatch,
+       fault, lockstep, keystream
    * - 0x044
      - ``ALERT_CLEAR``
      - WO
@@ -858,8 +858,8 @@ The ``policy`` field holds [1:0] consumer port, [2] exportable and [3] lock.
      - ``ERR_FAULT``
      - A hardware fault was detected: a unit reported a status outside its
        defined set, or, inside the timed window, a stage ended off its count, a
-       decision code held neither of its values or the decoder copies differed
-       (see Timed window). The result is posted and the fatal cause ``fault`` is
+       decision code held neither of its values, the decoder copies differed
+       or the keystream check failed (see Timed window and Keystream check). The result is posted and the fatal cause ``fault`` is
        set, so the block zeroizes and refuses commands until reset
 
 A command refused with ``ERR_LOCKED`` changes nothing. A reconstruct that runs
@@ -909,7 +909,8 @@ keystream generator's state are zero at the latest 64 cycles after cycle 0, the
 bound within which the vault zeroizes every slot.
 
 A result of ``ERR_FAULT`` is a fatal event. ``ALERT_CAUSE.fault`` (with
-``ALERT_CAUSE.lockstep`` when the decoder copies differed) and ``o_alert_fatal``
+``ALERT_CAUSE.lockstep`` when the decoder copies differed, and with
+``ALERT_CAUSE.keystream`` when the keystream check failed) and ``o_alert_fatal``
 are set at the latest in the fourth cycle after the cycle in which
 ``RESULT`` first shows the result, and a zeroize starts as for any fatal alert. The
 result stays in the result queue, and the command that posted it is not counted in
@@ -947,8 +948,8 @@ is between 391 and 8,583 cycles long under one such upset.
 
 The result is ``ERR_FAULT`` also when a unit status outside its defined set was seen
 inside the window, when one of the window's decision codes (see Decoder pair) holds
-a value other than its two defined ones, or when the two copies of the decoder
-differed. ``ERR_FAULT`` takes precedence over ``ERR_DECODE`` and ``ERR_TAG``, and the
+a value other than its two defined ones, when the two copies of the decoder
+differed, or when the keystream check failed (see Keystream check). ``ERR_FAULT`` takes precedence over ``ERR_DECODE`` and ``ERR_TAG``, and the
 root key is loaded only when every check holds its good value. The fatal alert and
 its zeroize follow the posted result (see Zeroize), so they never change the
 window's length.
@@ -1277,6 +1278,37 @@ generator into both shares before the lane registers. The encoder's rebuild lane
 are (A XOR u, B XOR u), the enrollment engine's response lanes (r XOR u, u), and the
 vault's parent key lanes (A XOR u, B XOR u). The XOR of a lane pair is unchanged,
 so keys, tags and statuses are those of an unmasked block.
+
+Keystream check
+~~~~~~~~~~~~~~~
+
+A generator whose state is zero gives zero masks while every key still comes out
+right, so the block checks the generator in hardware. A keystream fault is either
+of these:
+
+* a cycle in which the Keccak unit is busy while the generator is not seeded (its
+  seed draw and warm-up not complete since the last reset, clear or zeroize);
+* a generator step whose 464 used bits (the 400 chi bits and the 64-bit refresh
+  word) are all zero.
+
+A seeded generator gives an all-zero step with probability 2^-464, so the check
+has no false alarm in practice. The fault is held as two complementary bits that
+only reset clears, like the lockstep error, and it is a fatal event with the cause
+``ALERT_CAUSE.keystream``. Where it is seen decides when the alert rises, as for the
+lockstep error:
+
+* Outside a timed window (an enroll, a derive, or a reconstruct before its decode
+  starts), ``ALERT_CAUSE.keystream`` and ``o_alert_fatal`` are set at the latest in
+  the fourth cycle after the faulty cycle, and a zeroize starts as for any fatal
+  alert. The running command ends without a result, and no key or slot is loaded.
+* Inside a timed window the fault is held back until the window's end. The window
+  runs to its fixed length, clears the root key and posts ``ERR_FAULT``.
+  ``ALERT_CAUSE.keystream``, ``ALERT_CAUSE.fault`` and ``o_alert_fatal`` are then
+  set at the latest in the fourth cycle after the cycle in which ``RESULT`` first
+  shows the result, as for any ``ERR_FAULT``.
+
+The check never changes the window's length, and a working generator never sets
+it.
 
 The secret is held unmasked at these points only:
 
