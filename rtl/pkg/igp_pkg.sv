@@ -31,22 +31,25 @@ package igp_pkg;
   localparam int unsigned RO_WINDOW_W = 20;
   localparam int unsigned RO_CLASS0_W = 13;
 
-  localparam int unsigned GF_M = 8;
-  localparam int unsigned RS_N = 44;
-  localparam int unsigned RS_K = 32;
-  localparam int unsigned RS_T = 6;
+  // Generalized concatenated code, RS(47,39) over GF(2^6) on RM(1,6) blocks
+  localparam int unsigned GC_LEVELS = 2;
+  localparam int unsigned GF_M = 6;
+  localparam int unsigned RS_N = 47;
+  localparam int unsigned RS_K = 39;
+  localparam int unsigned RS_T = 4;
   localparam int unsigned RS_NSYM = 2 * RS_T;
-  localparam int unsigned GF_POLY = 'h11d;
-  localparam int unsigned GMD_TRIALS = 4;
-  localparam int unsigned GMD_ERASE_STEP = 4;
+  localparam int unsigned GF_POLY = 'h43;
+  localparam int unsigned GMD_TRIALS = 5;
+  localparam int unsigned GMD_ERASE_STEP = 2;
   localparam int unsigned SYM_INDEX_W = 6;
 
-  localparam int unsigned RM_M = 7;
-  localparam int unsigned RM_N = 128;
+  localparam int unsigned RM_M = 6;
+  localparam int unsigned RM_N = 64;
   localparam int unsigned CLASS_W = 2;
-  localparam int unsigned FHT_VALUE_W = 11;
-  localparam int unsigned MARGIN_W = 10;
-  localparam int unsigned RM_CYCLES = 56;
+  localparam int unsigned FHT_VALUE_W = 10;
+  localparam int unsigned MARGIN_W = 9;
+  localparam int unsigned RM_CYCLES = 24;
+  localparam int unsigned RM_LEVEL2_CYCLES = 4;
 
   // Decoder pair: copy B runs this many cycles behind copy A
   localparam int unsigned PAIR_DELAY = 2;
