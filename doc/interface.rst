@@ -1,7 +1,7 @@
 Igil-PUF interface specification
 ================================
 
-Igil-PUF turns the power-up state of a 5,632-bit PUF SRAM into a 256-bit root key
+Igil-PUF turns the power-up state of a 3,008-bit PUF SRAM into a 256-bit root key
 and keeps the keys derived from it in a vault. Software controls the block through
 APB registers and never reads a key. An enroll command reads the SRAM 16 times and
 writes a helper record to external NVM. A reconstruct command reads the SRAM once,
@@ -31,7 +31,7 @@ From the first rising clock edge with ``i_rst_n`` low until reset ends:
 
 Reset clears every register, the command and result queues, the vault and the
 lock. The work RAM keeps its contents through reset, so after every reset the block
-first overwrites all 512 rows of the work RAM with zeros (the wipe, about 520
+first overwrites all 256 rows of the work RAM with zeros (the wipe, about 260
 cycles, shown as ``STATUS.wipe_busy``). Register accesses and command pushes are
 accepted during the wipe. The first queued command starts after it.
 
@@ -141,7 +141,7 @@ Ports
    * - ``o_puf_addr``
      - out
      - 8
-     - PUF SRAM word address (0 to 175)
+     - PUF SRAM word address (0 to 93)
    * - ``o_puf_wdata``
      - out
      - 32
@@ -169,7 +169,7 @@ Ports
    * - ``o_ro_group``
      - out
      - 8
-     - RO group whose oscillators run and are read (0 to 175)
+     - RO group whose oscillators run and are read (0 to 93)
    * - ``o_ro_run``
      - out
      - 1
@@ -267,7 +267,7 @@ AHB-Lite
 ~~~~~~~~
 
 The block is the only manager on its AHB-Lite port and accesses the helper record
-at ``NVM_BASE``. The 536-word record is moved in 33 INCR16 bursts followed by one
+at ``NVM_BASE``. The 296-word record is moved in 18 INCR16 bursts followed by one
 INCR8 burst, in address order, reads for reconstruct and writes for enroll.
 ``NVM_BASE`` is 64-byte aligned, so no burst crosses a 1 KB boundary. Bursts are
 not interleaved with other transfers and BUSY is never issued. ``o_htrans`` goes
@@ -335,7 +335,7 @@ a write cycle, so reads and writes interleave, and every word is written exactly
 once per readout, in address order. The writes run whatever the data and whatever
 the health result, so a failing readout takes as long as a passing one.
 
-Let W be the cycle in which word 175 is written and H the number of cycles from the
+Let W be the cycle in which word 93 is written and H the number of cycles from the
 first cycle in which ``o_puf_pwr_req`` is high up to W, both included. After W the
 request stays high for exactly H + ``AGE_CTRL.dwell`` cycles and falls in cycle
 W + H + dwell + 1, so it is high for 2H + dwell cycles in all. The supply of the
@@ -388,8 +388,8 @@ Ring-oscillator array
 
 The block can take its response from a ring-oscillator array instead of the PUF
 SRAM. ``RO_CTRL.source`` selects the source of every enroll and reconstruct, and
-only the selected source's domain is powered for a command. The array holds 176
-groups of 32 oscillator pairs, 11,264 oscillators in all, with a 16-bit counter per
+only the selected source's domain is powered for a command. The array holds 94
+groups of 32 oscillator pairs, 6,016 oscillators in all, with a 16-bit counter per
 oscillator. Group g gives PUF word g and pair p gives bit p of that word, so the
 response, record and key conventions of the SRAM source apply unchanged.
 
@@ -424,10 +424,10 @@ of the last measurement are sampled. Anti-aging writes do not apply to the array
 because aging is common to all oscillators and cancels in a comparison (Section 3.2.1
 of "Channel Coding for Hardware-Intrinsic Security").
 
-A reconstruct measures groups 0 to 175 once each, in group order. An enroll
+A reconstruct measures groups 0 to 93 once each, in group order. An enroll
 measures each group 16 times back to back, group 0 first, so the readout takes
-2,816 measurements in one power cycle. Either readout takes about
-N x (G + 50) cycles for N measurements (0.73 million cycles for a reconstruct at
+1,504 measurements in one power cycle. Either readout takes about
+N x (G + 50) cycles for N measurements (0.39 million cycles for a reconstruct at
 the reset value of e). It ends before the record fetch, so the timed window does
 not change.
 
@@ -445,9 +445,9 @@ counts per clock cycle, and 12.5 x 2^12 = 51,200 is below 65,535 while
 The lower bound keeps quantization ties rare. A reconstruct bit whose two counts
 are equal is 0 (Section 3.2.2, eq. 3.18), so ties pull every word toward the lower
 limit of the bias test. At the frequency scale below, a pair's count difference
-has a spread of about 13.4 counts at e = 10, so about 3% of the bits tie (168 of
-5,632). This lowers the mean weight of a reconstruct from 2,816 to about 2,732,
-more than five standard deviations above ``HEALTH_HW.min``. At e = 8 the mean
+has a spread of about 13.4 counts at e = 10, so about 3% of the bits tie (90 of
+3,008). This lowers the mean weight of a reconstruct from 1,504 to about 1,459,
+more than six standard deviations above ``HEALTH_HW.min``. At e = 8 the mean
 would fall below it. At e = 9 the class 0 boundary below would also fall under one
 count, so class 0 would mean a tie.
 
@@ -532,9 +532,9 @@ its response bit.
 
 For every group the front end hands on the majority word with its 64 class bits,
 which take the place of the SRAM one-counts. The enrollment engine writes the word
-into the offset rows of its symbol and the classes into its class rows, both in
-the record layout. Its final pass reads each symbol's two offset rows, adds the
-codeword RM(c_j) in place, and sends the response to the KDF. From there the
+into its half of its block's offset row and the classes into the word's class row,
+both in the record layout. Its final pass reads each block's offset row, adds the
+block word RM(a_b, s_b) in place, and sends the response to the KDF. From there the
 enroll is that of the SRAM source.
 
 RO health tests
@@ -547,9 +547,9 @@ the thresholds, per single measurement. Their reset values, 1.0 and 8.0 counts p
 cycle (80 MHz and 640 MHz), fail a dead, slow or saturated oscillator.
 
 * A reconstruct fails when a count leaves the window, and the bias and stuck-word
-  tests run on its 176 words as for the SRAM.
+  tests run on its 94 words as for the SRAM.
 * An enroll fails when a count leaves the window, when the bias or stuck-word test
-  fails on its 176 majority words, or when more than ``RO_CTRL.class0_max`` bits
+  fails on its 94 majority words, or when more than ``RO_CTRL.class0_max`` bits
   have class 0. The word tests do not run on single measurements, because the
   measurements of one group are alike by design.
 
@@ -692,8 +692,8 @@ Every register is 32 bits wide. Unlisted bits read as zero. The C header
    * - 0x038
      - ``HEALTH_HW``
      - RW
-     - 0x0C2C09D4
-     - [12:0] min (2516), [28:16] max (3116) ones per readout
+     - 0x06BC0504
+     - [12:0] min (1284), [28:16] max (1724) ones per readout
    * - 0x03C
      - ``HEALTH_STUCK``
      - RW
@@ -735,10 +735,10 @@ Every register is 32 bits wide. Unlisted bits read as zero. The C header
    * - 0x080
      - ``RO_CTRL``
      - RW
-     - 0x02330C00
+     - 0x012C0C00
      - [0] source, 0 PUF SRAM, 1 RO array; [11:8] gate, the exponent e of the
        gate length (10 to 12); [28:16] class0_max, most class 0 bits an RO
-       enroll may have (563)
+       enroll may have (300)
    * - 0x084
      - ``RO_THRESH_LO``
      - RW
@@ -767,7 +767,7 @@ can be written only while no command runs, so every readout of one command, the 
 of an enroll included, runs with the same values. ``STATUS.busy`` shows when a
 command runs. It is set from the start of a command until the block is ready for
 the next one, which after an enroll or a reconstruct includes the wipe of the work
-RAM that follows the result (about 520 cycles). No register returns a key, response, one-count,
+RAM that follows the result (about 260 cycles). No register returns a key, response, one-count,
 share, decoder value or Keccak state bit.
 
 ``INTR_STATE.result`` is set when a result is posted, ``zeroize_done`` when a
@@ -837,8 +837,7 @@ The ``policy`` field holds [1:0] consumer port, [2] exportable and [3] lock.
      - Record header wrong
    * - 0x05
      - ``ERR_DECODE``
-     - No GMD trial passed (cannot occur with the four trials of this release,
-       see GMD trials)
+     - No level-2 GMD trial passed (see GMD trials)
    * - 0x06
      - ``ERR_TAG``
      - Record tag mismatch
@@ -961,9 +960,10 @@ The RM decoder and the GMD sequencer with its RS decoder are built twice. Copy A
 does the work that the rest of the block sees. Copy B repeats every step of it
 exactly two cycles later, on its own delayed copy of every input, and a comparator
 checks every output of copy B against the same output of copy A two cycles
-earlier. Each copy also checks the symbol index that travels with every RM feed
-transfer against its own count of transfers, so a transfer that is dropped or
-repeated before it reaches both copies is caught as well. Any difference sets the
+earlier. Every RM feed transfer carries its feed index, 47 x pass + block (0 to
+93, pass 0 for level 1 and 1 for level 2), and each copy checks it against its own
+count of transfers, so a transfer that is dropped or repeated before it reaches
+both copies is caught as well. Any difference sets the
 lockstep error, which only reset clears.
 
 A lockstep error is a fatal event with the cause ``ALERT_CAUSE.lockstep``. Where it
@@ -1010,10 +1010,10 @@ Response wipe
 ~~~~~~~~~~~~~
 
 An enroll or reconstruct wipes the response as soon as the KDF has absorbed it.
-Take the cycle in which the Keccak unit accepts the last of the 88 response lanes
+Take the cycle in which the Keccak unit accepts the last of the 47 response lanes
 as cycle 0. From the cycle in the table on, every register copy of the response r,
 its shares, its one-counts, the codeword c, the mask codeword c_m and the decoded
-word reads zero (the PUF raw capture and write data registers and the lane A and
+words of both levels read zero (the PUF raw capture and write data registers and the lane A and
 lane B registers of the encoder and the enrollment engine included), and so does
 every work RAM row that held shares or counts. The
 work RAM's read data register is zeroed one cycle after the rows.
@@ -1045,8 +1045,9 @@ first NVM write of the record.
 
 The Keccak unit's state shares, cross terms, key and message shares, the keystream
 generator and the vault are not wiped, because the rest of the KDF, the HMAC and
-the keys need them. The last response lane is the third lane of the sixth KDF
-block, so the root label, the padding and the last permutation still follow it.
+the keys need them. The last response lane is lane 13 of the third KDF
+block, so the root label, which fills the rest of that block, the padding block
+and the last permutation still follow it.
 Both state shares and the cross terms are zero from the cycle after the KDF ends,
 where the state is reset for the HMAC. A zeroize or reset wipes the whole work RAM
 instead.
@@ -1057,7 +1058,7 @@ Response and code
 Response
 ~~~~~~~~
 
-The response r has 5,632 bits. PUF SRAM word w (0 to 175) bit b carries response
+The response r has 3,008 bits. PUF SRAM word w (0 to 93) bit b carries response
 bit 32w + b. Response byte i holds bits 8i to 8i+7, bit 8i in the byte's least
 significant position.
 
@@ -1092,77 +1093,154 @@ The majority bit is 1 for n > 8 and 0 for n < 8. For n = 8 it is a fresh entropy
 The classes are symmetric about n = 8 and are stored in the public record, so they
 reveal nothing about the majority value of a bit.
 
-Outer code
-~~~~~~~~~~
+Code
+~~~~
 
-The outer code is RS(44,32) over GF(2^8), a shortened RS(255,243) with t = 6.
+The response is bound to a generalized concatenated code of length 3,008. It is
+split into 47 blocks of 64 bits. Block b (0 to 46) covers response bits 64b to
+64b + 63, which are PUF words 2b and 2b + 1, and carries one RM(1,6) word built
+from two values: a level-1 symbol a_b of 6 bits and a level-2 bit s_b. Bit k
+(0 to 63) of the block's word is
 
-* Field polynomial x^8 + x^4 + x^3 + x^2 + 1 (0x11D), primitive element
-  alpha = 0x02.
-* Generator g(x) = (x - alpha^1)(x - alpha^2) ... (x - alpha^12), so the first
+    RM(a_b, s_b)[k] = parity(a_b AND k) XOR s_b
+
+where k is taken as a 6-bit number. Bit k of block b meets response bit 64b + k,
+which is bit k mod 32 of PUF word 2b + k div 32.
+
+The symbols a_0 to a_46 form a codeword of the level-1 code and the bits s_0 to
+s_46 a codeword of the level-2 code. The codeword c is this pair of words, and
+RM(c) is the 3,008-bit string of the 47 block words. The map is linear, so
+RM(c) XOR RM(c_m) = RM(c XOR c_m), where the XOR of two codewords is taken level by
+level and is again a codeword.
+
+Both levels use GF(2^6) with the field polynomial x^6 + x + 1 (0x43) and the
+primitive element alpha = 0x02. Bit i of a 6-bit value is the coefficient of x^i.
+
+Level-1 code
+~~~~~~~~~~~~
+
+The level-1 code is RS(47,39) over GF(2^6), a shortened RS(63,55) with t = 4 and
+d = 9.
+
+* Generator g(x) = (x - alpha^1)(x - alpha^2) ... (x - alpha^8), so the first
   consecutive root is alpha^1.
-* Codeword symbol j (0 to 43) is the coefficient of x^(43-j). Symbols 0 to 31 are
-  the message, symbols 32 to 43 the parity, and the code is systematic:
-  c(x) = m(x) x^12 + (m(x) x^12 mod g(x)). This is the byte order of the
-  ``reedsolo`` package with ``nsym = 12``, ``fcr = 1``, ``prim = 0x11d`` and
-  ``generator = 2``.
-* Message symbol j (0 to 31) is byte j mod 4 of the j div 4-th message word,
-  byte 0 being bits 7:0.
+* Codeword symbol j (0 to 46) is the coefficient of x^(46-j) and is a_j. Symbols 0
+  to 38 are the message, symbols 39 to 46 the parity, and the code is systematic:
+  c(x) = m(x) x^8 + (m(x) x^8 mod g(x)). This is the symbol order of the
+  ``reedsolo`` package with ``nsym = 8``, ``fcr = 1``, ``prim = 0x43``,
+  ``generator = 2`` and ``c_exp = 6``.
 
-Inner code
-~~~~~~~~~~
+Level-2 code
+~~~~~~~~~~~~
 
-Every RS symbol s (bits s[7:0]) is carried by one RM(1,7) codeword of 128 bits.
-Codeword bit k (0 to 127) is
+The level-2 code is the binary subfield subcode of the level-1 code: the binary
+words of length 47 whose bits, read as the elements 0 and 1 of GF(2^6), form an
+RS(47,39) codeword. It is the BCH(63,39) code shortened to [47,23], with d >= 9.
+Its generator is the product of the minimal polynomials of alpha^1, alpha^3,
+alpha^5 and alpha^7:
 
-    RM(s)[k] = s[0] XOR parity(s[7:1] AND k)
+    g2(x) = (x^6 + x + 1)(x^6 + x^4 + x^2 + x + 1)(x^6 + x^5 + x^2 + x + 1)(x^6 + x^3 + 1)
 
-where k is taken as a 7-bit number. RS symbol j is carried by response bits 128j to
-128j + 127, so codeword bit k of symbol j meets response bit 128j + k, which is
-bit k mod 32 of PUF word 4j + k div 32.
+          = x^24 + x^23 + x^22 + x^20 + x^19 + x^17 + x^16 + x^13 + x^10 + x^9 + x^8
+            + x^6 + x^5 + x^4 + x^2 + x + 1
+
+which is 0x1DB2777 with bit i the coefficient of x^i. Codeword bit j (0 to 46) is
+the coefficient of x^(46-j) and is s_j. Bits 0 to 22 are the message, bits 23 to
+46 the parity, and the code is systematic: c2(x) = m2(x) x^24 + (m2(x) x^24 mod
+g2(x)), with the arithmetic over GF(2).
+
+Message
+~~~~~~~
+
+The message of a codeword has 257 bits, 39 level-1 symbols and 23 level-2 bits. It
+comes from nine message words drawn from the entropy port (see Entropy order).
+Message bit i (0 to 287) is bit i mod 32 of message word i div 32.
+
+* Level-1 message symbol j (0 to 38) is message bits 6j + 5 to 6j, bit 6j in the
+  symbol's least significant position.
+* Level-2 message bit j (0 to 22) is message bit 234 + j. Bits 0 to 21 are
+  therefore bits 10 to 31 of word 7, and bit 22 is bit 0 of word 8.
+* Bits 1 to 31 of word 8 are not used.
+
+The random codeword c of an enroll and the mask codeword c_m of a reconstruct are
+both formed in this way.
 
 Soft decoding
 ~~~~~~~~~~~~~
 
-The RM decoder receives 128 bits y[k] and their classes. Bit k contributes
-v[k] = +w if y[k] = 0 and -w if y[k] = 1, with w the weight of its class. For every
-u in 0 to 127
+A reconstruct decodes the masked word y = r' XOR h XOR RM(c_m) in two passes over
+the 47 blocks, one per level. In both passes block b hands the RM decoder its 64
+bits y[k] and their classes. Bit k contributes v[k] = +w if y[k] = 0 and -w if
+y[k] = 1, with w the weight of its class. For every u in 0 to 63
 
     F(u) = sum over k of v[k] (-1)^parity(u AND k)
 
-The decision is the u with the largest |F(u)|, and among equal magnitudes the
-smallest u. The symbol is s[7:1] = u and s[0] = 1 if F(u) < 0, otherwise 0. The
-margin is |F(u)| minus the largest |F(u')| over all u' other than u. It is zero on a
-tie. Every F(u) fits in 11 bits signed and the margin in 10 bits unsigned.
+Every F(u) fits in 10 bits signed, and every margin and reliability below in 9
+bits unsigned.
+
+In the level-1 pass the received symbol of block b is the u with the largest
+|F(u)|, and among equal magnitudes the smallest u. Its margin is |F(u)| minus the
+largest |F(u')| over all u' other than u, and is zero on a tie. The level-1 pass
+decides no sign.
+
+The level-2 pass runs after the level-1 decode below. Let a'_b be symbol b of the
+decoded level-1 word. The correlation of block b is v_b = F(a'_b), formed from the
+same 64 bits and classes. The received bit is 1 when v_b < 0 and 0 when v_b >= 0,
+so a zero correlation gives 0, and its reliability is |v_b|.
 
 GMD trials
 ~~~~~~~~~~
 
-The 44 symbols are ranked by margin, smallest first, and equal margins by symbol
-position, smallest first. Trial i (0 to 3) erases the first 4i symbols of this
-ranking, so the trials erase 0, 4, 8 and 12 symbols.
+Each level runs five GMD trials on its received word of 47 symbols. At level 1 the
+symbols are the received 6-bit symbols and the reliabilities their margins. At
+level 2 the symbols are the received bits, read as the elements 0 and 1 of
+GF(2^6), and the reliabilities are |v_b|. The blocks are ranked by reliability,
+smallest first, and equal reliabilities by block position, smallest first. Trial i
+(0 to 4) erases the first 2i positions of this ranking, so the trials erase 0, 2,
+4, 6 and 8 symbols.
 
 Each trial runs the errors-and-erasures decoder below on the received word and
-produces a candidate word. A trial passes if all 12 syndromes of its candidate are
-zero. The decoded word is the candidate of the first passing trial in trial order.
-If no trial passes the decode fails. Every trial runs in full whatever the others
+produces a candidate word. A trial passes under these tests:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Level
+     - A trial passes when
+   * - 1
+     - All eight syndromes of its candidate are zero
+   * - 2
+     - All eight syndromes of its candidate are zero and every candidate symbol
+       is 0 or 1
+
+The decoded word of a level is the candidate of its first passing trial in trial
+order. The level-2 pass uses the decoded level-1 word, so it starts only after all
+five level-1 trials. Every trial of both levels runs in full whatever the others
 give.
 
-Note that trial 3 erases 12 symbols, as many as the code has parity symbols, so its
-candidate is always a codeword and always passes. With these four trials a word
-beyond the code's reach is therefore never reported as ``ERR_DECODE``. It gives a
-wrong candidate, and the tag check ends the command with ``ERR_TAG``.
+Level-1 trial 4 erases eight symbols, as many as the code has parity symbols, so
+its candidate is always a codeword and the level-1 decode never fails. A level-1
+word beyond the code's reach gives a wrong decoded word, and the level-2 decode or
+the tag check then fails. A level-2 candidate can be an RS(47,39) codeword with
+symbols other than 0 and 1, in trial 4 as in the others. When no level-2 trial
+passes, the decode fails and the reconstruct ends with ``ERR_DECODE``.
+
+The decoded codeword c' is the pair of the two decoded words. It equals
+c XOR c_m when the decode is right, and the rebuilt response is
+h XOR RM(c') XOR RM(c_m).
 
 Errors-and-erasures decoder
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The received word is read as the polynomial R(x) = sum of R_j x^(43-j). Its
-syndromes are S_k = R(alpha^k) for k = 1 to 12. Erased position p has locator
-X = alpha^(43-p). The erasure positions p_1 to p_delta are taken in ranking order.
+Both levels use this decoder with the same parameters. The received word is read as
+the polynomial R(x) = sum of R_j x^(46-j). Its syndromes are S_k = R(alpha^k) for
+k = 1 to 8. Erased position p has locator X = alpha^(46-p). The erasure positions
+p_1 to p_delta are taken in ranking order.
 
-The key equation is solved by exactly 12 iterations of an inversionless
-Berlekamp-Massey recursion. Polynomials have 13 coefficients, index 0 to 12.
-Start with Lambda(x) = 1, B(x) = 1, L = 0 and gamma = 1. For r = 1 to 12:
+The key equation is solved by exactly 8 iterations of an inversionless
+Berlekamp-Massey recursion. Polynomials have 9 coefficients, index 0 to 8. Start
+with Lambda(x) = 1, B(x) = 1, L = 0 and gamma = 1. For r = 1 to 8:
 
 * If r <= delta (erasure step): Lambda(x) becomes Lambda(x) (1 + X_r x), B(x)
   becomes the new Lambda(x), and L becomes L + 1.
@@ -1171,21 +1249,21 @@ Start with Lambda(x) = 1, B(x) = 1, L = 0 and gamma = 1. For r = 1 to 12:
   2L <= r - 1 + delta, then B(x) becomes the old Lambda(x), L becomes
   r + delta - L and gamma becomes Delta. Otherwise B(x) becomes x B(x).
 
-Products in x drop the coefficient of x^13. Then
-Omega(x) = S(x) Lambda(x) mod x^12 with S(x) = S_1 + S_2 x + ... + S_12 x^11.
-For every position j (0 to 43) with X_j = alpha^(43-j), if Lambda(X_j^-1) = 0 the
+Products in x drop the coefficient of x^9. Then
+Omega(x) = S(x) Lambda(x) mod x^8 with S(x) = S_1 + S_2 x + ... + S_8 x^7.
+For every position j (0 to 46) with X_j = alpha^(46-j), if Lambda(X_j^-1) = 0 the
 error value is e_j = Omega(X_j^-1) / Lambda'(X_j^-1), where Lambda' is the formal
 derivative. Division by zero gives zero. Otherwise e_j = 0. The candidate is
 R_j XOR e_j for every j.
 
 This decoder corrects every pattern of tau errors and delta erasures with
-2 tau + delta < 13. Beyond that its candidate is whatever the steps above give,
-and the recheck and the tag decide.
+2 tau + delta <= 8. Beyond that its candidate is whatever the steps above give,
+and the pass test and the tag decide.
 
 Helper record
 -------------
 
-The record has 536 words of 32 bits (17,152 bits, 268 rows of 64 bits). Word 2i is
+The record has 296 words of 32 bits (9,472 bits, 148 rows of 64 bits). Word 2i is
 bits 31:0 of row i and word 2i + 1 bits 63:32. Word k is stored at
 ``NVM_BASE + 4k``. Record byte i is byte i mod 4 of word i div 4, which is also
 byte i mod 8 of row i div 8.
@@ -1202,27 +1280,37 @@ byte i mod 8 of row i div 8.
      - Format version, 0x01
    * - 1
      - 0
-     - Code and source. Bits 3:0 are the code, 1 for RS(44,32) over RM(1,7).
-       Bits 7:4 are the source, 0 for the PUF SRAM and 1 for the RO array
+     - Code and source. Bits 3:0 are the code, 2 for the generalized concatenated
+       code of this release. Bits 7:4 are the source, 0 for the PUF SRAM and 1 for
+       the RO array
    * - 2 to 3
      - 0
-     - Record length in words, 536, little-endian
+     - Record length in words, 296, little-endian
    * - 4 to 31
      - 0 to 3
      - Tag, bytes 0 to 27 of the HMAC
-   * - 32 + 48j to 47 + 48j
-     - 4 + 6j, 5 + 6j
-     - Offset h = r XOR RM(c_j) of symbol j. Row 4 + 6j bit b is offset bit
-       128j + b, row 5 + 6j bit b is offset bit 128j + 64 + b
-   * - 48 + 48j to 79 + 48j
-     - 6 + 6j to 9 + 6j
-     - Classes of symbol j. Row 6 + 6j + q bits 2i+1 to 2i hold the class of
-       response bit 128j + 32q + i
+   * - 32 + 24b to 39 + 24b
+     - 4 + 3b
+     - Offset h = r XOR RM(a_b, s_b) of block b. Row bit k is offset bit 64b + k
+   * - 40 + 24b to 55 + 24b
+     - 5 + 3b, 6 + 3b
+     - Classes of block b. Row 5 + 3b + q bits 2i+1 to 2i hold the class of
+       response bit 64b + 32q + i, which is bit i of PUF word 2b + q
+   * - 1,160 to 1,183
+     - 145 to 147
+     - Pad, zero
 
-The header word is therefore 0x02180101 for a record of the PUF SRAM and
-0x02181101 for a record of the RO array. The digest and the tag cover it, so they
+The header word is therefore 0x01280201 for a record of the PUF SRAM and
+0x01281201 for a record of the RO array. The digest and the tag cover it, so they
 cover the source. A reconstruct fails with ``ERR_HEADER``, before its window, when
-the header word differs from that of the source selected by ``RO_CTRL.source``.
+the header word differs from that of the source selected by ``RO_CTRL.source``. A
+record with another code or another length, such as a record of release 1.x with
+code 1 and 536 words, fails in this way.
+
+The three pad rows make the record 18 INCR16 bursts and one INCR8 burst long.
+Enrollment writes them as zero, and a reconstruct fetches them with the rest. The
+digest and the tag cover them like every other row, so a record whose pad rows are
+not zero fails with ``ERR_TAG``.
 
 Keys and tag
 ------------
@@ -1233,10 +1321,12 @@ bytes, byte i being k[8i+7:8i].
 * Root label: the 32 bytes of the ASCII text ``Igil-PUF root key`` followed by 15
   zero bytes.
 * KDF: SHAKE256(r || root label), 64 bytes out. Bytes 0 to 31 are the root key
-  K_root and bytes 32 to 63 the tag key K_tag. The message is the 704 response
-  bytes followed by the 32 label bytes.
-* Digest: D = SHA3-256 of the 2,144 record bytes with bytes 4 to 31 (the tag) set
-  to zero.
+  K_root and bytes 32 to 63 the tag key K_tag. The message is the 376 response
+  bytes followed by the 32 label bytes. These 408 bytes fill exactly three blocks
+  of 136 bytes, so the padding takes a fourth block.
+* Digest: D = SHA3-256 of the 1,184 record bytes with bytes 4 to 31 (the tag) set
+  to zero. The record fills eight blocks of 136 bytes and 96 bytes of a ninth,
+  which also takes the padding.
 * Tag: HMAC-SHA3-256(K_tag, D) as in RFC 2104 with a 136-byte block, truncated to
   its first 28 bytes.
 * Derive: the slot key is the first 32 bytes of
@@ -1353,8 +1443,8 @@ The model must take entropy words in the order the block draws them.
      - Words
      - Use
    * - ENROLL
-     - 8
-     - Message words 0 to 7 of the random codeword c
+     - 9
+     - Message words 0 to 8 of the random codeword c (see Message)
    * -
      - 2
      - Seed of the share mask generator
@@ -1362,13 +1452,13 @@ The model must take entropy words in the order the block draws them.
      - 6
      - Seed of the keystream generator
    * -
-     - 176
+     - 94
      - Tie words, drawn in PUF word order. Bit b of tie word w decides response
        bit 32w + b when its one-count is exactly 8 (PUF SRAM) or its sum S is 0
        (RO array)
    * - RECONSTRUCT
-     - 8
-     - Message words 0 to 7 of the mask codeword c_m
+     - 9
+     - Message words 0 to 8 of the mask codeword c_m
    * -
      - 2
      - Seed of the share mask generator
@@ -1379,16 +1469,16 @@ The model must take entropy words in the order the block draws them.
      - 6
      - Seed of the keystream generator, drawn once the derive checks pass
 
-An enroll draws its message and seed words, 16 in all, before the first readout. With the PUF
+An enroll draws its message and seed words, 17 in all, before the first readout. With the PUF
 SRAM it draws its tie words during the majority pass, after all 16 readouts have
 passed their health tests. With the RO array it draws tie word g during the
 readout, after the 16th measurement of group g and whatever its data, so an RO
-enroll that reaches the end of its readout has drawn all 192 words, even one that
-then fails a health test. A reconstruct draws all 16 words before its readout, so
+enroll that reaches the end of its readout has drawn all 111 words, even one that
+then fails a health test. A reconstruct draws all 17 words before its readout, so
 no word is drawn inside its timed window. A derive draws its six seed words after
 its checks pass and before the Keccak unit starts, and a derive that its checks
 refuse draws none. LOCK draws no entropy. A command that fails stops drawing at the
-point where it fails, so an enroll that fails a readout has drawn 16 words.
+point where it fails, so an enroll that fails a readout has drawn 17 words.
 
 The block waits as long as the entropy source withholds an acknowledge, in a seed
 draw as in every other draw. A command therefore never runs the Keccak unit, and a
