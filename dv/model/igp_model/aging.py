@@ -1,6 +1,6 @@
 # Anti-aging writes and power request timing
 
-WORDS = 176
+WORDS = 94
 WORD_MASK = 0xFFFFFFFF
 
 AGE_CTRL_RESET = 0x00000001

@@ -2,9 +2,8 @@
 
 import hmac
 
-from . import gmd, hashing, record, rm, ro, rs
-from .gf import GF
-from .health import health
+from . import gc, hashing, record, rm, ro
+from .health import HW_MAX, HW_MIN, STUCK_MAX, health
 
 STATUS = {
     "OK": 0x00,
@@ -23,22 +22,24 @@ STATUS = {
 STATUS_NAME = {code: name for name, code in STATUS.items()}
 
 READOUTS = 16
-PUF_WORDS = 176
-RESPONSE_BITS = 5632
-N = 44
-K = 32
-NSYM = 12
-SYMBOL_BITS = 128
-MSG_WORDS = 8
+CODE = gc.CODE
+FIELD = CODE.field
+N = CODE.n
+K = CODE.k1
+K2 = CODE.k2
+NSYM = CODE.nsym
+BLOCK_BITS = CODE.block_bits
+SYMBOL_BITS = BLOCK_BITS
+PUF_WORDS = CODE.bits // 32
+RESPONSE_BITS = CODE.bits
+MSG_WORDS = CODE.message_words
 SEED_WORDS = 2
 KS_SEED_WORDS = 6
 DRAW_WORDS = MSG_WORDS + SEED_WORDS + KS_SEED_WORDS
 ENROLL_WORDS = DRAW_WORDS + PUF_WORDS
-WEIGHTS = (0, 1, 3, 7)
-HEALTH_DEFAULTS = {"hw_min": 2516, "hw_max": 3116, "stuck_max": 1}
+WEIGHTS = rm.WEIGHTS
+HEALTH_DEFAULTS = {"hw_min": HW_MIN, "hw_max": HW_MAX, "stuck_max": STUCK_MAX}
 RO_DEFAULTS = ro.DEFAULTS
-
-FIELD = GF(8, 0x11D)
 
 
 class EntropySource:
@@ -75,17 +76,14 @@ def bits_to_bytes(bits):
     return bytes(sum(bits[8 * i + b] << b for b in range(8)) for i in range(len(bits) // 8))
 
 
-def message_symbols(words):
-    """Message symbol j is byte j mod 4 of word j div 4."""
-    return [(words[j // 4] >> (8 * (j % 4))) & 0xFF for j in range(K)]
+def encode(words):
+    """Return the block symbols (a_b << 1) | s_b of the codeword of nine message words."""
+    return CODE.encode(words)
 
 
 def rm_bits(symbols):
-    """Concatenate the RM(1,7) codewords of all symbols."""
-    bits = []
-    for s in symbols:
-        bits.extend(rm.encode(s))
-    return bits
+    """Concatenate the RM(1,6) words of all blocks."""
+    return CODE.to_bits(symbols)
 
 
 def _result(status, entropy, **fields):
@@ -130,7 +128,7 @@ def _bind(response, classes, msg_words, source):
     """Offsets, keys, record and tag of an enrolled response."""
 
     # Bind the random codeword to the response
-    codeword = rs.encode(message_symbols(msg_words), FIELD, NSYM)
+    codeword = encode(msg_words)
     offsets = [r ^ c for r, c in zip(response, rm_bits(codeword))]
 
     # Key, digest and tag
@@ -149,7 +147,7 @@ def _bind(response, classes, msg_words, source):
 
 
 def enroll_ro(counts, entropy_words, health_limits=HEALTH_DEFAULTS, config=RO_DEFAULTS):
-    """Enroll from an RO readout, counts[176][16][64] in measurement order."""
+    """Enroll from an RO readout, counts[94][16][64] in measurement order."""
     entropy = EntropySource(entropy_words)
 
     # Draw the codeword message, the share mask seed and the keystream seed
@@ -182,7 +180,7 @@ def reconstruct(readout, record_words, entropy_words, health_limits=HEALTH_DEFAU
 
 def reconstruct_ro(counts, record_words, entropy_words, health_limits=HEALTH_DEFAULTS,
                    config=RO_DEFAULTS):
-    """Reconstruct the root key from an RO readout, counts[176][64], and the record."""
+    """Reconstruct the root key from an RO readout, counts[94][64], and the record."""
     entropy = EntropySource(entropy_words)
     mask = _draw_mask(entropy)
 
@@ -201,7 +199,7 @@ def _draw_mask(entropy):
     mask_words = entropy.draw(MSG_WORDS)
     entropy.draw(SEED_WORDS)
     entropy.draw(KS_SEED_WORDS)
-    return rs.encode(message_symbols(mask_words), FIELD, NSYM)
+    return encode(mask_words)
 
 
 def _decode(readout, record_words, entropy, mask, header):
@@ -210,19 +208,15 @@ def _decode(readout, record_words, entropy, mask, header):
         return _result("ERR_HEADER", entropy, k_root=None, mask=mask)
     fields = record.parse(record_words)
 
-    # Soft-decode every symbol of y = r' ^ h ^ RM(c_m)
+    # Decode both levels of y = r' ^ h ^ RM(c_m)
     noisy = words_to_bits(readout)
     masked = [r ^ h ^ m for r, h, m in zip(noisy, fields["offsets"], rm_bits(mask))]
-    symbols = []
-    for j in range(N):
-        part = slice(SYMBOL_BITS * j, SYMBOL_BITS * (j + 1))
-        symbol, margin, _ = rm.decode(masked[part], fields["classes"][part], 7, WEIGHTS)
-        symbols.append((symbol, margin))
-
-    # Run the GMD trials on the masked symbols
-    detail = gmd.decode([s for s, _ in symbols], [m for _, m in symbols], FIELD, NSYM)
-    common = dict(symbols=symbols, gmd=detail, mask=mask, masked=masked,
-                  trial=detail["chosen"])
+    detail = CODE.decode(masked, fields["classes"], WEIGHTS)
+    level2 = detail["level2"]
+    common = dict(decode=detail, blocks=detail["blocks"], level1=detail["level1"],
+                  level2=level2, correlations=detail["correlations"], mask=mask,
+                  masked=masked, trial1=detail["level1"]["chosen"],
+                  trial2=None if level2 is None else level2["chosen"])
     if detail["decoded"] is None:
         return _result("ERR_DECODE", entropy, k_root=None, **common)
 

@@ -2,7 +2,7 @@
 
 
 class GF:
-    def __init__(self, m=8, poly=0x11D):
+    def __init__(self, m=6, poly=0x43):
         self.m = m
         self.poly = poly
         self.size = 1 << m

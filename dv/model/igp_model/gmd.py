@@ -3,20 +3,24 @@
 from . import rs
 
 
-def rank(margins):
-    """Return symbol positions, smallest margin first, ties by position."""
-    return sorted(range(len(margins)), key=lambda j: (margins[j], j))
+def rank(reliabilities):
+    """Return block positions, smallest reliability first, ties by position."""
+    return sorted(range(len(reliabilities)), key=lambda j: (reliabilities[j], j))
 
 
-def decode(received, margins, field, nsym, trials=4, erase_step=4):
-    """Run every trial and pick the first passing candidate."""
-    ranking = rank(margins)
+def decode(received, reliabilities, field, nsym, trials=5, erase_step=2, binary=False):
+    """Run every trial and pick the first passing candidate.
+
+    Trial i erases the first erase_step x i positions of the ranking. With binary
+    set, a trial passes only on a candidate whose symbols are all 0 or 1.
+    """
+    ranking = rank(reliabilities)
     candidates = []
     passed = []
     details = []
     for trial in range(trials):
         erasures = ranking[:erase_step * trial]
-        candidate, ok, detail = rs.decode_trial(received, erasures, field, nsym)
+        candidate, ok, detail = rs.decode_trial(received, erasures, field, nsym, binary)
         candidates.append(candidate)
         passed.append(ok)
         details.append(detail)

@@ -22,7 +22,7 @@ def hmac_sha3_256(key, msg):
 
 
 def kdf(response_bytes):
-    """Return (k_root, k_tag) from the 704 response bytes."""
+    """Return (k_root, k_tag) from the 376 response bytes."""
     out = shake256(bytes(response_bytes) + ROOT_LABEL, 64)
     return out[:32], out[32:]
 

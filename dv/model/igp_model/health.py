@@ -3,6 +3,9 @@
 import numpy as np
 
 WORD_MASK = 0xFFFFFFFF
+HW_MIN = 1284
+HW_MAX = 1724
+STUCK_MAX = 1
 
 
 def stuck_words(readout):
@@ -14,7 +17,7 @@ def stuck_words(readout):
     return count
 
 
-def health(readout, hw_min=2516, hw_max=3116, stuck_max=1):
+def health(readout, hw_min=HW_MIN, hw_max=HW_MAX, stuck_max=STUCK_MAX):
     """Return (passed, ones, stuck) of one raw readout."""
     ones = sum(bin(word).count("1") for word in readout)
     stuck = stuck_words(readout)
@@ -38,10 +41,11 @@ def window_failures(counts, gate, window_min, window_max):
     return int(np.count_nonzero(outside))
 
 
-def ro_health(words, counts, config, classes=None, hw_min=2516, hw_max=3116, stuck_max=1):
+def ro_health(words, counts, config, classes=None, hw_min=HW_MIN, hw_max=HW_MAX,
+              stuck_max=STUCK_MAX):
     """Return the RO health outcome of a readout as a dict.
 
-    words are the 176 compare or majority words and counts every count of the
+    words are the 94 compare or majority words and counts every count of the
     readout. With classes given (an enroll), the class-0 limit applies too.
     """
     window = window_failures(counts, config["gate"], config["window_min"], config["window_max"])

@@ -9,7 +9,7 @@ import numpy as np
 from . import health as tests
 from .sram import MASK64, XORSHIFT_MULTIPLIER, xorshift64star
 
-GROUPS = 176
+GROUPS = 94
 PAIRS = 32
 GROUP_OSCILLATORS = 2 * PAIRS
 OSCILLATORS = GROUPS * GROUP_OSCILLATORS
@@ -42,7 +42,7 @@ CLASS_ERRORS = (6.5 / 16, 4.5 / 16, 1.5 / 16)
 DEFAULTS = {
     "source": 0,
     "gate": 12,
-    "class0_max": 563,
+    "class0_max": 300,
     "t1": 123,
     "t2": 301,
     "t3": 684,
@@ -51,7 +51,7 @@ DEFAULTS = {
 }
 
 # Register fields
-RO_CTRL_RESET = 0x02330C00
+RO_CTRL_RESET = 0x012C0C00
 RO_THRESH_LO_RESET = 0x012D007B
 RO_THRESH_HI_RESET = 0x000002AC
 RO_WINDOW_MIN_RESET = 0x00010000
@@ -258,13 +258,13 @@ def gate_length(gate):
 
 
 def reconstruct_counts(f_fix, sigma_fix, state, gate=DEFAULTS["gate"], length=None):
-    """Return (counts[176][64], new state) of a reconstruct readout."""
+    """Return (counts[94][64], new state) of a reconstruct readout."""
     length = gate_length(gate) if length is None else length
     return measure_groups(f_fix, range(GROUPS), length, sigma_fix, state)
 
 
 def enroll_counts(f_fix, sigma_fix, state, gate=DEFAULTS["gate"], length=None):
-    """Return (counts[176][16][64], new state) of an enroll readout, group-major."""
+    """Return (counts[94][16][64], new state) of an enroll readout, group-major."""
     length = gate_length(gate) if length is None else length
     groups = np.repeat(np.arange(GROUPS), MEASURES)
     counts, state = measure_groups(f_fix, groups, length, sigma_fix, state)
@@ -337,7 +337,7 @@ def reconstruct_front_end(counts, config=DEFAULTS, health_limits=None):
 def enroll_front_end(counts, ties, config=DEFAULTS, health_limits=None):
     """Majority words, classes, sums and health outcome of an enroll readout.
 
-    ties holds the 176 tie words, drawn one per group whatever the data.
+    ties holds the 94 tie words, drawn one per group whatever the data.
     """
     if len(ties) != GROUPS:
         raise ValueError(f"{len(ties)} tie words, expected {GROUPS}")

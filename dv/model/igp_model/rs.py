@@ -40,8 +40,11 @@ def _shift(poly):
     return [0] + poly[:-1]
 
 
-def decode_trial(word, erasures, field, nsym):
-    """Run one errors-and-erasures trial. Return (candidate, passed, detail)."""
+def decode_trial(word, erasures, field, nsym, binary=False):
+    """Run one errors-and-erasures trial. Return (candidate, passed, detail).
+
+    With binary set, a candidate passes only if every symbol is 0 or 1 as well.
+    """
     n = len(word)
     size = nsym + 1
     s = syndromes(word, field, nsym)
@@ -93,12 +96,16 @@ def decode_trial(word, erasures, field, nsym):
         errors.append((j, value))
         candidate[j] ^= value
 
-    passed = not any(syndromes(candidate, field, nsym))
+    codeword = not any(syndromes(candidate, field, nsym))
+    in_subfield = all(symbol in (0, 1) for symbol in candidate)
+    passed = codeword and (in_subfield or not binary)
     detail = {
         "syndromes": s,
         "lambda": lam,
         "omega": omega,
         "errors": errors,
         "length": length,
+        "codeword": codeword,
+        "binary": in_subfield,
     }
     return candidate, passed, detail

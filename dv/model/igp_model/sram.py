@@ -4,7 +4,7 @@ import math
 
 import numpy as np
 
-WORDS = 176
+WORDS = 94
 WORD_BITS = 32
 CELLS = WORDS * WORD_BITS
 P16_MAX = 65535
@@ -64,7 +64,7 @@ def sample_bits(p, count, seed):
 
 
 def readouts(p, count, seed):
-    """Return count readouts of a device, each a list of 176 words."""
+    """Return count readouts of a device, each a list of 94 words."""
     return [bits_to_words(row) for row in sample_bits(p, count, seed)]
 
 

@@ -66,7 +66,7 @@ class Vault:
         return block.enroll(readouts16, entropy_words, self.health_limits)
 
     def enroll_ro(self, counts, entropy_words, fault=None):
-        """Enroll from an RO readout, counts[176][16][64]."""
+        """Enroll from an RO readout, counts[94][16][64]."""
         self._check_accepting()
         if self.locked:
             return _refused()
@@ -87,7 +87,7 @@ class Vault:
         return result
 
     def reconstruct_ro(self, counts, record_words, entropy_words, fault=None):
-        """Reconstruct from an RO readout, counts[176][64]."""
+        """Reconstruct from an RO readout, counts[94][64]."""
         self._check_accepting()
         if self.locked:
             return _refused()
