@@ -1,11 +1,11 @@
 // RM spectrum top-two tracker
 
 module igp_rm_top_two #(
-    parameter int unsigned M = 7,
+    parameter int unsigned M = 6,
     parameter int unsigned BUTTERFLIES = 8,
-    parameter int unsigned VALUE_W = 11,
-    parameter int unsigned MARGIN_BITS = 10,
-    parameter int unsigned ROW_W = 3
+    parameter int unsigned VALUE_W = 10,
+    parameter int unsigned MARGIN_BITS = 9,
+    parameter int unsigned ROW_W = 2
 ) (
     input  logic                                i_clk,
     input  logic                                i_rst_n,
@@ -18,7 +18,7 @@ module igp_rm_top_two #(
     input  logic [BUTTERFLIES-1:0][VALUE_W-1:0] i_high,
     output logic                                o_busy,
     output logic                                o_valid,
-    output logic [            M:0]              o_sym,
+    output logic [          M-1:0]              o_sym,
     output logic [MARGIN_BITS-1:0]              o_margin
 );
 
@@ -32,7 +32,6 @@ module igp_rm_top_two #(
     logic [MAG_W-1:0]   top;
     logic [MAG_W-1:0]   runner;
     logic [INDEX_W-1:0] index;
-    logic               negative;
   } rank_t;
 
   // Merge two ranks, the lower one covering the smaller indices so it wins a tie
@@ -52,8 +51,7 @@ module igp_rm_top_two #(
   function automatic rank_t leaf(logic [VALUE_W-1:0] value, logic [ROW_W-1:0] row,
                                  int unsigned slot);
     rank_t result;
-    result.negative = value[VALUE_W-1];
-    result.top = result.negative ? MAG_W'(-value) : MAG_W'(value);
+    result.top = value[VALUE_W-1] ? MAG_W'(-value) : MAG_W'(value);
     result.runner = '0;
     result.index = INDEX_W'((32'(row) << LEAF_W) + slot);
     return result;
@@ -166,8 +164,8 @@ module igp_rm_top_two #(
   // Merge the halves and form the symbol and margin
   rank_t best;
   logic best_high;
-  logic [M:0] sym_nxt;
-  logic [M:0] sym_r;
+  logic [M-1:0] sym_nxt;
+  logic [M-1:0] sym_r;
   logic [MARGIN_BITS-1:0] margin_nxt;
   logic [MARGIN_BITS-1:0] margin_r;
   logic sym_valid_r;
@@ -181,7 +179,7 @@ module igp_rm_top_two #(
       sym_nxt = '0;
       margin_nxt = '0;
     end else if (run_done_r) begin
-      sym_nxt = {best_high, best.index, best.negative};
+      sym_nxt = {best_high, best.index};
       margin_nxt = best.top - best.runner;
     end
   end
