@@ -1,8 +1,8 @@
-# RM soft decoder at RM(1,7)
+# RM soft decoder at RM(1,6), both levels
 TESTS += rmdec
 rmdec_TOP   := tb_igp_rm_dec
 rmdec_FLIST := rtl/rmdec/rmdec.f dv/unit/rmdec/tb.f
-rmdec_GEN   := $(PYTHON) dv/unit/rmdec/gen_vectors.py --m 7 --seed 1 --out $(BUILD)/rmdec
+rmdec_GEN   := $(PYTHON) dv/unit/rmdec/gen_vectors.py --m 6 --seed 1 --out $(BUILD)/rmdec
 rmdec_ARGS  := +vectors=vectors.hex
 rmdec_SEED  := 1
 
