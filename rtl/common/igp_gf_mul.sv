@@ -1,8 +1,8 @@
 // GF(2^M) multiplier
 
 module igp_gf_mul #(
-    parameter int unsigned M = 8,
-    parameter int unsigned POLY = 'h11d
+    parameter int unsigned M = 6,
+    parameter int unsigned POLY = 'h43
 ) (
     input  logic [M-1:0] i_a,
     input  logic [M-1:0] i_b,

@@ -3,8 +3,8 @@
 module igp_gf_inv
   import igp_rs_pkg::*;
 #(
-    parameter int unsigned M = 8,
-    parameter int unsigned POLY = 'h11d
+    parameter int unsigned M = 6,
+    parameter int unsigned POLY = 'h43
 ) (
     input  logic         i_clk,
     input  logic         i_rst_n,

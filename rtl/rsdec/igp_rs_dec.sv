@@ -25,6 +25,7 @@ module igp_rs_dec
     output logic [      M-1:0]              o_cand_sym,
     output logic                            o_done,
     output logic                            o_pass,
+    output logic                            o_binary,
     output logic                            o_fsm_err
 );
 
@@ -135,6 +136,8 @@ module igp_rs_dec
   logic                              error_valid;
   logic   [      M-1:0]              error_value;
   logic   [   NSYM-1:0][      M-1:0] recheck;
+  logic                              binary_r;
+  logic                              binary_nxt;
   logic                              restart;
   logic                              state_onehot;
 
@@ -472,9 +475,30 @@ module igp_rs_dec
       .o_syndromes(recheck)
   );
 
+  // Track whether every corrected symbol is 0 or 1
+  always_comb begin
+    binary_nxt = binary_r;
+    if (i_clear) begin
+      binary_nxt = 1'b0;
+    end else if (i_start) begin
+      binary_nxt = 1'b1;
+    end else if (o_cand_valid && (o_cand_sym[M-1:1] != '0)) begin
+      binary_nxt = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      binary_r <= 1'b0;
+    end else begin
+      binary_r <= binary_nxt;
+    end
+  end
+
   assign o_busy = !state_q[ST_IDLE];
   assign o_done = state_q[ST_DONE];
   assign o_pass = state_q[ST_DONE] && (recheck == '0);
+  assign o_binary = state_q[ST_DONE] && binary_r;
   // Exactly one state bit set
   assign state_onehot = (state_q != '0) && ((state_q & (state_q - state_t'(1'b1))) == '0);
   assign o_fsm_err = !state_onehot;
@@ -487,7 +511,8 @@ module igp_rs_dec
   a_clear_zeroes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_clear || ((queue_nxt == '0) && (window_nxt == '0) && (lambda_nxt == '0) &&
-      (b_nxt == '0) && (omega_nxt == '0) && (gamma_nxt == '0) && (delta_nxt == '0)));
+      (b_nxt == '0) && (omega_nxt == '0) && (gamma_nxt == '0) && (delta_nxt == '0) &&
+      !binary_nxt));
 
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) !i_start || state_q[ST_IDLE]);
@@ -503,6 +528,9 @@ module igp_rs_dec
 
   a_stream_in_chien :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_cand_valid || state_q[ST_CHIEN]);
+
+  a_binary_with_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_binary || o_done);
 
   a_erasure_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -3,9 +3,9 @@
 module igp_rs_syndrome
   import igp_rs_pkg::*;
 #(
-    parameter int unsigned M = 8,
-    parameter int unsigned POLY = 'h11d,
-    parameter int unsigned NSYM = 12
+    parameter int unsigned M = 6,
+    parameter int unsigned POLY = 'h43,
+    parameter int unsigned NSYM = 8
 ) (
     input  logic                   i_clk,
     input  logic                   i_rst_n,
