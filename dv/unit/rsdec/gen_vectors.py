@@ -5,14 +5,17 @@ import os
 import random
 import sys
 
-ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(HERE)))
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+sys.path.insert(0, HERE)
 
-from igp_model import gf, rs  # noqa: E402
+from igp_model import bch, gf, rs  # noqa: E402
+from subcode import near_binary  # noqa: E402
 
 SIZES = {
     # m, poly, n, nsym, erasure step
-    "full": (8, 0x11D, 44, 12, 4),
+    "full": (6, 0x43, 47, 8, 2),
     "small": (4, 0x13, 12, 4, 2),
 }
 
@@ -28,10 +31,13 @@ class Writer:
         self.nsym = nsym
         self.cases = []
         self.names = []
+        self.kinds = {}
 
     def add(self, name, word, erasures, kind=RUN, abort=0, chain=False):
         candidate, passed, detail = rs.decode_trial(word, erasures, self.field, self.nsym)
         assert len(detail["lambda"]) == self.nsym + 1
+        outcome = (passed, detail["binary"])
+        self.kinds[outcome] = self.kinds.get(outcome, 0) + 1
         tokens = [kind, abort, int(chain), len(erasures)]
         tokens += list(erasures) + [0] * (self.nsym - len(erasures))
         tokens += list(word)
@@ -39,7 +45,7 @@ class Writer:
         tokens += detail["lambda"]
         tokens += detail["omega"]
         tokens += candidate
-        tokens += [int(passed)]
+        tokens += [int(passed), int(detail["binary"])]
         self.cases.append(tokens)
         self.names.append((name, passed))
         return passed
@@ -63,6 +69,18 @@ def corrupt(rng, field, word, positions):
     return out
 
 
+def binary_codeword(rng, field, n, nsym):
+    g = bch.generator(field, nsym)
+    return bch.encode([rng.randrange(2) for _ in range(n - len(g) + 1)], field, nsym)
+
+
+def flip(word, positions):
+    out = list(word)
+    for p in positions:
+        out[p] ^= 1
+    return out
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", required=True)
@@ -77,6 +95,71 @@ def main():
     writer = Writer(field, n, nsym)
     deltas = list(range(0, nsym + 1, step))
     parity = list(range(n - nsym, n))
+
+    # Random errors and erasures inside the radius, 2 tau + delta <= nsym, every delta
+    for delta in range(nsym + 1):
+        for _ in range(4):
+            code = random_codeword(rng, field, n, nsym)
+            tau = rng.randrange((nsym - delta) // 2 + 1)
+            erasures = rng.sample(range(n), delta)
+            errors = rng.sample(range(n), tau + rng.randrange(delta + 1))
+            errors = [p for p in errors if p in erasures] + [p for p in errors if p not in erasures][:tau]
+            ok = writer.add(f"inside delta {delta} tau {tau}", corrupt(rng, field, code, errors), erasures)
+            assert ok, "model failed inside the radius"
+
+    # Level-2 words: binary codewords with bit errors inside the radius give binary candidates
+    for delta in deltas:
+        code = binary_codeword(rng, field, n, nsym)
+        tau = (nsym - delta) // 2
+        erasures = rng.sample(range(n), delta)
+        rest = [p for p in range(n) if p not in erasures]
+        word = flip(code, rng.sample(rest, tau) + rng.sample(erasures, delta // 2))
+        ok = writer.add(f"binary radius delta {delta}", word, erasures)
+        candidate = rs.decode_trial(word, erasures, field, nsym)[0]
+        assert ok and candidate == code, "model failed on a binary word"
+    for _ in range(24):
+        code = binary_codeword(rng, field, n, nsym)
+        delta = rng.randrange(nsym + 1)
+        tau = rng.randrange((nsym - delta) // 2 + 1)
+        erasures = rng.sample(range(n), delta)
+        rest = [p for p in range(n) if p not in erasures]
+        word = flip(code, rng.sample(rest, tau) + rng.sample(erasures, rng.randrange(delta + 1)))
+        ok = writer.add(f"binary inside delta {delta} tau {tau}", word, erasures)
+        assert ok, "model failed on a binary word"
+
+    # Codewords that are binary outside a few positions: a binary word with those
+    # positions erased, or in error, decodes to a codeword that is not binary
+    free_count = 5 if n > 20 else 3
+    for delta in list(range(free_count, nsym + 1)) + [nsym, nsym]:
+        free = rng.sample(range(n), free_count)
+        code = near_binary(field, n, nsym, free, rng)
+        assert code is not None, "no codeword is binary outside the chosen positions"
+        word = [symbol if j not in free else rng.randrange(2) for j, symbol in enumerate(code)]
+        others = [p for p in range(n) if p not in free]
+        erasures = free + rng.sample(others, delta - free_count)
+        rng.shuffle(erasures)
+        candidate, ok, detail = rs.decode_trial(word, erasures, field, nsym)
+        assert ok and candidate == code and not detail["binary"]
+        writer.add(f"not binary delta {delta}", word, erasures)
+    for _ in range(4):
+        free = rng.sample(range(n), free_count)
+        code = near_binary(field, n, nsym, free, rng)
+        erasures = rng.sample(free, rng.randrange(free_count + 1))
+        errors = [p for p in free if p not in erasures]
+        if 2 * len(errors) + len(erasures) > nsym:
+            continue
+        word = [symbol if j not in free else rng.randrange(2) for j, symbol in enumerate(code)]
+        writer.add("not binary with errors", word, erasures)
+
+    # Binary words beyond the radius
+    for delta in deltas:
+        code = binary_codeword(rng, field, n, nsym)
+        erasures = rng.sample(range(n), delta)
+        rest = [p for p in range(n) if p not in erasures]
+        writer.add(f"binary beyond delta {delta}", flip(code, rng.sample(rest, (nsym - delta) // 2 + 1)), erasures)
+    for _ in range(6):
+        word = [rng.randrange(2) for _ in range(n)]
+        writer.add("random binary", word, rng.sample(range(n), rng.randrange(nsym + 1)))
 
     # Clean codewords, with and without erasures
     for delta in deltas:
@@ -162,6 +245,9 @@ def main():
     writer.write(path, m)
     passing = sum(1 for _, ok in writer.names if ok)
     print(f"gen rsdec: {len(writer.cases)} cases, {passing} passing, written to {path}")
+    for (ok, binary), count in sorted(writer.kinds.items()):
+        print(f"gen rsdec: {count} cases with recheck {'zero' if ok else 'not zero'} and "
+              f"{'a binary' if binary else 'a non-binary'} candidate")
 
 
 if __name__ == "__main__":

@@ -1,10 +1,10 @@
 // RS decoder unit testbench
 
 module tb_igp_rs_dec #(
-    parameter int unsigned M = 8,
-    parameter int unsigned POLY = 'h11d,
-    parameter int unsigned N = 44,
-    parameter int unsigned T = 6,
+    parameter int unsigned M = 6,
+    parameter int unsigned POLY = 'h43,
+    parameter int unsigned N = 47,
+    parameter int unsigned T = 4,
     parameter int unsigned INDEX_W = 6
 ) ();
 
@@ -27,6 +27,7 @@ module tb_igp_rs_dec #(
   logic        [      M-1:0]              cand_sym;
   logic                                   done;
   logic                                   pass;
+  logic                                   binary;
   logic                                   fsm_err;
   logic                                   syn_clear;
   logic                                   syn_valid;
@@ -73,6 +74,7 @@ module tb_igp_rs_dec #(
       .o_cand_sym     (cand_sym),
       .o_done         (done),
       .o_pass         (pass),
+      .o_binary       (binary),
       .o_fsm_err      (fsm_err)
   );
 
@@ -100,6 +102,9 @@ module tb_igp_rs_dec #(
 
   a_pass_with_done :
   assert property (@(posedge clk) disable iff (!rst_n) pass |-> done);
+
+  a_binary_with_done :
+  assert property (@(posedge clk) disable iff (!rst_n) binary |-> done);
 
   function automatic int read_token(int fd);
     int value;
@@ -158,6 +163,7 @@ module tb_igp_rs_dec #(
     int chain;
     int count;
     int pass_expected;
+    int binary_expected;
     int cycles;
     logic [NSYM-1:0][INDEX_W-1:0] positions;
     logic [M-1:0] syndrome_expected[NSYM];
@@ -207,7 +213,8 @@ module tb_igp_rs_dec #(
       for (int i = 0; i <= NSYM; i++) lambda_expected[i] = M'(read_token(fd));
       for (int k = 0; k < NSYM; k++) omega_expected[k] = M'(read_token(fd));
       for (int j = 0; j < N; j++) cand_expected[j] = M'(read_token(fd));
-      pass_expected = read_token(fd);
+      pass_expected   = read_token(fd);
+      binary_expected = read_token(fd);
 
       if (chain == 0) begin
         feed_word();
@@ -267,6 +274,7 @@ module tb_igp_rs_dec #(
       end
       check($sformatf("case %0d stream length", c), stream_index, N);
       check($sformatf("case %0d pass", c), pass, pass_expected);
+      check($sformatf("case %0d binary", c), binary, binary_expected);
       if (latency < 0) begin
         latency = cycles;
         $display("rsdec: trial latency %0d cycles from start to done", latency);
