@@ -10,7 +10,7 @@ def test_writes_are_complements_in_address_order():
     p16 = sram.to_p16(sram.make_device(5))
     readout = sram.prng_readouts(p16, 1, seed=0x1234)[0]
     plan = aging.writes(readout)
-    assert [address for address, _ in plan] == list(range(176))
+    assert [address for address, _ in plan] == list(range(94))
     for address, data in plan:
         assert data == readout[address] ^ 0xFFFFFFFF
         assert data | readout[address] == 0xFFFFFFFF and data & readout[address] == 0
@@ -24,11 +24,11 @@ def test_no_write_with_the_enable_clear():
 
 def test_writes_ignore_the_health_result():
     # An all-zero readout fails both health tests and is still written in full
-    assert not health([0] * 176)[0]
-    plan = aging.writes([0] * 176)
-    assert len(plan) == 176
+    assert not health([0] * 94)[0]
+    plan = aging.writes([0] * 94)
+    assert len(plan) == 94
     assert all(data == 0xFFFFFFFF for _, data in plan)
-    stuck = aging.writes([0x5A5AC3C3] * 176)
+    stuck = aging.writes([0x5A5AC3C3] * 94)
     assert all(data == 0xA5A53C3C for _, data in stuck)
 
 
@@ -44,7 +44,7 @@ def test_command_writes_follow_each_readout():
 
 def test_readout_length_is_checked():
     with pytest.raises(ValueError):
-        aging.writes([0] * 175)
+        aging.writes([0] * 93)
 
 
 def test_age_ctrl_fields():

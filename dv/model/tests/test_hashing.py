@@ -24,7 +24,7 @@ def crypto_shake(msg, n):
 
 def test_sha3_and_shake():
     rng = random.Random(1)
-    for length in [0, 1, 135, 136, 137, 272, 736, 2144]:
+    for length in [0, 1, 135, 136, 137, 272, 408, 1184]:
         msg = bytes(rng.randrange(256) for _ in range(length))
         assert hashing.sha3_256(msg) == hashlib.sha3_256(msg).digest()
         assert hashing.sha3_256(msg) == crypto_sha3(msg)
@@ -56,13 +56,13 @@ def test_hmac_against_references():
 
 def test_key_functions():
     rng = random.Random(3)
-    response = bytes(rng.randrange(256) for _ in range(704))
+    response = bytes(rng.randrange(256) for _ in range(376))
     label = b"Igil-PUF root key" + bytes(15)
     assert len(label) == 32
     out = crypto_shake(response + label, 64)
     assert hashing.kdf(response) == (out[:32], out[32:])
 
-    record = bytearray(rng.randrange(256) for _ in range(2144))
+    record = bytearray(rng.randrange(256) for _ in range(1184))
     zeroed = bytearray(record)
     zeroed[4:32] = bytes(28)
     record_digest = hashing.digest(record)

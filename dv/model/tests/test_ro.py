@@ -11,13 +11,13 @@ from statistics import NormalDist
 import numpy as np
 import pytest
 
-from igp_model import block, hashing, record, rm, ro, rs, sram
+from igp_model import block, gc, hashing, record, rm, ro, sram
 from igp_model.health import count_in_window, window_failures
 from igp_model.vault import OP_ENROLL, PARENT_ROOT, Vault
 
 PACKAGE = os.path.join(os.path.dirname(__file__), "..", "..", "..", "rtl", "pkg", "igp_pkg.sv")
 SIGMA = ro.sigma_fixed()
-RELAXED = {"hw_min": 0, "hw_max": 5632, "stuck_max": 176}
+RELAXED = {"hw_min": 0, "hw_max": 3008, "stuck_max": 94}
 
 
 def entropy(seed, count=400):
@@ -99,7 +99,7 @@ def test_threshold_reset_values():
 
 def test_register_reset_values():
     assert ro.config_from_registers() == ro.DEFAULTS
-    assert ro.registers(ro.DEFAULTS) == (0x02330C00, 0x012D007B, 0x000002AC, 0x10000, 0x80000)
+    assert ro.registers(ro.DEFAULTS) == (0x012C0C00, 0x012D007B, 0x000002AC, 0x10000, 0x80000)
     assert package_value("RO_GATE_RESET") == ro.DEFAULTS["gate"]
     assert package_value("RO_CLASS0_MAX_RESET") == ro.DEFAULTS["class0_max"]
     assert package_value("RO_WINDOW_MIN_RESET") == 1 << 16
@@ -117,7 +117,7 @@ def test_gate_bounds():
     assert ro.written_ro_ctrl(reset, 0x1, strobes=0x1) == (True, reset | 1)
     assert ro.written_ro_ctrl(reset, 0x0900, strobes=0x1) == (True, reset)
     assert ro.written_ro_ctrl(reset, 0x0900, strobes=0x2) == (False, reset)
-    assert ro.written_ro_ctrl(reset, 0x00FF0000, strobes=0x4) == (True, 0x02FF0C00)
+    assert ro.written_ro_ctrl(reset, 0x00FF0000, strobes=0x4) == (True, 0x01FF0C00)
     assert ro.written_ro_ctrl(reset, 0xFFFFFFFF) == (False, reset)
     assert ro.written_ro_ctrl(reset, 0xFFFFFAFF) == (True, 0x1FFF0A01)
 
@@ -134,7 +134,7 @@ def test_fixed_point():
     assert ro.sigma_fixed(0.028) == round(Fraction("0.028") / 80 * 2**32)
     assert ro.sigma_fixed(0.6122) == round(Fraction("0.6122") / 80 * 2**32)
     f = ro.make_device(1)
-    assert len(f) == 11264
+    assert len(f) == 6016
     mhz = f / 2**32 * 80
     print(f"device 1: mean {mhz.mean():.3f} MHz, spread {mhz.std():.4f} MHz")
     assert abs(mhz.mean() - 200) < 0.05 and abs(mhz.std() - 0.74) < 0.02
@@ -147,10 +147,10 @@ def test_hex_files(tmp_path):
     path = tmp_path / "freq.hex"
     ro.write_hex(f, path)
     lines = path.read_text().split("\n")
-    assert lines[-1] == "" and len(lines) == 11265
+    assert lines[-1] == "" and len(lines) == 6017
     assert all(re.fullmatch(r"[0-9a-f]{12}", line) for line in lines[:-1])
     assert lines[1] == "000000000000" and lines[2] == "ffffffffffff"
-    assert int(lines[0], 16) == f[0] and int(lines[11263], 16) == f[11263]
+    assert int(lines[0], 16) == f[0] and int(lines[6015], 16) == f[6015]
     assert np.array_equal(ro.read_hex(path), f)
     ro.write_sigma(SIGMA, tmp_path / "sigma.hex")
     assert (tmp_path / "sigma.hex").read_text() == f"{SIGMA:012x}\n"
@@ -174,7 +174,7 @@ def test_draws_follow_the_sram_generator():
 def test_measure_matches_reference():
     f = ro.with_saturated(ro.with_dead(ro.make_device(5), [64 * 3 + 4]), [64 * 3 + 9])
     state = 0x0123456789ABCDEF
-    for group, length, sigma in [(0, 4096, SIGMA), (3, 1024, SIGMA), (175, 2048, 40 << 20),
+    for group, length, sigma in [(0, 4096, SIGMA), (3, 1024, SIGMA), (93, 2048, 40 << 20),
                                  (3, 4096, 0), (9, 3000, ro.sigma_fixed(0.6122))]:
         expected, end = reference_measure(f, group, length, sigma, state)
         counts, after = ro.measure(f, group, length, sigma, state)
@@ -198,9 +198,9 @@ def test_readouts_run_the_state_on(device):
     start = time.perf_counter()
     counts, end = ro.reconstruct_counts(device, SIGMA, state)
     print(f"reconstruct readout in {time.perf_counter() - start:.3f} s")
-    assert counts.shape == (176, 64)
+    assert counts.shape == (94, 64)
     x = state
-    for group in range(176):
+    for group in range(94):
         row, x = reference_measure(device, group, 4096, SIGMA, x)
         assert list(counts[group]) == row, group
     assert end == x
@@ -209,13 +209,13 @@ def test_readouts_run_the_state_on(device):
     start = time.perf_counter()
     counts, end = ro.enroll_counts(device, SIGMA, state, gate=10)
     print(f"enroll readout in {time.perf_counter() - start:.3f} s")
-    assert counts.shape == (176, 16, 64)
+    assert counts.shape == (94, 16, 64)
     x = state
     for group in range(2):
         for m in range(16):
             row, x = ro.measure(device, group, 1024, SIGMA, x)
             assert list(counts[group][m]) == row, (group, m)
-    assert ro.draws(x, (2816 - 32) * 64 * 13)[1] == end
+    assert ro.draws(x, (1504 - 32) * 64 * 13)[1] == end
 
 
 def test_noise_and_dither_statistics():
@@ -301,23 +301,24 @@ def test_tie_fraction_at_the_shortest_gate():
     a, b = ro.pairs(counts)
     ties = int(np.count_nonzero(a == b))
     weight = sum(bin(w).count("1") for w in ro.reconstruct_words(counts))
-    print(f"e = 10: {ties} tied bits of 5632, weight {weight}")
-    assert 100 < ties < 250
-    assert weight > 2516 + 4 * 37.5
+    print(f"e = 10: {ties} tied bits of 3008, weight {weight}")
+    assert 50 < ties < 140
+    assert weight > 1284 + 4 * 27.4
 
 
 # Commands
 
 def test_round_trips(enrolled, device):
     counts, enrollment = enrolled
-    assert enrollment["status"] == "OK" and enrollment["entropy_used"] == 192
-    assert enrollment["record"][0] == 0x02181101
+    assert enrollment["status"] == "OK" and enrollment["entropy_used"] == 111
+    assert enrollment["record"][0] == 0x01281201
     print(f"enroll: {enrollment['class0']} class-0 bits, {enrollment['ones']} ones")
     for attempt in range(4):
         readout, _ = ro.reconstruct_counts(device, SIGMA, 1000 + attempt)
         result = block.reconstruct_ro(readout, enrollment["record"], entropy(50 + attempt))
-        print(f"attempt {attempt}: {result['status']}, trial {result.get('trial')}")
-        assert result["status"] == "OK" and result["entropy_used"] == 16
+        print(f"attempt {attempt}: {result['status']}, trials {result.get('trial1')} and "
+              f"{result.get('trial2')}")
+        assert result["status"] == "OK" and result["entropy_used"] == 17
         assert result["k_root"] == enrollment["k_root"]
         assert result["response"] == enrollment["response"]
 
@@ -325,20 +326,20 @@ def test_round_trips(enrolled, device):
 def test_enroll_values(enrolled):
     counts, enrollment = enrolled
     fields = record.parse(enrollment["record"])
-    ties = entropy(3)[16:192]
-    msg = entropy(3)[:8]
+    ties = entropy(3)[17:111]
+    msg = entropy(3)[:9]
 
     # Response, classes and offsets from the counts, recomputed group by group
     response = []
     classes = []
-    for g in range(176):
+    for g in range(94):
         for p in range(32):
             s = int(sum(counts[g][m][2 * p] - counts[g][m][2 * p + 1] for m in range(16)))
             response.append(1 if s > 0 else 0 if s < 0 else (ties[g] >> p) & 1)
             classes.append(reference_class(s, 12, (123, 301, 684)))
     assert fields["classes"] == classes
     assert enrollment["class0"] == classes.count(0)
-    codeword = rs.encode(block.message_symbols(msg), block.FIELD, 12)
+    codeword = gc.CODE.encode(msg)
     assert enrollment["codeword"] == codeword
     rm_bits = [b for s in codeword for b in rm.encode(s)]
     assert fields["offsets"] == [r ^ c for r, c in zip(response, rm_bits)]
@@ -357,15 +358,15 @@ def test_headers_name_the_source(enrolled, device):
         bad = list(words)
         bad[0] ^= 1 << bit
         result = block.reconstruct_ro(readout, bad, entropy(bit))
-        assert result["status"] == "ERR_HEADER" and result["entropy_used"] == 16
+        assert result["status"] == "ERR_HEADER" and result["entropy_used"] == 17
 
     # A record of the other source
     sram_words = list(words)
-    sram_words[0] = 0x02180101
+    sram_words[0] = 0x01280201
     assert block.reconstruct_ro(readout, sram_words, entropy(1))["status"] == "ERR_HEADER"
     p = sram.make_device(9)
     sram_enroll = block.enroll(sram.readouts(p, 16, 9), entropy(9))
-    assert sram_enroll["record"][0] == 0x02180101
+    assert sram_enroll["record"][0] == 0x01280201
     result = block.reconstruct(sram.readouts(p, 1, 10)[0], words, entropy(2))
     assert result["status"] == "ERR_HEADER"
     result = block.reconstruct_ro(readout, sram_enroll["record"], entropy(2))
@@ -380,20 +381,20 @@ def test_headers_name_the_source(enrolled, device):
 
 def test_window_failures_end_commands(device):
     for name, f in (("dead", ro.with_dead(device, [4000])),
-                    ("saturated", ro.with_saturated(device, [64 * 175 + 63]))):
+                    ("saturated", ro.with_saturated(device, [64 * 93 + 63]))):
         counts, _ = ro.enroll_counts(f, SIGMA, 5)
         result = block.enroll_ro(counts, entropy(5))
         print(f"{name} oscillator: enroll {result['status']}, window {result['window']}")
-        assert result["status"] == "ERR_HEALTH" and result["entropy_used"] == 192
+        assert result["status"] == "ERR_HEALTH" and result["entropy_used"] == 111
         assert result["window"] == 16
         counts, _ = ro.reconstruct_counts(f, SIGMA, 6)
-        result = block.reconstruct_ro(counts, [0] * 536, entropy(6))
-        assert result["status"] == "ERR_HEALTH" and result["entropy_used"] == 16
+        result = block.reconstruct_ro(counts, [0] * 296, entropy(6))
+        assert result["status"] == "ERR_HEALTH" and result["entropy_used"] == 17
 
     # A slow array leaves the window at its lower edge
     slow = ro.all_equal_device(79.0)
     counts, _ = ro.reconstruct_counts(slow, SIGMA, 7)
-    assert block.reconstruct_ro(counts, [0] * 536, entropy(7))["window"] > 0
+    assert block.reconstruct_ro(counts, [0] * 296, entropy(7))["window"] > 0
 
 
 def test_all_equal_array_fails_the_class0_limit():
@@ -401,17 +402,17 @@ def test_all_equal_array_fails_the_class0_limit():
     result = block.enroll_ro(counts, entropy(11))
     print(f"all-equal array: {result['class0']} class-0 bits, {result['ones']} ones, "
           f"{result['stuck']} stuck words")
-    assert result["status"] == "ERR_HEALTH" and result["entropy_used"] == 192
-    assert result["window"] == 0 and 2516 <= result["ones"] <= 3116 and result["stuck"] <= 1
-    assert result["class0"] > 563
+    assert result["status"] == "ERR_HEALTH" and result["entropy_used"] == 111
+    assert result["window"] == 0 and 1284 <= result["ones"] <= 1724 and result["stuck"] <= 1
+    assert result["class0"] > 300
 
     # Every S is zero when the counts are equal, so the response is the tie words
-    equal = np.full((176, 16, 64), 10240, dtype=np.int64)
-    config = dict(ro.DEFAULTS, class0_max=5632)
+    equal = np.full((94, 16, 64), 10240, dtype=np.int64)
+    config = dict(ro.DEFAULTS, class0_max=3008)
     ties = entropy(12)
     result = block.enroll_ro(equal, ties, RELAXED, config)
-    assert result["status"] == "OK" and result["class0"] == 5632
-    assert result["response"] == b"".join(w.to_bytes(4, "little") for w in ties[16:192])
+    assert result["status"] == "OK" and result["class0"] == 3008
+    assert result["response"] == b"".join(w.to_bytes(4, "little") for w in ties[17:111])
 
 
 def test_class0_limit_is_inclusive(enrolled):
@@ -430,7 +431,7 @@ def test_word_tests_on_majority_words(device):
     counts, _ = ro.enroll_counts(fast_a, SIGMA, 13)
     result = block.enroll_ro(counts, entropy(13))
     assert result["status"] == "ERR_HEALTH" and result["window"] == 0
-    assert result["ones"] == 5632 and result["stuck"] == 176
+    assert result["ones"] == 3008 and result["stuck"] == 94
     assert result["class0"] == 0
     assert block.enroll_ro(counts, entropy(13), RELAXED)["status"] == "OK"
 

@@ -10,18 +10,21 @@ import reedsolo
 from igp_model import gmd, rs
 from igp_model.gf import GF
 
-N = 44
-K = 32
-NSYM = 12
+N = 47
+K = 39
+NSYM = 8
 
 FIELD = GF()
-GALOIS_FIELD = galois.GF(2**8, irreducible_poly=0x11D)
-GALOIS_CODE = galois.ReedSolomon(255, 243, field=GALOIS_FIELD, c=1)
-CODEC = reedsolo.RSCodec(NSYM, nsize=255, fcr=1, prim=0x11D, generator=2, c_exp=8)
+GALOIS_FIELD = galois.GF(2**6, irreducible_poly=0x43)
+GALOIS_CODE = galois.ReedSolomon(63, 55, field=GALOIS_FIELD, c=1)
+CODEC = reedsolo.RSCodec(NSYM, nsize=63, fcr=1, prim=0x43, generator=2, c_exp=6)
+
+# Every (errors, erasures) pair inside the radius 2 tau + delta <= 8
+INSIDE = [(tau, delta) for delta in range(NSYM + 1) for tau in range((NSYM - delta) // 2 + 1)]
 
 
 def random_message(rng):
-    return [rng.randrange(256) for _ in range(K)]
+    return [rng.randrange(64) for _ in range(K)]
 
 
 def corrupt(rng, word, errors, erasures):
@@ -29,33 +32,42 @@ def corrupt(rng, word, errors, erasures):
     positions = rng.sample(range(N), errors + erasures)
     received = list(word)
     for p in positions[:errors]:
-        received[p] ^= rng.randrange(1, 256)
+        received[p] ^= rng.randrange(1, 64)
     for p in positions[errors:]:
-        received[p] ^= rng.randrange(256)
+        received[p] ^= rng.randrange(64)
     return received, positions[:errors], positions[errors:]
 
 
 def test_field_against_galois():
     rng = random.Random(1)
-    for _ in range(2000):
-        a, b = rng.randrange(256), rng.randrange(256)
-        assert FIELD.mul(a, b) == int(GALOIS_FIELD(a) * GALOIS_FIELD(b))
+    for a in range(64):
+        for b in range(64):
+            assert FIELD.mul(a, b) == int(GALOIS_FIELD(a) * GALOIS_FIELD(b))
         if a:
             assert FIELD.inv(a) == int(GALOIS_FIELD(a) ** -1)
-        e = rng.randrange(600)
+            x = rng.randrange(64)
+            assert FIELD.div(FIELD.mul(x, a), a) == x
+        e = rng.randrange(200)
         assert FIELD.pow(a, e) == int(GALOIS_FIELD(a) ** e)
     assert FIELD.inv(0) == 0
-    assert FIELD.alpha_pow(1) == 2
+    assert FIELD.alpha_pow(1) == 2 == int(GALOIS_FIELD.primitive_element)
+    assert FIELD.order == 63
+
+
+def test_generator_against_galois():
+    expected = [int(c) for c in GALOIS_CODE.generator_poly.coeffs]
+    assert rs.generator(FIELD, NSYM) == expected
+    print(f"g(x) coefficients, highest power first: {expected}")
 
 
 def test_encode_against_references():
     rng = random.Random(2)
-    for _ in range(200):
+    for _ in range(300):
         msg = random_message(rng)
         word = rs.encode(msg, FIELD, NSYM)
         assert len(word) == N
         assert word[:K] == msg
-        assert word == list(CODEC.encode(bytes(msg)))
+        assert word == list(CODEC.encode(msg))
         assert word == [int(x) for x in GALOIS_CODE.encode(GALOIS_FIELD(msg))]
         assert rs.syndromes(word, FIELD, NSYM) == [0] * NSYM
 
@@ -63,19 +75,16 @@ def test_encode_against_references():
 def test_syndromes_against_galois():
     rng = random.Random(3)
     for _ in range(200):
-        word = [rng.randrange(256) for _ in range(N)]
+        word = [rng.randrange(64) for _ in range(N)]
         poly = galois.Poly(GALOIS_FIELD(word))
         expected = [int(poly(GALOIS_FIELD.primitive_element ** k)) for k in range(1, NSYM + 1)]
         assert rs.syndromes(word, FIELD, NSYM) == expected
 
 
-@pytest.mark.parametrize("errors,erasures", [
-    (0, 0), (1, 0), (6, 0), (0, 4), (2, 4), (4, 4), (0, 8), (2, 8),
-    (0, 12), (5, 2), (3, 6), (1, 10), (3, 5), (4, 3),
-])
+@pytest.mark.parametrize("errors,erasures", INSIDE)
 def test_decode_trial_corrects(errors, erasures):
     rng = random.Random(100 * errors + erasures)
-    for _ in range(60):
+    for _ in range(20):
         msg = random_message(rng)
         word = rs.encode(msg, FIELD, NSYM)
         received, error_pos, erasure_pos = corrupt(rng, word, errors, erasures)
@@ -95,7 +104,7 @@ def test_decode_trial_corrects(errors, erasures):
         assert sorted(p for p, _ in detail["errors"]) == sorted(error_pos + erasure_pos)
 
         # Same received word through both references
-        decoded, _, _ = CODEC.decode(bytes(received), erase_pos=erasure_pos or None)
+        decoded, _, _ = CODEC.decode(received, erase_pos=erasure_pos or None)
         assert list(decoded) == msg
         mask = np.zeros(N, dtype=bool)
         mask[erasure_pos] = True
@@ -108,62 +117,67 @@ def test_decode_trial_beyond_capacity_never_lies():
     failures = 0
     for _ in range(300):
         word = rs.encode(random_message(rng), FIELD, NSYM)
-        received, _, erasure_pos = corrupt(rng, word, 7, 0)
+        received, _, erasure_pos = corrupt(rng, word, 5, 0)
         candidate, passed, _ = rs.decode_trial(received, erasure_pos, FIELD, NSYM)
         if passed:
             assert rs.syndromes(candidate, FIELD, NSYM) == [0] * NSYM
         else:
             failures += 1
-    assert failures > 250
+    print(f"5 errors: {failures} of 300 trials fail their recheck")
+    assert failures > 200
 
 
-def test_gmd_trial_boundary():
-    rng = random.Random(11)
-    for _ in range(100):
+def test_binary_pass_test():
+    rng = random.Random(8)
+    word = rs.encode(random_message(rng), FIELD, NSYM)
+    assert any(s > 1 for s in word)
+    plain = rs.decode_trial(word, [], FIELD, NSYM)
+    binary = rs.decode_trial(word, [], FIELD, NSYM, binary=True)
+    assert plain[1] and not binary[1]
+    assert binary[2]["codeword"] and not binary[2]["binary"]
+    zero = rs.decode_trial([0] * N, [], FIELD, NSYM, binary=True)
+    assert zero[1] and zero[2]["binary"]
+
+
+@pytest.mark.parametrize("trial", range(5))
+def test_gmd_trial_boundary(trial):
+    # Trial i erases 2i symbols and corrects 4 - i errors outside them, 2 tau + delta = 8
+    rng = random.Random(11 + trial)
+    delta = 2 * trial
+    tau = (NSYM - delta) // 2
+    for _ in range(60):
         word = rs.encode(random_message(rng), FIELD, NSYM)
-
-        # Twelve wrong symbols with the smallest margins, corrected only by trial 3
-        bad = rng.sample(range(N), 12)
+        low = rng.sample(range(N), delta)
+        rest = [p for p in range(N) if p not in low]
+        errors = rng.sample(rest, tau)
+        inside = rng.sample(low, rng.randrange(delta + 1))
         received = list(word)
-        margins = [rng.randrange(20, 200) for _ in range(N)]
-        for p in bad:
-            received[p] ^= rng.randrange(1, 256)
-            margins[p] = rng.randrange(0, 10)
+        margins = [rng.randrange(40, 200) for _ in range(N)]
+        for rank, p in enumerate(low):
+            margins[p] = 2 * rank
+        for p in errors + inside:
+            received[p] ^= rng.randrange(1, 64)
         result = gmd.decode(received, margins, FIELD, NSYM)
-        assert result["ranking"][:12] == sorted(bad, key=lambda p: (margins[p], p))
-        assert result["passed"][3]
-        assert not result["passed"][0]
+        assert result["ranking"][:delta] == low
+        assert result["passed"][trial]
+        assert result["candidates"][trial] == word
         assert result["chosen"] == result["passed"].index(True)
-        assert result["decoded"] == word
-
-
-def test_gmd_no_pass():
-    rng = random.Random(12)
-    seen = 0
-    for _ in range(100):
-        word = rs.encode(random_message(rng), FIELD, NSYM)
-        received, _, _ = corrupt(rng, word, 14, 0)
-        margins = [rng.randrange(0, 50) for _ in range(N)]
-
-        # Three trials erase at most 8 symbols, so 14 errors rarely pass
-        result = gmd.decode(received, margins, FIELD, NSYM, trials=3)
-        assert len(result["candidates"]) == 3
-        if not any(result["passed"]):
-            seen += 1
-            assert result["chosen"] is None
-            assert result["decoded"] is None
-    assert seen > 80
+        if tau + len(inside) > 4:
+            assert not result["passed"][0] or result["candidates"][0] != word
+        if result["chosen"] == trial:
+            assert result["decoded"] == word
 
 
 def test_gmd_last_trial_always_passes():
-    # Erasing nsym symbols always leaves exactly one codeword, so trial 3 never fails
+    # Erasing nsym symbols always leaves exactly one codeword, so trial 4 never fails
     rng = random.Random(13)
     for _ in range(50):
-        received = [rng.randrange(256) for _ in range(N)]
+        received = [rng.randrange(64) for _ in range(N)]
         margins = [rng.randrange(0, 50) for _ in range(N)]
         result = gmd.decode(received, margins, FIELD, NSYM)
-        assert result["passed"][3]
+        assert result["passed"][4]
         assert result["decoded"] is not None
+        assert len(result["candidates"]) == 5
 
 
 def test_gmd_rank_ties():

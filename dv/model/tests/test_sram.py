@@ -25,15 +25,15 @@ def test_devices_and_readouts_are_seeded():
     p = sram.make_device(3)
     assert sram.readouts(p, 2, 9) == sram.readouts(p, 2, 9)
     first, second = sram.readouts(p, 2, 9)
-    assert len(first) == 176 and first != second
+    assert len(first) == 94 and first != second
 
 
 def test_word_packing():
-    bits = [0] * 5632
+    bits = [0] * 3008
     bits[32 * 5 + 7] = 1
-    bits[5631] = 1
+    bits[3007] = 1
     words = sram.bits_to_words(bits)
-    assert words[5] == 1 << 7 and words[175] == 1 << 31
+    assert words[5] == 1 << 7 and words[93] == 1 << 31
     assert sram.words_to_bits(words) == bits
 
 
@@ -63,9 +63,9 @@ def test_prng_readouts():
     assert sram.prng_readouts(p16, 2, seed=0xDEADBEEF) == runs[:2]
     assert runs[0] != runs[1]
 
-    # The state runs on across power-ups, so readout 1 follows 5632 draws
+    # The state runs on across power-ups, so readout 1 follows 3008 draws
     state = 0xDEADBEEF
-    for _ in range(5632):
+    for _ in range(3008):
         state, _ = sram.xorshift64star(state)
     bits = []
     for threshold in p16:
@@ -85,12 +85,12 @@ def test_health_on_model_readouts():
 
 
 def test_health_failures():
-    assert health([0] * 176) == (False, 0, 176)
-    assert not health([0x5A5AA5A5] * 176)[0]
-    assert stuck_words([0x5A5AA5A5] * 176) == 175
+    assert health([0] * 94) == (False, 0, 94)
+    assert not health([0x5A5AA5A5] * 94)[0]
+    assert stuck_words([0x5A5AA5A5] * 94) == 93
 
     # Balanced words, one stuck word passes and two fail
-    base = [(0x9E3779B9 * (w + 1)) & 0xFFFFFFFF for w in range(176)]
+    base = [(0x9E3779B9 * (w + 1)) & 0xFFFFFFFF for w in range(94)]
     assert stuck_words(base) == 0
     one = list(base)
     one[10] = one[9]
@@ -98,11 +98,11 @@ def test_health_failures():
     two = list(one)
     two[50] = 0xFFFFFFFF
     assert stuck_words(two) == 2
-    assert not health(two, hw_min=0, hw_max=5632)[0]
-    assert health(one, hw_min=0, hw_max=5632)[0]
+    assert not health(two, hw_min=0, hw_max=3008)[0]
+    assert health(one, hw_min=0, hw_max=3008)[0]
 
     # Bias limits are inclusive
     ones = sum(bin(w).count("1") for w in base)
     assert health(base, hw_min=ones, hw_max=ones)[0]
-    assert not health(base, hw_min=ones + 1, hw_max=5632)[0]
+    assert not health(base, hw_min=ones + 1, hw_max=3008)[0]
     assert not health(base, hw_min=0, hw_max=ones - 1)[0]

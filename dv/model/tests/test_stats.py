@@ -19,5 +19,5 @@ def test_cdf_matches_tables(t, df, p):
 def test_bonferroni_bound():
     # One test at 10^-3 two-sided is the normal 3.291; more tests raise the bound
     assert stats.threshold(1, 10**7) == pytest.approx(3.2905, abs=1e-3)
-    assert stats.threshold(176, 10**7) < stats.threshold(176, 299)
+    assert stats.threshold(94, 10**7) < stats.threshold(94, 299)
     assert stats.threshold(2, 10**7) == pytest.approx(3.4808, abs=1e-3)
