@@ -131,6 +131,9 @@ state halves byte by byte.
 Work RAM map
 ------------
 
+The work RAM has 256 rows of 64 bits. A reconstruct and an enroll use it as
+follows.
+
 .. list-table::
    :header-rows: 1
    :widths: 20 20 60
@@ -139,27 +142,29 @@ Work RAM map
      - Rows
      - Content
    * - Reconstruct
-     - 0 to 267
+     - 0 to 147
      - Helper record
    * - Reconstruct
-     - 268 to 355
-     - Response share A, PUF words 2p and 2p + 1 in row 268 + p (low, high)
+     - 148 to 194
+     - Response share A, PUF words 2b and 2b + 1 of block b in row 148 + b (low,
+       high)
    * - Reconstruct
-     - 356 to 443
+     - 195 to 241
      - Response share B, same order
    * - Enroll
-     - 72 to 511
-     - One-counts as five bit planes. Symbol j's count rows are 72 + 10j to
-       81 + 10j. Row 72 + 10j + 5q + b holds plane b of PUF words 4j + 2q (low
-       half) and 4j + 2q + 1 (high half)
+     - 21 to 255
+     - One-counts as five bit planes. Block b's count rows are 21 + 5b to
+       25 + 5b. Row 21 + 5b + p holds plane p of PUF words 2b (low half) and
+       2b + 1 (high half)
    * - Enroll
-     - 0 to 267
+     - 0 to 147
      - Record, written in place as the count rows are consumed
 
-Symbol j's six record rows (4 + 6j to 9 + 6j) are written only after its ten count
-rows are read. Row 9 + 6j is always below the next unread count row 82 + 10j, so
-the record can be built in place. The enrollment engine asserts this on every
-record write.
+Block b's three record rows (4 + 3b to 6 + 3b) are written only after its five
+count rows are read. Row 6 + 3b is always below the next unread count row
+26 + 5b, so the record can be built in place. The enrollment engine asserts this
+on every record write. The header, tag and the three pad rows (145 to 147) are
+written after the last block, when no count row is left.
 
 Command sequences
 -----------------

@@ -6,7 +6,7 @@ package igp_pkg;
   /* verilator lint_off UNUSEDPARAM */
 
   // Response and code sizes
-  localparam int unsigned PUF_WORDS = 176;
+  localparam int unsigned PUF_WORDS = 94;
   localparam int unsigned PUF_WORD_W = 32;
   localparam int unsigned PUF_ADDR_W = 8;
   localparam int unsigned RESPONSE_BITS = PUF_WORDS * PUF_WORD_W;
@@ -77,17 +77,19 @@ package igp_pkg;
   };
 
   // Work RAM
-  localparam int unsigned WRAM_ROWS = 512;
-  localparam int unsigned WRAM_ADDR_W = 9;
+  localparam int unsigned WRAM_ROWS = 256;
+  localparam int unsigned WRAM_ADDR_W = 8;
   localparam int unsigned WRAM_DATA_W = 64;
 
   // Helper record, in 64-bit rows
-  localparam int unsigned REC_ROWS = 268;
-  localparam int unsigned REC_WORDS = 536;
+  localparam int unsigned REC_ROWS = 148;
+  localparam int unsigned REC_WORDS = 296;
   localparam int unsigned REC_SYM_ROW0 = 4;
-  localparam int unsigned REC_ROWS_PER_SYM = 6;
+  localparam int unsigned REC_ROWS_PER_SYM = 3;
+  localparam int unsigned REC_PAD_ROW0 = REC_SYM_ROW0 + RS_N * REC_ROWS_PER_SYM;
+  localparam int unsigned REC_PAD_ROWS = REC_ROWS - REC_PAD_ROW0;
   localparam logic [7:0] REC_VERSION = 8'h01;
-  localparam logic [3:0] REC_CODE = 4'h1;
+  localparam logic [3:0] REC_CODE = 4'h2;
   localparam logic [3:0] REC_SOURCE_SRAM = 4'h0;
   localparam logic [3:0] REC_SOURCE_RO = 4'h1;
   localparam logic [7:0] REC_CODE_ID = {REC_SOURCE_SRAM, REC_CODE};
@@ -95,13 +97,13 @@ package igp_pkg;
   localparam logic [31:0] REC_HEADER_RO = {16'(REC_WORDS), REC_SOURCE_RO, REC_CODE, REC_VERSION};
 
   // Response shares during reconstruct, two PUF words per row
-  localparam int unsigned SHARE_A_ROW0 = 268;
-  localparam int unsigned SHARE_B_ROW0 = 356;
-  localparam int unsigned SHARE_ROWS = 88;
+  localparam int unsigned SHARE_A_ROW0 = 148;
+  localparam int unsigned SHARE_B_ROW0 = 195;
+  localparam int unsigned SHARE_ROWS = 47;
 
-  // One-count planes during enroll, symbol j in rows 72 + 10j to 81 + 10j
-  localparam int unsigned COUNT_ROW0 = 72;
-  localparam int unsigned COUNT_ROWS_PER_SYM = 10;
+  // One-count planes during enroll, block b in rows 21 + 5b to 25 + 5b
+  localparam int unsigned COUNT_ROW0 = 21;
+  localparam int unsigned COUNT_ROWS_PER_SYM = 5;
 
   // Rows wiped once the KDF has the response: the shares, or the counts above the record
   localparam int unsigned SECRET_ROW0 = REC_ROWS;
@@ -109,7 +111,7 @@ package igp_pkg;
   localparam int unsigned ENROLL_SECRET_LAST = WRAM_ROWS - 1;
 
   // Entropy draws
-  localparam int unsigned MSG_WORDS = 8;
+  localparam int unsigned MSG_WORDS = 9;
   localparam int unsigned SEED_WORDS = 2;
 
   // Keystream generator: Trivium instances, each giving KS_STEP_BITS bits per step.
