@@ -1,6 +1,6 @@
 // Work RAM array stand-in
 
-// Stands in for the macro wrapper so the proof sees the port without the 512 rows.
+// Stands in for the macro wrapper so the proof sees the port without the 256 rows.
 // Read data is free.
 module igp_ram_sp
   import igp_pkg::*;

@@ -15,7 +15,7 @@ module igp_ram_sp
 `ifdef IGP_SRAM_MACRO
 
   // Keep the BIST port idle, and tie the delay select high as the macro requires
-  RM_IHPSG13_1P_512x64_c2_bm_bist u_macro (
+  RM_IHPSG13_1P_256x64_c2_bm_bist u_macro (
       .A_CLK      (i_clk),
       .A_MEN      (i_req),
       .A_WEN      (i_req & i_we),

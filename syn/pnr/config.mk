@@ -14,7 +14,7 @@ export SDC_FILE = $(IGP_ROOT)/syn/igp_top.sdc
 
 # Work RAM macro
 SRAM_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
-SRAM_CELL := RM_IHPSG13_1P_512x64_c2_bm_bist
+SRAM_CELL := RM_IHPSG13_1P_256x64_c2_bm_bist
 export ADDITIONAL_LEFS = $(SRAM_DIR)/lef/$(SRAM_CELL).lef
 export ADDITIONAL_GDS = $(SRAM_DIR)/gds/$(SRAM_CELL).gds
 export ADDITIONAL_SLOW_LIBS = $(SRAM_DIR)/lib/$(SRAM_CELL)_slow_1p08V_125C.lib

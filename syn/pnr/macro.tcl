@@ -9,6 +9,13 @@ set core_top [expr {double([$core yMax]) / $dbu}]
 
 set macro [$block findInst u_wram.u_ram.u_macro]
 set master [$macro getMaster]
+
+# Stop on a netlist built with another work RAM macro than the one whose views are loaded
+set expected RM_IHPSG13_1P_256x64_c2_bm_bist
+if {[$master getName] ne $expected} {
+  error "work RAM macro is [$master getName], expected $expected"
+}
+
 set macro_height [expr {double([$master getHeight]) / $dbu}]
 
 set margin 30.0

@@ -12,9 +12,9 @@ module tb_igp_wram_macro;
   localparam int unsigned RESET_CYCLES_MAX = 4;
   localparam int unsigned PROGRESS_CYCLES = 1000;
 
-  // The interface guide gives the wipe as about 520 cycles. One row is written per
+  // The interface guide gives the wipe as about 260 cycles. One row is written per
   // cycle, so a wipe shorter than the row count cannot have cleared every row.
-  localparam int unsigned WIPE_MAX_CYCLES = 520;
+  localparam int unsigned WIPE_MAX_CYCLES = 260;
 
   typedef logic [WRAM_ADDR_W-1:0] addr_t;
   typedef logic [WRAM_DATA_W-1:0] data_t;
@@ -151,7 +151,7 @@ module tb_igp_wram_macro;
 
   function automatic addr_t random_addr();
     if ($urandom_range(1) == 1) begin
-      return addr_t'($urandom_range(HOT_ROWS - 1)) * addr_t'(37);
+      return addr_t'($urandom_range(HOT_ROWS - 1)) * addr_t'(31);
     end
     return addr_t'($urandom_range(WRAM_ROWS - 1));
   endfunction

@@ -1,8 +1,8 @@
 // Work RAM SRAM macro simulation model
 
-module RM_IHPSG13_1P_512x64_c2_bm_bist #(
-    localparam int unsigned ROWS   = 512,
-    localparam int unsigned ADDR_W = 9,
+module RM_IHPSG13_1P_256x64_c2_bm_bist #(
+    localparam int unsigned ROWS   = 256,
+    localparam int unsigned ADDR_W = 8,
     localparam int unsigned DATA_W = 64
 ) (
     input  logic              A_CLK,
