@@ -8,7 +8,7 @@ SYN_EFFORT ?= medium
 PDK_ROOT ?= /opt/pdk
 SYN_PDK := $(PDK_ROOT)/ihp-sg13g2/libs.ref
 SYN_CELL_LIB := $(SYN_PDK)/sg13g2_stdcell/lib/sg13g2_stdcell
-SYN_RAM := RM_IHPSG13_1P_512x64_c2_bm_bist
+SYN_RAM := RM_IHPSG13_1P_256x64_c2_bm_bist
 SYN_RAM_LIB := $(SYN_PDK)/sg13g2_sram/lib/$(SYN_RAM)
 
 # Slow corner for the build, fast corner for the netlist timing and hold.
