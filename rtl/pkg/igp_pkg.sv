@@ -42,6 +42,8 @@ package igp_pkg;
   localparam int unsigned GMD_TRIALS = 5;
   localparam int unsigned GMD_ERASE_STEP = 2;
   localparam int unsigned SYM_INDEX_W = 6;
+  // Feed index, 47 x pass + block
+  localparam int unsigned FEED_INDEX_W = 7;
 
   localparam int unsigned RM_M = 6;
   localparam int unsigned RM_N = 64;
@@ -362,8 +364,8 @@ package igp_pkg;
 
   // Encoder operations
   typedef enum logic [1:0] {
-    ENC_DRAW    = 2'd0,  // draw 8 words and RS-encode them
-    ENC_FEED    = 2'd1,  // stream the masked RM feed to the RM decoder
+    ENC_DRAW    = 2'd0,  // draw 9 words and encode both levels
+    ENC_FEED    = 2'd1,  // feed the masked blocks to the decoder pair, once per level
     ENC_REBUILD = 2'd2   // stream the response shares to the Keccak unit
   } encoder_op_e;
 
