@@ -49,14 +49,14 @@ module igp_enroll
   localparam int unsigned NUM_N = 4;
   localparam logic [NUM_N-1:0] FSM_IDLE = NUM_N'(1) << N_IDLE;
 
-  // A row carries two PUF words, and half a symbol in the majority pass
+  // A row carries two PUF words, one block of the code
   localparam int unsigned ROW_W = WRAM_DATA_W;
   localparam int unsigned PLANES = COUNT_W;
   localparam int unsigned PLANE_INDEX_W = 3;
-  localparam int unsigned HALVES = PUF_WORDS / 2;
-  localparam int unsigned HALF_W = 7;
+  localparam int unsigned BLOCKS = PUF_WORDS / 2;
+  localparam int unsigned BLOCK_W = $clog2(BLOCKS + 1);
   localparam int unsigned STEP_W = 4;
-  localparam logic [HALF_W-1:0] LAST_HALF = HALF_W'(HALVES - 1);
+  localparam logic [BLOCK_W-1:0] LAST_BLOCK = BLOCK_W'(BLOCKS - 1);
   localparam logic [STEP_W-1:0] LAST_STEP = STEP_W'(2 * PLANES - 1);
   localparam logic [STEP_W-1:0] LAST_FIRST_STEP = STEP_W'(PLANES - 1);
   localparam logic [STEP_W-1:0] LAST_RO_STEP = STEP_W'(1);
@@ -65,7 +65,7 @@ module igp_enroll
   localparam logic [WRAM_ADDR_W-1:0] RECORD_END = WRAM_ADDR_W'(REC_ROWS);
   localparam logic [WRAM_ADDR_W-1:0] PLANE_STRIDE = WRAM_ADDR_W'(PLANES);
   localparam logic [WRAM_ADDR_W-1:0] RECORD_STRIDE = WRAM_ADDR_W'(REC_ROWS_PER_SYM);
-  localparam logic [WRAM_ADDR_W-1:0] CLASS_ROW = WRAM_ADDR_W'(2);
+  localparam logic [WRAM_ADDR_W-1:0] CLASS_ROW = WRAM_ADDR_W'(1);
   localparam logic [ROW_W-1:0] LOW_HALF = ROW_W'({PUF_WORD_W{1'b1}});
 
   logic [NUM_N-1:0] fsm_r;
@@ -105,10 +105,10 @@ module igp_enroll
   logic [ROW_W-1:0] carry_nxt;
   logic [WRAM_ADDR_W-1:0] pair_row_r;
   logic [WRAM_ADDR_W-1:0] pair_row_nxt;
-  logic [HALF_W-1:0] pairs_r;
-  logic [HALF_W-1:0] pairs_nxt;
-  logic [1:0] quarter_r;
-  logic [1:0] quarter_nxt;
+  logic [BLOCK_W-1:0] pairs_r;
+  logic [BLOCK_W-1:0] pairs_nxt;
+  logic high_word_r;
+  logic high_word_nxt;
 
   logic accept;
   logic load_pair;
@@ -137,14 +137,13 @@ module igp_enroll
   logic [PLANE_INDEX_W-1:0] maj_read_plane;
   logic maj_write;
   logic [WRAM_ADDR_W-1:0] maj_write_addr;
-  logic [1:0] maj_write_step;
-  logic maj_high_half;
+  logic [2:0] maj_write_step;
+  logic maj_write_pad;
   logic tie_high;
   logic compute;
   logic res_complete;
   logic maj_finish;
   logic ent_move;
-  logic [ROW_W-1:0] rm_half;
   logic [ROW_W-1:0] bit_value;
   logic [2*ROW_W-1:0] bit_class;
   logic [ROW_W-1:0] record_data;
@@ -252,7 +251,7 @@ module igp_enroll
   end
 
   assign acc_gnt = accum && pair_busy_r && i_ram_gnt;
-  assign acc_finish = acc_gnt && step_last && (pairs_r == LAST_HALF) && (!ro_r || quarter_r[0]);
+  assign acc_finish = acc_gnt && step_last && (pairs_r == LAST_BLOCK) && (!ro_r || high_word_r);
   assign old_plane = first_r ? '0 : buffer_r[step_plane[0]];
   assign load_pair = accum && stage_full_r && (!pair_busy_r || (acc_gnt && step_last));
 
@@ -266,7 +265,7 @@ module igp_enroll
     carry_nxt = carry_r;
     pair_row_nxt = pair_row_r;
     pairs_nxt = pairs_r;
-    quarter_nxt = quarter_r;
+    high_word_nxt = high_word_r;
     if (wipe) begin
       stage_a_nxt = '0;
       stage_b_nxt = '0;
@@ -277,12 +276,12 @@ module igp_enroll
       carry_nxt = '0;
       pair_row_nxt = (start && i_ro) ? RECORD_BASE : COUNT_BASE;
       pairs_nxt = '0;
-      quarter_nxt = '0;
+      high_word_nxt = 1'b0;
     end else if (ro_r) begin
       // Take an RO word into its half of the row, the shares combined
       if (accept) begin
         carry_nxt = '0;
-        if (quarter_r[0]) begin
+        if (high_word_r) begin
           carry_nxt[ROW_W-1:PUF_WORD_W] = i_word_a ^ i_word_b;
         end else begin
           carry_nxt[PUF_WORD_W-1:0] = i_word_a ^ i_word_b;
@@ -297,11 +296,9 @@ module igp_enroll
         carry_nxt = '0;
         if (step_last) begin
           pair_busy_nxt = 1'b0;
-          quarter_nxt   = quarter_r + 1'b1;
-          if (quarter_r[0]) begin
+          high_word_nxt = !high_word_r;
+          if (high_word_r) begin
             pairs_nxt = pairs_r + 1'b1;
-          end
-          if (quarter_r == 2'd3) begin
             pair_row_nxt = pair_row_r + RECORD_STRIDE;
           end
         end
@@ -346,17 +343,17 @@ module igp_enroll
 
   // Offset half of an RO word under the bit mask, then its class row in full
   always_comb begin
-    ro_addr = pair_row_r + WRAM_ADDR_W'(quarter_r[1]);
+    ro_addr = pair_row_r;
     ro_data = carry_r;
-    ro_mask = quarter_r[0] ? ~LOW_HALF : LOW_HALF;
+    ro_mask = high_word_r ? ~LOW_HALF : LOW_HALF;
     if (step_r[0]) begin
-      ro_addr = pair_row_r + CLASS_ROW + WRAM_ADDR_W'(quarter_r);
+      ro_addr = pair_row_r + CLASS_ROW + WRAM_ADDR_W'(high_word_r);
       ro_data = class_r[ROW_W-1:0];
       ro_mask = '1;
     end
   end
 
-  // Majority pass, half a symbol (two PUF words, one lane) at a time
+  // Majority pass, one block (two PUF words, one lane) at a time
   igp_enroll_majority #(
       .PLANE_INDEX_W(PLANE_INDEX_W)
   ) u_majority (
@@ -374,9 +371,9 @@ module igp_enroll
       .o_write     (maj_write),
       .o_write_addr(maj_write_addr),
       .o_write_step(maj_write_step),
+      .o_write_pad (maj_write_pad),
       .o_compute   (compute),
       .o_cw_index  (o_cw_index),
-      .o_high_half (maj_high_half),
       .o_ent_req   (o_ent_req),
       .i_ent_ack   (i_ent_ack),
       .o_tie_high  (tie_high),
@@ -388,9 +385,6 @@ module igp_enroll
   );
 
   assign ent_move = o_ent_req && i_ent_ack;
-
-  // Codeword bits of the half being computed
-  assign rm_half  = maj_high_half ? i_cw_bits[RM_N-1:ROW_W] : i_cw_bits[ROW_W-1:0];
 
   // Majority bit and class of every bit from its count. In RO mode the bit is the
   // offset row as read, and the classes are already in the record.
@@ -411,13 +405,16 @@ module igp_enroll
     end
   end
 
-  // Data of each record write: offset row, then two class rows
+  // Data of each record write: offset row, two class rows, and zero for a pad row
   always_comb begin
     case (maj_write_step)
-      2'd0: record_data = offset_r;
-      2'd1: record_data = class_r[ROW_W-1:0];
+      3'd0: record_data = offset_r;
+      3'd1: record_data = class_r[ROW_W-1:0];
       default: record_data = class_r[2*ROW_W-1:ROW_W];
     endcase
+    if (maj_write_pad) begin
+      record_data = '0;
+    end
   end
 
   // Hold the tie words and the record stage, or the classes of an RO word
@@ -445,24 +442,24 @@ module igp_enroll
         end
       end
 
-      // Drop the half once written and sent
+      // Drop the block once written and sent
       if (res_complete) begin
         response_nxt = '0;
         offset_nxt = '0;
         class_nxt = '0;
       end
 
-      // Load a fetched half
+      // Load a fetched block
       if (compute) begin
         response_nxt = bit_value;
-        offset_nxt = bit_value ^ rm_half;
+        offset_nxt = bit_value ^ i_cw_bits;
         class_nxt = ro_r ? '0 : bit_class;
         tie_nxt = '0;
       end
     end
   end
 
-  // Split the response half into its lane shares, only with a fresh refresh word
+  // Split the block's response into its lane shares, only with a fresh refresh word
   assign lane_load = response_lane_valid && !lane_valid_r && i_refresh_valid;
   assign lane_pop  = lane_valid_r && i_lane_ready;
 
@@ -553,7 +550,7 @@ module igp_enroll
       carry_r <= '0;
       pair_row_r <= COUNT_BASE;
       pairs_r <= '0;
-      quarter_r <= '0;
+      high_word_r <= 1'b0;
       tie_r <= '0;
       response_r <= '0;
       offset_r <= '0;
@@ -576,7 +573,7 @@ module igp_enroll
       carry_r <= carry_nxt;
       pair_row_r <= pair_row_nxt;
       pairs_r <= pairs_nxt;
-      quarter_r <= quarter_nxt;
+      high_word_r <= high_word_nxt;
       tie_r <= tie_nxt;
       response_r <= response_nxt;
       offset_r <= offset_nxt;
@@ -608,6 +605,11 @@ module igp_enroll
     end
   end
 
+  // Every block is one work RAM row and one lane
+  initial begin
+    a_block_row : assert ((RM_N == ROW_W) && (LANE_W == ROW_W) && (2 * BLOCKS == PUF_WORDS));
+  end
+
   assign secrets_zero = (stage_a_r == '0) && (stage_b_r == '0) && (carry_r == '0) &&
       (buffer_r == '0) && (response_r == '0) && (offset_r == '0) && (tie_r == '0) &&
       (lane_a_r == '0) && (lane_b_r == '0);
@@ -627,7 +629,7 @@ module igp_enroll
       lane_b_r
   ));
 
-  // A lane share register holds a response half only while that half waits to be sent
+  // A lane share register holds a block's response only while that block waits to be sent
   a_lane_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       lane_valid_r |-> majority && response_lane_valid);
@@ -641,7 +643,7 @@ module igp_enroll
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (accum && !ro_r && o_ram_req) |->
       (o_ram_addr >= COUNT_BASE));
 
-  // RO mode reaches only the symbol rows of the record, and accumulates without reading
+  // RO mode reaches only the block and pad rows of the record, and accumulates without reading
   a_ro_rows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (ro_r && o_ram_req) |->
       (o_ram_addr >= RECORD_BASE) && (o_ram_addr < RECORD_END));

@@ -7,21 +7,21 @@ import sys
 
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "..", "model"))
 
-from igp_model import block, record, rm, ro, rs, sram  # noqa: E402
-from igp_model.health import health  # noqa: E402
+from igp_model import block, record, rm, ro, sram  # noqa: E402
+from igp_model.health import HW_MAX, HW_MIN, STUCK_MAX, health  # noqa: E402
 
 READOUTS = 16
-WORDS = 176
-SYMBOLS = 44
-RECORD_FIRST_ROW = 4
-RECORD_ROWS = 268
+WORDS = block.PUF_WORDS
+BLOCKS = block.N
+RECORD_FIRST_ROW = record.BLOCK_ROW0
+RECORD_ROWS = record.ROWS
 MSG_WORDS = block.MSG_WORDS
 SEED_WORDS = block.SEED_WORDS
 KS_SEED_WORDS = block.KS_SEED_WORDS
-RAM_ROWS = 512
+RAM_ROWS = 256
 LANE_BITS = 64
 RO_GATE = 10
-RO_DEAD_GROUP = 97
+RO_DEAD_GROUP = 57
 RO_DEAD_PAIR = 13
 
 # Unit status codes of the PUF sequencer
@@ -58,13 +58,12 @@ def sram_vectors(args):
     ties = sum(1 for n in result["counts"] if n == 8)
     print(f"gen: model enroll OK, {ties} tied bits, {result['entropy_used']} entropy words")
 
-    # Record rows of the symbols, as 64-bit rows
-    words = result["record"]
-    rows = [words[2 * i] | (words[2 * i + 1] << 32) for i in range(RECORD_ROWS)]
+    # Record rows of the blocks and the pad rows
+    rows = record.words_to_rows(result["record"])
 
-    # Response lanes and codeword bits per symbol
+    # Response lanes and the RM(1,6) word of every block
     response = int.from_bytes(result["response"], "little")
-    lanes = [(response >> (64 * i)) & ((1 << 64) - 1) for i in range(2 * SYMBOLS)]
+    lanes = [(response >> (LANE_BITS * i)) & ((1 << LANE_BITS) - 1) for i in range(BLOCKS)]
     cw_rows = [bits_to_int(rm.encode(s)) for s in result["codeword"]]
 
     # Store-mode readout and the health cases, with the model's verdict
@@ -81,10 +80,11 @@ def sram_vectors(args):
     write_hex(os.path.join(args.out, "readouts.hex"),
               [w for r in readouts[:READOUTS] for w in r] + [w for _, r in cases for w in r], 8)
     write_hex(os.path.join(args.out, "entropy.hex"), entropy[MSG_WORDS:], 8)
-    write_hex(os.path.join(args.out, "cw.hex"), cw_rows, 32)
+    write_hex(os.path.join(args.out, "cw.hex"), cw_rows, 16)
     write_hex(os.path.join(args.out, "record.hex"), rows[RECORD_FIRST_ROW:], 16)
     write_hex(os.path.join(args.out, "lanes.hex"), lanes, 16)
     write_hex(os.path.join(args.out, "status.hex"), verdicts, 2)
+    write_hex(os.path.join(args.out, "limits.hex"), [HW_MIN, HW_MAX, STUCK_MAX], 4)
     seq_ro_vectors(args)
     print(f"gen: wrote vectors to {args.out}")
 
@@ -114,10 +114,9 @@ def seq_ro_vectors(args):
     write_hex(os.path.join(args.out, "seq_ro_status.hex"), verdicts, 2)
 
 
-def symbol_rows(words):
-    """Rows 4 to 267 of a 536-word record."""
-    rows = [words[2 * i] | (words[2 * i + 1] << 32) for i in range(RECORD_ROWS)]
-    return rows[RECORD_FIRST_ROW:]
+def block_rows(words):
+    """Rows 4 to 147 of a record: the rows of every block and the pad rows."""
+    return record.words_to_rows(words)[RECORD_FIRST_ROW:]
 
 
 def ro_vectors(args):
@@ -133,29 +132,31 @@ def ro_vectors(args):
     response = block.words_to_bits(words)
     print(f"gen: {sum(response)} ones, {classes.count(0)} class-0 bits")
 
-    # Random codeword from a message of eight entropy words
+    # Random codeword from a message of nine entropy words
     message = [rng.getrandbits(32) for _ in range(MSG_WORDS)]
-    codeword = rs.encode(block.message_symbols(message), block.FIELD, block.NSYM)
+    codeword = block.encode(message)
     cw_bits = block.rm_bits(codeword)
     cw_rows = [bits_to_int(rm.encode(s)) for s in codeword]
-
-    # Record rows after the accumulate pass (r in the offset rows) and after the
-    # majority pass (r XOR RM(c))
-    accum_rows = symbol_rows(record.build(response, classes))
-    offsets = [r ^ c for r, c in zip(response, cw_bits)]
-    record_rows = symbol_rows(record.build(offsets, classes))
-
-    # Response lanes in bit order
-    response_int = bits_to_int(response)
-    lanes = [(response_int >> (LANE_BITS * i)) & ((1 << LANE_BITS) - 1) for i in range(2 * SYMBOLS)]
 
     # Work RAM contents before the enroll, to show which rows it writes
     fill = [rng.getrandbits(64) for _ in range(RAM_ROWS)]
 
+    # Record rows after the accumulate pass (r in the offset rows, the pad rows not yet
+    # written) and after the majority pass (r XOR RM(c), the pad rows zero)
+    accum_rows = block_rows(record.build(response, classes))
+    for row in record.PAD_ROWS:
+        accum_rows[row - RECORD_FIRST_ROW] = fill[row]
+    offsets = [r ^ c for r, c in zip(response, cw_bits)]
+    record_rows = block_rows(record.build(offsets, classes))
+
+    # Response lanes in bit order
+    response_int = bits_to_int(response)
+    lanes = [(response_int >> (LANE_BITS * i)) & ((1 << LANE_BITS) - 1) for i in range(BLOCKS)]
+
     write_hex(os.path.join(args.out, "ro_words.hex"), words, 8)
     write_hex(os.path.join(args.out, "ro_shares.hex"), shares, 8)
     write_hex(os.path.join(args.out, "ro_classes.hex"), class_words, 16)
-    write_hex(os.path.join(args.out, "cw.hex"), cw_rows, 32)
+    write_hex(os.path.join(args.out, "cw.hex"), cw_rows, 16)
     write_hex(os.path.join(args.out, "ro_accum.hex"), accum_rows, 16)
     write_hex(os.path.join(args.out, "record.hex"), record_rows, 16)
     write_hex(os.path.join(args.out, "lanes.hex"), lanes, 16)

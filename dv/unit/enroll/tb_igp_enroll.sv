@@ -7,7 +7,7 @@ module tb_igp_enroll;
   localparam int unsigned EXTRA_READOUTS = 3;
   localparam int unsigned ALL_READOUTS = READOUTS + EXTRA_READOUTS;
   localparam int unsigned ENT_WORDS = SEED_WORDS + PUF_WORDS;
-  localparam int unsigned LANES = 2 * RS_N;
+  localparam int unsigned LANES = PUF_WORDS / 2;
   localparam int unsigned RECORD_SYM_ROWS = REC_ROWS - REC_SYM_ROW0;
   localparam int unsigned TB_CLIENT = WC_HELPER;
   localparam int unsigned STORE_CASE = READOUTS;
@@ -19,6 +19,11 @@ module tb_igp_enroll;
   localparam int unsigned RO_READOUTS = 2;
   localparam int unsigned RO_READS = RO_GROUPS * RO_PAIRS;
   localparam logic [RO_GATE_W-1:0] RO_GATE = RO_GATE_W'(RO_GATE_MIN);
+  localparam int unsigned LIMITS = 3;
+
+  // The engine reports done at most this many cycles after its last lane is taken,
+  // which the response wipe bounds of an enroll rest on
+  localparam int unsigned DONE_AFTER_LAST_LANE = 4;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -120,6 +125,7 @@ module tb_igp_enroll;
   logic [RO_DATA_W-1:0] ro_count_mem[RO_READOUTS*RO_READS];
   logic [PUF_WORD_W-1:0] ro_word_mem[RO_READOUTS*PUF_WORDS];
   logic [7:0] ro_status_mem[RO_READOUTS];
+  logic [15:0] limit_mem[LIMITS];
 
   int unsigned cycle = 0;
   int unsigned checks = 0;
@@ -129,6 +135,7 @@ module tb_igp_enroll;
   int unsigned readout_sel = 0;
   int unsigned ent_count = 0;
   int unsigned lane_count = 0;
+  int unsigned last_lane_cycle = 0;
   int unsigned ack_delay = 3;
   int unsigned ack_timer = 0;
   int unsigned recov_power_count = 0;
@@ -313,9 +320,9 @@ module tb_igp_enroll;
     cfg.pwr_timeout = 16'd200;
     cfg.pwr_settle = 16'd8;
     cfg.pwr_off = 16'(off_cycles);
-    cfg.health_hw_min = HEALTH_HW_MIN_RESET;
-    cfg.health_hw_max = HEALTH_HW_MAX_RESET;
-    cfg.health_stuck = HEALTH_STUCK_RESET;
+    cfg.health_hw_min = 13'(limit_mem[0]);
+    cfg.health_hw_max = 13'(limit_mem[1]);
+    cfg.health_stuck = 8'(limit_mem[2]);
     cfg.age_enable = age_on;
     cfg.age_dwell = 16'(dwell);
     cfg.ro_source = ro_on;
@@ -560,6 +567,7 @@ module tb_igp_enroll;
       end
       monitor_checks <= monitor_checks + 3;
       lane_count <= lane_count + 1;
+      last_lane_cycle <= cycle;
     end
   end
 
@@ -594,6 +602,11 @@ module tb_igp_enroll;
   function automatic bit puf_secrets_clear();
     return (u_puf.raw_r == '0) && (u_puf.slot_a_r == '0) && (u_puf.slot_b_r == '0) &&
         (u_puf.ones_r == '0) && (u_puf.stuck_r == '0);
+  endfunction
+
+  // Cycles from the first read to the last write, or to the last read with anti-aging off
+  function automatic int unsigned access_span();
+    return (age_on ? last_write_cycle : last_read_cycle) - first_read_cycle + 1;
   endfunction
 
   task automatic check(input bit ok, input string what);
@@ -671,6 +684,8 @@ module tb_igp_enroll;
     int unsigned store_start;
     int unsigned rises_before;
     int unsigned reset_end;
+    int unsigned pass_start;
+    int unsigned longest_readout;
 
     if ($test$plusargs("igp_age_off")) begin
       age_on = 1'b0;
@@ -685,6 +700,9 @@ module tb_igp_enroll;
     $readmemh("seq_ro_counts.hex", ro_count_mem);
     $readmemh("seq_ro_words.hex", ro_word_mem);
     $readmemh("seq_ro_status.hex", ro_status_mem);
+    $readmemh("limits.hex", limit_mem);
+    $display("health limits: %0d to %0d ones, %0d stuck words", limit_mem[0], limit_mem[1],
+             limit_mem[2]);
 
     repeat (4) @(posedge clk);
     @(negedge clk);
@@ -715,18 +733,26 @@ module tb_igp_enroll;
     $display("seed: %0d entropy words", ent_count);
 
     // Sixteen readouts into the count planes
+    longest_readout = 0;
     for (int unsigned r = 0; r < READOUTS; r++) begin
+      pass_start = cycle;
       readout(r, 1'b0, 1'b1, r == 0, status);
+      if (cycle - pass_start > longest_readout) begin
+        longest_readout = cycle - pass_start;
+      end
       check(status == UNIT_OK, $sformatf("readout %0d status %0d", r, status));
       @(posedge clk);
       check(puf_secrets_clear() && enroll_secrets_clear(), $sformatf(
             "readout %0d left data in the sequencer or the engine", r));
-      $display("readout %0d: status %0d, cycle %0d", r, status, cycle);
+      $display("readout %0d: status %0d, %0d cycles from first read to last access, cycle %0d", r,
+               status, access_span(), cycle);
     end
     check(ent_count == SEED_WORDS, "entropy drawn during the readouts");
+    $display("readouts: longest %0d cycles from start to done", longest_readout);
 
     // Majority pass
     @(negedge clk);
+    pass_start = cycle;
     enroll_start = 1'b1;
     enroll_majority = 1'b1;
     @(negedge clk);
@@ -734,6 +760,10 @@ module tb_igp_enroll;
     while (!enroll_done) begin
       @(posedge clk);
     end
+    check(cycle - last_lane_cycle <= DONE_AFTER_LAST_LANE, $sformatf(
+          "done %0d cycles after the last lane", cycle - last_lane_cycle));
+    $display("majority: %0d cycles from start to done, done %0d cycles after the last lane",
+             cycle - pass_start, cycle - last_lane_cycle);
     @(negedge clk);
     enroll_majority = 1'b0;
     @(posedge clk);
@@ -742,7 +772,7 @@ module tb_igp_enroll;
     check(ent_count == ENT_WORDS, $sformatf("%0d entropy words drawn", ent_count));
     $display("majority: %0d lanes, %0d entropy words, cycle %0d", lane_count, ent_count, cycle);
 
-    // Record rows against the model
+    // Record rows and pad rows against the model
     for (int unsigned r = 0; r < RECORD_SYM_ROWS; r++) begin
       read_row(REC_SYM_ROW0 + r, row);
       check(row === record_mem[r], $sformatf(
@@ -761,7 +791,8 @@ module tb_igp_enroll;
     mask_before = mask;
     store_start = cycle;
     readout(STORE_CASE, 1'b1, 1'b0, 1'b0, status);
-    $display("store: readout took %0d cycles", cycle - store_start);
+    $display("store: readout took %0d cycles, %0d from first read to last access",
+             cycle - store_start, access_span());
     check(status == unit_status_e'(status_mem[0]), $sformatf("store status %0d", status));
     check(mask != mask_before, "mask did not advance");
     masked_words = 0;

@@ -4,12 +4,12 @@ module tb_igp_enroll_ro;
   import igp_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 100000;
-  localparam int unsigned LANES = 2 * RS_N;
+  localparam int unsigned LANES = PUF_WORDS / 2;
   localparam int unsigned RECORD_SYM_ROWS = REC_ROWS - REC_SYM_ROW0;
   localparam int unsigned TB_CLIENT = WC_HELPER;
   localparam int unsigned NOISE_CLIENT = WC_PUF;
   localparam int unsigned ACCUM_WRITES = 2 * PUF_WORDS;
-  localparam int unsigned MAJORITY_WRITES = LANES;
+  localparam int unsigned MAJORITY_WRITES = LANES + REC_PAD_ROWS;
   localparam int unsigned CLEAR_WORDS = 12;
 
   logic clk = 1'b0;
@@ -277,7 +277,7 @@ module tb_igp_enroll_ro;
     end
   end
 
-  // Work RAM accesses of the engine: writes only inside the record's symbol rows
+  // Work RAM accesses of the engine: writes only inside the record's block and pad rows
   always @(posedge clk) begin
     if (rst_n && ram_gnt[WC_ENROLL]) begin
       if (ram_we[WC_ENROLL]) begin
@@ -368,19 +368,19 @@ module tb_igp_enroll_ro;
     @(negedge clk);
   endtask
 
-  // Compare every work RAM row: the symbol rows against the model, the rest unchanged
+  // Compare every work RAM row: the block and pad rows against the model, the rest unchanged
   task automatic check_rows(input string what,
                             ref logic [WRAM_DATA_W-1:0] expected[RECORD_SYM_ROWS]);
     logic [WRAM_DATA_W-1:0] row;
-    int unsigned bad_symbol;
+    int unsigned bad_record;
     int unsigned bad_other;
-    bad_symbol = 0;
+    bad_record = 0;
     bad_other  = 0;
     for (int unsigned r = 0; r < WRAM_ROWS; r++) begin
       ram_access(r, 1'b0, '0, row);
       if ((r >= REC_SYM_ROW0) && (r < REC_ROWS)) begin
         if (row !== expected[r-REC_SYM_ROW0]) begin
-          bad_symbol++;
+          bad_record++;
           $error("%s: row %0d: %h, expected %h", what, r, row, expected[r-REC_SYM_ROW0]);
         end
       end else if (row !== fill_mem[r]) begin
@@ -388,9 +388,9 @@ module tb_igp_enroll_ro;
         $error("%s: row %0d outside the record changed to %h", what, r, row);
       end
     end
-    check(bad_symbol == 0, $sformatf("%s: %0d symbol rows wrong", what, bad_symbol));
+    check(bad_record == 0, $sformatf("%s: %0d record rows wrong", what, bad_record));
     check(bad_other == 0, $sformatf("%s: %0d other rows changed", what, bad_other));
-    $display("%s: %0d symbol rows and %0d other rows compared", what, RECORD_SYM_ROWS,
+    $display("%s: %0d record rows and %0d other rows compared", what, RECORD_SYM_ROWS,
              WRAM_ROWS - RECORD_SYM_ROWS);
   endtask
 

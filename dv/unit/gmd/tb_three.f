@@ -1,2 +1,0 @@
-dv/unit/gmd/tb_igp_gmd.sv
-dv/unit/gmd/tb_igp_gmd_three.sv
