@@ -39,6 +39,13 @@ LEAK_RUNS = 250
 LEAK_MOST_TESTS = 64
 BOUND_SCALE = 1000000
 
+# Stored parent of the refresh runs, and the derives made from it and from the root
+REFRESH_PARENT = 0
+REFRESH_DERIVES = 10
+KEY_LANES = 4
+# Parent key, label, policy and slot bytes and six zero bytes, in 64-bit lanes
+DERIVE_LANES = (32 + 32 + 2 + 6) // 8
+
 
 STATE_CHUNK = 256
 
@@ -150,6 +157,32 @@ def case_derive_leak(case, args):
     print(f"gen: {LEAK_RUNS} runs with a fixed parent and {LEAK_RUNS} with a random one")
 
 
+def case_derive_refresh(case, args):
+    case.device(0, 281, 0.15)
+    case.enroll_offline("nvm")
+    case.reconstruct("recon")
+    case.derive(REFRESH_PARENT, ROOT, 0, name="parent")
+
+    # Repeated derives from the stored slot key, then from the root
+    for group, parent in (("slot", REFRESH_PARENT), ("root", ROOT)):
+        key = case.vault.root if parent == ROOT else case.vault.slots[parent]["key"]
+        case.set(f"{group}.parent", parent)
+        case.set(f"{group}.key", vault.key_to_int(key))
+        for index in range(REFRESH_DERIVES):
+            slot = 1 + index % (vault.SLOTS - 1)
+            port = slot % vault.PORTS
+            name = f"{group}{index}"
+            result = case.derive(slot, parent, EXPORTABLE | port, name=name)
+            assert result["status"] == "OK"
+            case.sideload(port, slot, name=f"{name}.sideload")
+    case.check_vault("end")
+    case.set("derives", REFRESH_DERIVES)
+    case.set("key_lanes", KEY_LANES)
+    case.set("derive_lanes", DERIVE_LANES)
+    print(f"gen: {REFRESH_DERIVES} derives from slot {REFRESH_PARENT} and {REFRESH_DERIVES} "
+          "from the root")
+
+
 # The leakage runs draw six seed words in each of 1,000 derives
 ENTROPY_WORDS = {"derive_leak": 8192}
 
@@ -157,4 +190,5 @@ CASES = {
     "mask_zero": case_mask_zero,
     "derive_seed": case_derive_seed,
     "derive_leak": case_derive_leak,
+    "derive_refresh": case_derive_refresh,
 }

@@ -434,3 +434,104 @@
     end
     igp_check::equal("derive_leak: positions at or over the bound", over, 0);
   endfunction
+
+  // 4. Fresh parent key shares in every derive from one stored parent
+
+  logic [63:0] refresh_a[$];
+  logic [63:0] refresh_b[$];
+  bit refresh_on = 1'b0;
+
+  // Note the vault's lane words at every lane the Keccak unit takes in a derive
+  task automatic watch_refresh_lanes();
+    forever begin
+      @(posedge ctl.clk);
+      if (refresh_on && fault.keccak_lane === 1'b1 && fault.keccak_mode === KM_DERIVE) begin
+        refresh_a.push_back(fault.vault_lane_a);
+        refresh_b.push_back(fault.vault_lane_b);
+      end
+    end
+  endtask
+
+  task test_derive_refresh();
+    int unsigned derives = exp.get_int("derives");
+    logic [63:0] slot_a[$];
+    logic [63:0] slot_b[$];
+    logic [63:0] root_a[$];
+    logic [63:0] root_b[$];
+    start_device(0);
+    load_record("nvm");
+    do_reconstruct("recon");
+    fork
+      watch_refresh_lanes();
+    join_none
+
+    // Store the parent, a derive from the root that counts with the root's own
+    refresh_derive("parent", exp.get("root.key"), root_a, root_b);
+
+    // Derive again and again from the stored slot, then from the root
+    for (int unsigned i = 0; i < derives; i++) begin
+      refresh_derive($sformatf("slot%0d", i), exp.get("slot.key"), slot_a, slot_b);
+      do_sideload($sformatf("slot%0d.sideload", i));
+    end
+    for (int unsigned i = 0; i < derives; i++) begin
+      refresh_derive($sformatf("root%0d", i), exp.get("root.key"), root_a, root_b);
+      do_sideload($sformatf("root%0d.sideload", i));
+    end
+    env.check_vault("end", exp.get("end.vault"));
+    apb.read_check("end: SLOT_POLICY", REG_SLOT_POLICY, exp.get("end.policy"));
+    check_refresh("slot parent", derives, slot_a, slot_b);
+    check_refresh("root parent", derives + 1, root_a, root_b);
+  endtask
+
+  // Run one derive and keep the parent key words that its vault lanes presented
+  task automatic refresh_derive(string name, logic [255:0] key, ref logic [63:0] group_a[$],
+                                ref logic [63:0] group_b[$]);
+    int unsigned key_lanes = exp.get_int("key_lanes");
+    int unsigned wrong = 0;
+    refresh_a.delete();
+    refresh_b.delete();
+    refresh_on = 1'b1;
+    do_derive(name);
+    refresh_on = 1'b0;
+    igp_check::equal({name, ": derive lanes"}, refresh_a.size(), exp.get_int("derive_lanes"));
+    if (refresh_a.size() < key_lanes) $fatal(1, "%s: %0d derive lanes seen", name, refresh_a.size());
+    for (int unsigned k = 0; k < key_lanes; k++) begin
+      if ((refresh_a[k] ^ refresh_b[k]) !== key[64*k+:64]) wrong++;
+      group_a.push_back(refresh_a[k]);
+      group_b.push_back(refresh_b[k]);
+    end
+    igp_check::equal({name, ": key lanes whose shares do not give the model's parent key"}, wrong,
+                     0);
+  endtask
+
+  // No share word may come back at its lane position in another derive of one parent
+  function automatic void check_refresh(string group, int unsigned derives,
+                                        ref logic [63:0] group_a[$], ref logic [63:0] group_b[$]);
+    int unsigned key_lanes = exp.get_int("key_lanes");
+    int unsigned repeats_a = 0;
+    int unsigned repeats_b = 0;
+    igp_check::equal({group, ": key lanes kept"}, group_a.size(), derives * key_lanes);
+    if (group_a.size() != derives * key_lanes) return;
+    for (int unsigned k = 0; k < key_lanes; k++) begin
+      for (int unsigned i = 1; i < derives; i++) begin
+        for (int unsigned j = 0; j < i; j++) begin
+          if (group_a[key_lanes * i + k] === group_a[key_lanes * j + k]) begin
+            if (repeats_a < 4)
+              $display("%s: key lane %0d share A of derive %0d repeats derive %0d: %016h", group,
+                       k, i, j, group_a[key_lanes * i + k]);
+            repeats_a++;
+          end
+          if (group_b[key_lanes * i + k] === group_b[key_lanes * j + k]) begin
+            if (repeats_b < 4)
+              $display("%s: key lane %0d share B of derive %0d repeats derive %0d: %016h", group,
+                       k, i, j, group_b[key_lanes * i + k]);
+            repeats_b++;
+          end
+        end
+      end
+    end
+    $display("derive_refresh: %s: %0d derives, %0d key lanes each, %0d share A and %0d share B words repeated",
+             group, derives, key_lanes, repeats_a, repeats_b);
+    igp_check::equal({group, ": share A words repeated at their lane"}, repeats_a, 0);
+    igp_check::equal({group, ": share B words repeated at their lane"}, repeats_b, 0);
+  endfunction

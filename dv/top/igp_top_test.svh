@@ -102,6 +102,7 @@ class igp_top_test;
       "mask_zero": test_mask_zero();
       "derive_seed": test_derive_seed();
       "derive_leak": test_derive_leak();
+      "derive_refresh": test_derive_refresh();
       default: $fatal(1, "unknown test %s", name);
     endcase
     if (fault.clock_watch === 1'b1) check_idle_clocks();

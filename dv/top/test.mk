@@ -97,3 +97,5 @@ ro-agree:
 $(eval $(call top_test,mask_zero,400000,,+mask_watch))
 $(eval $(call top_test,derive_seed,600000,,+mask_watch))
 $(eval $(call top_test,derive_leak,3000000))
+# Twenty-one derives from one stored slot key and from the root, about 12,600 cycles
+$(eval $(call top_test,derive_refresh,100000))
