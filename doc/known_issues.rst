@@ -72,7 +72,9 @@ Limits of the design
   Each run of the test loads its parent key freshly from the Keccak unit, whose
   output shares are new every time, so a missing vault refresh does not show in
   it. The refresh is meant for repeated derives from one stored share pair, which
-  the test does not model.
+  the test does not model. ``top_derive_refresh`` covers that case and fails on the
+  copy (mutant row M86), but it only checks that the parent key share words change
+  from one derive to the next, not that they are random.
 * Every RM symbol waits 48 cycles in the feed buffer so that the decoder's latency
   is fixed (108 cycles from acceptance to output). Throughput is unchanged.
 * The reset port reaches ``o_pready`` and ``o_pslverr`` through one gate, within the

@@ -324,8 +324,8 @@ Features
      - ``encoder``: both lane registers carry the model's shares under the refresh
        word the testbench drives, fresh for every lane. ``enroll`` and
        ``enroll_ro``: the two lane shares give the model's response, with share B
-       the driven word. ``encoder_leak`` and ``top_derive_leak``: see Leakage
-       tests. ``top_wipe``: the lane registers of the encoder and the enrollment
+       the driven word. ``encoder_leak``, ``top_derive_leak`` and
+       ``top_derive_refresh``: see Leakage tests. ``top_wipe``: the lane registers of the encoder and the enrollment
        engine are among the registers of the response wipe
      - ``a_lane_load_fresh`` of the encoder, the enrollment engine and the vault,
        ``a_public_lane_b``
@@ -805,9 +805,31 @@ out of the encoder's lane shares and keep one refresh word for a whole rate bloc
 and ``encoder_leak`` fails on both. M85 puts the plain parent key into the vault's
 lane A and leaves lane B zero, and ``top_derive_leak`` fails on it. ``python3
 dv/mutants/run.py`` caught all five in the simulator, and the mutant guide gives
-their figures. A copy without the vault's lane refresh, run once outside the table,
-passed ``top_derive_leak`` (see the known issues). The test also fails when a lane
-register never toggles in a run, so that a probe that reads a constant cannot pass.
+their figures. ``top_derive_leak`` also fails when a lane register never toggles in
+a run, so that a probe that reads a constant cannot pass.
+
+``top_derive_leak`` finds a vault lane register whose toggles depend on the parent
+key, as when a lane carries the plain key. It cannot find a vault that leaves the
+refresh word out, because each of its runs loads the parent freshly from the Keccak
+unit, whose output shares are new every time. A copy without the vault's refresh
+passed it with a largest \|t\| of 1.48. The refresh matters when one stored share
+pair is read again and again, and ``top_derive_refresh`` tests that case. It stores
+one parent key in slot 0, then runs ten derives from that slot and eleven from the
+root (the derive that made slot 0 included), and it watches the share words that the
+vault's lane ports present at the four key lanes of each derive. The test fails
+when two derives from one parent present the same share A word, or the same share B
+word, at the same key lane, and when the two shares of a lane do not XOR to the
+model's parent key. Every derived key is also fetched on its port and compared with
+the model's. A working design repeats a word by chance with a probability below
+10^-16 over the 800 word pairs it compares. Mutant row M86 leaves the refresh word
+out of the vault's key lanes. Every pair of derives then repeats its words (180
+repeats in each share for the slot parent and 220 for the root), and the test
+fails, while every key stays correct. A copy with M85 applied, run once in the
+simulator outside the table, fails it too, because its lane A holds the same plain
+key in every derive. The test does not measure leakage. It checks that the words
+change between derives, not that they are uniform or independent of the other share,
+so a refresh word that changes but is not random (a counter, for example) passes it.
+It does not look at the label and policy lanes.
 
 The toggle model leaves out the following, and a pass says nothing about them:
 

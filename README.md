@@ -172,7 +172,7 @@ clock gate for synthesis and layout.
 | RTL and model agreement | 500 responses at p_b 0.22 | 500 at 0.22 and 250 drifted to mean p_b 0.36, every status and key equal. First pass at GMD trial 0 to 3 in 552, 28, 12 and 6 responses, 152 decodes wrong and ended `ERR_TAG`, as the model says and as in release 1.3 | `make run-top_agree` |
 | Keccak unit function | SHA3-256, SHAKE256 and HMAC-SHA3-256 with random shares and seeds | 64 digests, KDFs, HMACs and derives equal to Python's `hashlib`, `hmac` and the `cryptography` package, with random input shares, generator seeds and reseeds; every permutation 144 cycles | `make run-keccak` |
 | First-order leakage of the Keccak unit | no (flip-flop, cycle) test past the bound for a family-wise error of 10^-3 | 1,000 fixed and 1,069 random runs, 3,048,576 tests over the 7,369 listed bits in a KDF and an HMAC, bound 6.28, largest |t| 5.77; with 10,000 runs a group, largest |t| 5.82. A copy with one chi random bit tied to zero and one that loads a key share with both shares fail it | `make run-keccak_leak`, `make keccak-leak`, `make mutants` (M67, M68) |
-| Second-order leakage of the lane registers | no lane test past the bound for a family-wise error of 10^-3 | encoder: 300 rebuilds a group, 176 tests, bound 4.621, largest |t| 2.79 in the simulator and 2.92 in Verilator; vault: 500 derives, 18 tests, bound 4.102, largest |t| 1.77. An encoder copy without the refresh word and one that keeps it over a block fail the encoder test, and a vault copy with the plain key in lane A fails the vault test. A vault copy without its refresh word passes the vault test, a known weakness | `make run-encoder_leak`, `make run-top_derive_leak`, `make mutants` (M69, M70, M85) |
+| Second-order leakage of the lane registers | no lane test past the bound for a family-wise error of 10^-3 | encoder: 300 rebuilds a group, 176 tests, bound 4.621, largest |t| 2.79 in the simulator and 2.92 in Verilator; vault: 500 derives, 18 tests, bound 4.102, largest |t| 1.77. An encoder copy without the refresh word and one that keeps it over a block fail the encoder test, and a vault copy with the plain key in lane A fails the vault test. A vault copy without its refresh word passes the vault test, a known weakness, and fails `top_derive_refresh`, whose 21 derives from one stored parent must never repeat a parent key share word at its lane | `make run-encoder_leak`, `make run-top_derive_leak`, `make run-top_derive_refresh`, `make mutants` (M69, M70, M85, M86) |
 | Keystream seed draw | before any secret reaches the Keccak unit, never inside the window | 6 seed words in every enroll, reconstruct and derive, in the specification's entropy order, an acknowledge withheld during each draw, and the generator warmed up 18 cycles after the last word | `make run-top_derive_seed`, `make run-keystream` |
 | Zeroize and reset in mid-permutation | every share, cross term and generator bit zero within the bound, next reconstruct loads the key | zeroize and one-cycle resets in a KDF and in an HMAC permutation; both state shares and the cross terms also zero after every KDF | `make run-top_mask_zero` |
 | Anti-aging stress balance | every cell at its complement at least as long as at its power-up value | 0 of 5,632 cells unbalanced in every readout of an enroll (16 readouts) and of the reconstructs; request high exactly 2H + dwell in every readout (H 551 cycles in a reconstruct, at most 880 in an enroll) | `make run-top_age` |
