@@ -141,8 +141,23 @@ module igp_dispatch
       .o_q    (state_copy_r)
   );
 
+  // Register the step decode beside the state, so that a step ends on flops and done
+  // pulses alone and the decode stays off the path into the state. A step register that
+  // disagrees with the state counts as a mismatch.
+  step_t step_r;
+
+  igp_flop #(
+      .WIDTH      ($bits(step_t)),
+      .RESET_VALUE('0)
+  ) u_step (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (step_decode(state_nxt)),
+      .o_q    (step_r)
+  );
+
   assign o_fsm_err      = !is_onehot(state_r) || !is_onehot(state_copy_r);
-  assign o_fsm_mismatch = (state_r != state_copy_r);
+  assign o_fsm_mismatch = (state_r != state_copy_r) || (step_r != step_decode(state_r));
 
   // Command context and step tracking
   command_t cmd_r;
@@ -363,6 +378,7 @@ module igp_dispatch
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_state          (state_r),
+      .i_step           (step_r),
       .i_step_en        (step_en),
       .i_done_now       (done_now),
       .i_done_all       (done_all),
@@ -414,7 +430,7 @@ module igp_dispatch
   // Antecedents that span an edge also check the reset, because a reset held low for one
   // edge only has risen again before the assertions run at that edge
 
-  // One-hot state in both copies
+  // One-hot state in both copies, and the step register as decoded from it
   a_state_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) is_onehot(state_r) && !o_fsm_mismatch);
 

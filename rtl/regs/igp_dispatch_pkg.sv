@@ -61,4 +61,61 @@ package igp_dispatch_pkg;
     return (seen & need) == need;
   endfunction
 
+  // What ends a step: the dones it waits for, or a failure that posts at once. Stage 4
+  // waits for the end count alone, so no done ends it.
+  typedef struct packed {
+    done_t need;
+    logic  ends_on_done;
+    logic  puf_fail_posts;
+    logic  hlp_fail_posts;
+    logic  check_posts;
+  } step_t;
+
+  function automatic step_t step_row(input int unsigned state);
+    step_t step;
+    step = '0;
+    step.ends_on_done = 1'b1;
+    case (state)
+      S_E_DRAW, S_R_DRAW: step.need = done_bit(D_ENC);
+      S_E_SEED, S_R_SEED: step.need = done_bit(D_SEED);
+      S_E_KSEED, S_R_KSEED, S_D_KSEED: step.need = done_bit(D_KSEED);
+      S_E_READ: begin
+        step.need = done_bit(D_PUF) | done_bit(D_ENROLL);
+        step.puf_fail_posts = 1'b1;
+      end
+      S_E_KDF: step.need = done_bit(D_KC) | done_bit(D_ENROLL);
+      S_E_HEADER, S_E_TAG, S_E_STORE, S_R_FETCH: begin
+        step.need = done_bit(D_HLP);
+        step.hlp_fail_posts = 1'b1;
+      end
+      S_E_DIGEST: begin
+        step.need = done_bit(D_HLP) | done_bit(D_KC);
+        step.hlp_fail_posts = 1'b1;
+      end
+      S_E_HMAC, S_R_HMAC: step.need = done_bit(D_KC);
+      S_R_READ: begin
+        step.need = done_bit(D_PUF);
+        step.puf_fail_posts = 1'b1;
+      end
+      S_R_DECODE: step.need = done_bit(D_ENC) | done_bit(D_GMD) | done_bit(D_HLP) | done_bit(D_KC);
+      S_R_KDF: step.need = done_bit(D_KC) | done_bit(D_ENC);
+      S_D_CHECK: step.check_posts = 1'b1;
+      S_D_RUN: step.need = done_bit(D_KC) | done_bit(D_DERIVE);
+      default: step.ends_on_done = 1'b0;
+    endcase
+    return step;
+  endfunction
+
+  // Decode a one-hot state as the OR of its rows, which needs no priority between bits
+  function automatic step_t step_decode(input state_t state);
+    step_t step;
+    step = '0;
+    for (int unsigned index = 0; index < NUM_STATES; index++) begin
+      if (state[index]) begin
+        step = step | step_row(index);
+      end
+    end
+    return step;
+  endfunction
+
 endpackage

@@ -9,6 +9,7 @@ module igp_dispatch_seq
 
     // State and step bookkeeping
     input  state_t  i_state,
+    input  step_t   i_step,
     input  logic    i_step_en,
     input  done_t   i_done_now,
     input  done_t   i_done_all,
@@ -160,12 +161,20 @@ module igp_dispatch_seq
 
   logic puf_fail;
   logic hlp_fail;
+  logic step_fail;
+  logic step_ready;
 
   assign state_r = i_state;
   assign done_all = i_done_all;
   assign puf_fail = i_puf_done && (i_puf_status != UNIT_OK);
   assign hlp_fail = i_hlp_done && (i_hlp_status != UNIT_OK);
   assign derive_status = derive_result(i_derive_check);
+
+  // End the step from its registered decode: a failure it watches posts, else its dones
+  // move it on
+  assign step_fail = i_step_en && ((i_step.puf_fail_posts && puf_fail) ||
+      (i_step.hlp_fail_posts && hlp_fail) || (i_step.check_posts && (derive_status != ST_OK)));
+  assign step_ready = i_step_en && i_step.ends_on_done && step_done(done_all, i_step.need);
 
   // Window opening and stage ends
   assign in_window = (state_r & WINDOW_STATES) != '0;
@@ -242,26 +251,54 @@ module igp_dispatch_seq
     end
 
     if (i_step_en) begin
-      case (1'b1)
-        // Enroll
-        state_r[S_E_DRAW]: begin
-          if (step_done(done_all, done_bit(D_ENC))) begin
+      // Wipe the response once the last lane of it has gone to the KDF
+      if (state_r[S_E_KDF] && i_done_now[D_ENROLL] && !secret_cleared_r) begin
+        secret_clear_nxt = 1'b1;
+        range_wipe_nxt   = 1'b1;
+        range_last_nxt   = WRAM_ADDR_W'(ENROLL_SECRET_LAST);
+      end
+
+      // Clear the response once, at the first of the rebuild's done and its scheduled end
+      // count. A second ranged wipe would restart the first from its first row and keep
+      // the last rows set past their bound.
+      if (state_r[S_R_KDF] && (i_done_now[D_ENC] || rebuild_end) && !secret_cleared_r) begin
+        secret_clear_nxt = 1'b1;
+        range_wipe_nxt   = 1'b1;
+        range_last_nxt   = WRAM_ADDR_W'(RECON_SECRET_LAST);
+      end
+
+      // Post a failed step, clearing the root in a reconstruct
+      if (step_fail) begin
+        if (i_step.puf_fail_posts) begin
+          status_nxt = puf_result(i_puf_status);
+        end else if (i_step.hlp_fail_posts) begin
+          status_nxt = helper_result(i_hlp_status);
+        end else begin
+          status_nxt = derive_status;
+        end
+        if (state_r[S_R_READ] || state_r[S_R_FETCH]) begin
+          root_clear_nxt = 1'b1;
+        end
+        state_nxt = state_t'(1) << S_POST;
+        step_end  = 1'b1;
+      end else if (step_ready) begin
+        step_end = 1'b1;
+
+        // Start the next step. The case reads the state alone, so it settles early and
+        // only the step end waits for the done pulses.
+        case (1'b1)
+          // Enroll
+          state_r[S_E_DRAW]: begin
             mask_seed_nxt = 1'b1;
             state_nxt     = state_t'(1) << S_E_SEED;
-            step_end      = 1'b1;
           end
-        end
 
-        state_r[S_E_SEED]: begin
-          if (step_done(done_all, done_bit(D_SEED))) begin
+          state_r[S_E_SEED]: begin
             ks_seed_nxt = 1'b1;
             state_nxt   = state_t'(1) << S_E_KSEED;
-            step_end    = 1'b1;
           end
-        end
 
-        state_r[S_E_KSEED]: begin
-          if (step_done(done_all, done_bit(D_KSEED))) begin
+          state_r[S_E_KSEED]: begin
             enroll_start_nxt    = 1'b1;
             enroll_majority_nxt = 1'b0;
             enroll_first_nxt    = 1'b1;
@@ -269,17 +306,9 @@ module igp_dispatch_seq
             puf_store_nxt       = 1'b0;
             readout_nxt         = '0;
             state_nxt           = state_t'(1) << S_E_READ;
-            step_end            = 1'b1;
           end
-        end
 
-        state_r[S_E_READ]: begin
-          if (puf_fail) begin
-            status_nxt = puf_result(i_puf_status);
-            state_nxt  = state_t'(1) << S_POST;
-            step_end   = 1'b1;
-          end else if (step_done(done_all, done_bit(D_PUF) | done_bit(D_ENROLL))) begin
-            step_end         = 1'b1;
+          state_r[S_E_READ]: begin
             enroll_start_nxt = 1'b1;
             enroll_first_nxt = 1'b0;
             // Go to the majority after the one RO readout, or after the 16th SRAM one
@@ -295,133 +324,69 @@ module igp_dispatch_seq
               readout_nxt   = readout_r + READOUT_W'(1'b1);
             end
           end
-        end
 
-        // Wipe the response once the last lane of it has gone to the KDF
-        state_r[S_E_KDF]: begin
-          if (i_done_now[D_ENROLL] && !secret_cleared_r) begin
-            secret_clear_nxt = 1'b1;
-            range_wipe_nxt   = 1'b1;
-            range_last_nxt   = WRAM_ADDR_W'(ENROLL_SECRET_LAST);
-          end
-          if (step_done(done_all, done_bit(D_KC) | done_bit(D_ENROLL))) begin
+          state_r[S_E_KDF]: begin
             hlp_start_nxt = 1'b1;
             hlp_op_nxt    = HLP_HEADER;
             state_nxt     = state_t'(1) << S_E_HEADER;
-            step_end      = 1'b1;
           end
-        end
 
-        state_r[S_E_HEADER]: begin
-          if (hlp_fail) begin
-            status_nxt = helper_result(i_hlp_status);
-            state_nxt  = state_t'(1) << S_POST;
-            step_end   = 1'b1;
-          end else if (step_done(done_all, done_bit(D_HLP))) begin
+          state_r[S_E_HEADER]: begin
             hlp_start_nxt = 1'b1;
             hlp_op_nxt    = HLP_DIGEST;
             kc_start_nxt  = 1'b1;
             kc_mode_nxt   = KM_DIGEST;
             kc_client_nxt = KC_HELPER;
             state_nxt     = state_t'(1) << S_E_DIGEST;
-            step_end      = 1'b1;
           end
-        end
 
-        state_r[S_E_DIGEST]: begin
-          if (hlp_fail) begin
-            status_nxt = helper_result(i_hlp_status);
-            state_nxt  = state_t'(1) << S_POST;
-            step_end   = 1'b1;
-          end else if (step_done(done_all, done_bit(D_HLP) | done_bit(D_KC))) begin
+          state_r[S_E_DIGEST]: begin
             kc_start_nxt = 1'b1;
             kc_mode_nxt  = KM_HMAC;
             state_nxt    = state_t'(1) << S_E_HMAC;
-            step_end     = 1'b1;
           end
-        end
 
-        state_r[S_E_HMAC]: begin
-          if (step_done(done_all, done_bit(D_KC))) begin
+          state_r[S_E_HMAC]: begin
             hlp_start_nxt = 1'b1;
             hlp_op_nxt    = HLP_TAG_WRITE;
             state_nxt     = state_t'(1) << S_E_TAG;
-            step_end      = 1'b1;
           end
-        end
 
-        state_r[S_E_TAG]: begin
-          if (hlp_fail) begin
-            status_nxt = helper_result(i_hlp_status);
-            state_nxt  = state_t'(1) << S_POST;
-            step_end   = 1'b1;
-          end else if (step_done(done_all, done_bit(D_HLP))) begin
+          state_r[S_E_TAG]: begin
             hlp_start_nxt = 1'b1;
             hlp_op_nxt    = HLP_STORE;
             state_nxt     = state_t'(1) << S_E_STORE;
-            step_end      = 1'b1;
           end
-        end
 
-        state_r[S_E_STORE]: begin
-          if (hlp_fail) begin
-            status_nxt = helper_result(i_hlp_status);
-            state_nxt  = state_t'(1) << S_POST;
-            step_end   = 1'b1;
-          end else if (step_done(done_all, done_bit(D_HLP))) begin
+          state_r[S_E_STORE]: begin
             state_nxt = state_t'(1) << S_POST;
-            step_end  = 1'b1;
           end
-        end
 
-        // Reconstruct before the window
-        state_r[S_R_DRAW]: begin
-          if (step_done(done_all, done_bit(D_ENC))) begin
+          // Reconstruct before the window
+          state_r[S_R_DRAW]: begin
             mask_seed_nxt = 1'b1;
             state_nxt     = state_t'(1) << S_R_SEED;
-            step_end      = 1'b1;
           end
-        end
 
-        state_r[S_R_SEED]: begin
-          if (step_done(done_all, done_bit(D_SEED))) begin
+          state_r[S_R_SEED]: begin
             ks_seed_nxt = 1'b1;
             state_nxt   = state_t'(1) << S_R_KSEED;
-            step_end    = 1'b1;
           end
-        end
 
-        state_r[S_R_KSEED]: begin
-          if (step_done(done_all, done_bit(D_KSEED))) begin
+          state_r[S_R_KSEED]: begin
             puf_start_nxt = 1'b1;
             puf_store_nxt = 1'b1;
             state_nxt     = state_t'(1) << S_R_READ;
-            step_end      = 1'b1;
           end
-        end
 
-        state_r[S_R_READ]: begin
-          if (puf_fail) begin
-            status_nxt     = puf_result(i_puf_status);
-            root_clear_nxt = 1'b1;
-            state_nxt      = state_t'(1) << S_POST;
-            step_end       = 1'b1;
-          end else if (step_done(done_all, done_bit(D_PUF))) begin
+          state_r[S_R_READ]: begin
             hlp_start_nxt = 1'b1;
             hlp_op_nxt    = HLP_FETCH;
             state_nxt     = state_t'(1) << S_R_FETCH;
-            step_end      = 1'b1;
           end
-        end
 
-        state_r[S_R_FETCH]: begin
-          if (hlp_fail) begin
-            status_nxt     = helper_result(i_hlp_status);
-            root_clear_nxt = 1'b1;
-            state_nxt      = state_t'(1) << S_POST;
-            step_end       = 1'b1;
-          end else if (window_open) begin
-            // Window stage 1: decode and digest side by side
+          // Window stage 1: decode and digest side by side
+          state_r[S_R_FETCH]: begin
             gmd_start_nxt = 1'b1;
             enc_start_nxt = 1'b1;
             enc_op_nxt    = ENC_FEED;
@@ -431,13 +396,10 @@ module igp_dispatch_seq
             kc_mode_nxt   = KM_DIGEST;
             kc_client_nxt = KC_HELPER;
             state_nxt     = state_t'(1) << S_R_DECODE;
-            step_end      = 1'b1;
           end
-        end
 
-        // Timed window, whose stages end on done pulses
-        state_r[S_R_DECODE]: begin
-          if (stage_done[0]) begin
+          // Timed window, whose stages end on done pulses
+          state_r[S_R_DECODE]: begin
             kc_start_nxt  = 1'b1;
             kc_mode_nxt   = KM_KDF;
             kc_client_nxt = KC_ENCODER;
@@ -445,78 +407,43 @@ module igp_dispatch_seq
             enc_start_nxt = 1'b1;
             enc_op_nxt    = ENC_REBUILD;
             state_nxt     = state_t'(1) << S_R_KDF;
-            step_end      = 1'b1;
           end
-        end
 
-        // Clear the response once, at the first of the rebuild's done and its scheduled end
-        // count. A second ranged wipe would restart the first from its first row and keep
-        // the last rows set past their bound.
-        state_r[S_R_KDF]: begin
-          if ((i_done_now[D_ENC] || rebuild_end) && !secret_cleared_r) begin
-            secret_clear_nxt = 1'b1;
-            range_wipe_nxt   = 1'b1;
-            range_last_nxt   = WRAM_ADDR_W'(RECON_SECRET_LAST);
-          end
-          if (stage_done[1]) begin
+          state_r[S_R_KDF]: begin
             kc_start_nxt  = 1'b1;
             kc_mode_nxt   = KM_HMAC;
             kc_client_nxt = KC_HELPER;
             key_dest_nxt  = KD_NONE;
             state_nxt     = state_t'(1) << S_R_HMAC;
-            step_end      = 1'b1;
           end
-        end
 
-        state_r[S_R_HMAC]: begin
-          if (stage_done[2]) begin
+          state_r[S_R_HMAC]: begin
             hlp_start_nxt = 1'b1;
             hlp_op_nxt    = HLP_TAG_CHECK;
             state_nxt     = state_t'(1) << S_R_CHECK;
-            step_end      = 1'b1;
           end
-        end
 
-        // Stage 4 waits for the end count below
-        state_r[S_R_CHECK]: begin
-        end
-
-        // Derive, seeding the keystream only once the checks pass
-        state_r[S_D_CHECK]: begin
-          step_end = 1'b1;
-          if (derive_status != ST_OK) begin
-            status_nxt = derive_status;
-            state_nxt  = state_t'(1) << S_POST;
-          end else begin
+          // Derive, seeding the keystream only once the checks pass
+          state_r[S_D_CHECK]: begin
             ks_seed_nxt = 1'b1;
             state_nxt   = state_t'(1) << S_D_KSEED;
           end
-        end
 
-        state_r[S_D_KSEED]: begin
-          if (step_done(done_all, done_bit(D_KSEED))) begin
+          state_r[S_D_KSEED]: begin
             kc_start_nxt     = 1'b1;
             kc_mode_nxt      = KM_DERIVE;
             kc_client_nxt    = KC_VAULT;
             key_dest_nxt     = KD_SLOT;
             derive_start_nxt = 1'b1;
             state_nxt        = state_t'(1) << S_D_RUN;
-            step_end         = 1'b1;
           end
-        end
 
-        state_r[S_D_RUN]: begin
-          if (step_done(done_all, done_bit(D_KC) | done_bit(D_DERIVE))) begin
+          state_r[S_D_RUN]: begin
             key_dest_nxt = KD_NONE;
             state_nxt    = state_t'(1) << S_POST;
-            step_end     = 1'b1;
           end
-        end
-
-        default: begin
-        end
-      endcase
-
+        endcase
+      end
       // Post at the end count from any window state. A forced post starts nothing more and
       // gives the key destination back.
       if (window_end) begin
@@ -711,6 +638,10 @@ module igp_dispatch_seq
   a_window_posts_at_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && in_window && i_step_en && window_end |=> state_r[S_POST]);
+  // Only a step state ends a step
+  a_step_end_in_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      step_ready || step_fail |-> ((state_r & STEP_STATES) != '0));
   a_derive_fault_no_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       derive_start_nxt |-> (i_derive_check == ST_OK));
