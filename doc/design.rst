@@ -171,6 +171,32 @@ and ``igp_dispatch_seq`` computes the enroll, reconstruct and derive steps and
 registers every unit start. After an enroll or reconstruct the dispatcher clears every
 unit and wipes the work RAM before the next command starts.
 
+A step ends when the done pulses it waits for have all arrived, or at once when a
+failure that it watches is reported. ``igp_dispatch`` decodes these terms from the next
+state and registers them beside the state in ``u_step``, so the sequencer ends a step
+from flops and done pulses alone, and the state decode stays off the path into the state
+register. The unit starts of the next step are decoded from the state. Every step still
+ends in the cycle of its last done or its failure. A step register that differs from the
+decode of the state raises the state mismatch, as a differing state copy does.
+
+.. list-table:: Step register (``u_regs.u_dispatch.u_step``)
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field
+     - Content
+   * - ``need``
+     - The done pulses that end the step
+   * - ``ends_on_done``
+     - Low in stage 4 of the window and outside the steps, where no done ends a step
+   * - ``puf_fail_posts``
+     - A failed readout posts (``S_E_READ``, ``S_R_READ``)
+   * - ``hlp_fail_posts``
+     - A failed helper operation posts (``S_E_HEADER``, ``S_E_DIGEST``, ``S_E_TAG``,
+       ``S_E_STORE``, ``S_R_FETCH``)
+   * - ``check_posts``
+     - A derive check other than ``OK`` posts (``S_D_CHECK``)
+
 Enroll:
 
 1. Encoder ``ENC_DRAW``: eight message words, RS parity, codeword c kept in the
