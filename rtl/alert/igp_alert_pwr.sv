@@ -19,6 +19,7 @@ module igp_alert_pwr
     input logic [    NUM_DUP-1:0] i_fsm_mismatch,
     input logic                   i_fault_posted,
     input logic                   i_lockstep_err,
+    input logic                   i_keystream_err,
     input logic                   i_lockstep_defer,
 
     // Zeroize
@@ -80,6 +81,9 @@ module igp_alert_pwr
     end
     if (i_lockstep_err && !i_lockstep_defer) begin
       fatal_cause_nxt[FATAL_LOCKSTEP] = 1'b1;
+    end
+    if (i_keystream_err && !i_lockstep_defer) begin
+      fatal_cause_nxt[FATAL_KEYSTREAM] = 1'b1;
     end
   end
 
@@ -207,6 +211,15 @@ module igp_alert_pwr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && !o_fatal_cause[FATAL_LOCKSTEP] && i_lockstep_defer |=>
       !o_fatal_cause[FATAL_LOCKSTEP]);
+
+  // The keystream check's flag is held back in the same way
+  a_keystream_cause :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && i_keystream_err && !i_lockstep_defer |=> o_fatal_cause[FATAL_KEYSTREAM]);
+  a_keystream_deferred :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && !o_fatal_cause[FATAL_KEYSTREAM] && i_lockstep_defer |=>
+      !o_fatal_cause[FATAL_KEYSTREAM]);
 
   a_fatal_zeroizes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && $past(

@@ -4,6 +4,7 @@ module igp_keystream
   import igp_pkg::*;
 (
     input  logic                  i_clk,
+    input  logic                  i_flag_clk,
     input  logic                  i_rst_n,
     input  logic                  i_clear,
     input  logic                  i_seed,
@@ -16,6 +17,7 @@ module igp_keystream
     output logic [CHI_RAND_W-1:0] o_chi_rand,
     output logic [ REFRESH_W-1:0] o_refresh,
     output logic                  o_busy,
+    output logic                  o_check_err,
     output logic                  o_fsm_err
 );
 
@@ -29,7 +31,7 @@ module igp_keystream
 
   localparam logic [NUM_STATES-1:0] FSM_IDLE = NUM_STATES'(1) << S_IDLE;
 
-  localparam int unsigned STATE_W = 288;
+  localparam int unsigned STATE_W = KS_STATE_W;
   localparam int unsigned WORD_W = 32;
 
   // Seed words in draw order
@@ -206,6 +208,35 @@ module igp_keystream
     end
   end
 
+  // Keystream check, held as two complementary bits on the ungated clock. A busy Keccak
+  // cycle without a seed, or a step whose used bits are all zero, sets the flag at the
+  // next edge, and only reset clears it. Each stream bit is the XOR of six state bits, so
+  // the zero test of the used bits is a short path into the flag alone.
+  logic unseeded_busy;
+  logic zero_step;
+  logic [1:0] flag_q;
+  logic [1:0] flag_nxt;
+
+  assign unseeded_busy = i_step && !seeded_r;
+  assign zero_step = i_step && (stream_bits[KS_USED_W-1:0] == '0);
+
+  always_comb begin
+    flag_nxt = CODE_GOOD;
+    if (unseeded_busy || zero_step || (flag_q != CODE_GOOD)) begin
+      flag_nxt = CODE_BAD;
+    end
+  end
+
+  igp_flop #(
+      .WIDTH      (2),
+      .RESET_VALUE(CODE_GOOD)
+  ) u_flag (
+      .i_clk  (i_flag_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (flag_nxt),
+      .o_q    (flag_q)
+  );
+
   // Outputs
   assign stream_bits = stream;
   assign o_chi_rand = stream_bits[CHI_RAND_W-1:0];
@@ -216,6 +247,7 @@ module igp_keystream
   // Stay busy in the seed done cycle too, because the unit's clock may be gated once busy
   // falls and the done register would then hold its pulse
   assign o_busy = fsm_r[S_DRAW] || fsm_r[S_WARM] || seed_done_r;
+  assign o_check_err = (flag_q != CODE_GOOD);
   assign o_fsm_err = !$onehot(fsm_r);
 
   // Instance number in the low IV bits, ones at the end of the third register
@@ -280,6 +312,22 @@ module igp_keystream
 
   a_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_fsm_err);
+
+  // Keystream check: a busy Keccak cycle without a seed, or a step with all used bits
+  // zero, sets the flag at the next edge of the ungated clock, nothing else sets it, and
+  // only reset clears it
+  a_check_unseeded :
+  assert property (@(posedge i_flag_clk) disable iff (!i_rst_n)
+      i_rst_n && i_step && !o_seeded |=> o_check_err);
+  a_check_zero_step :
+  assert property (@(posedge i_flag_clk) disable iff (!i_rst_n)
+      i_rst_n && i_step && ({o_refresh, o_chi_rand} == '0) |=> o_check_err);
+  a_check_cause :
+  assert property (@(posedge i_flag_clk) disable iff (!i_rst_n)
+      i_rst_n && !o_check_err && !unseeded_busy && !zero_step |=> !o_check_err);
+  a_check_sticky :
+  assert property (@(posedge i_flag_clk) disable iff (!i_rst_n)
+      i_rst_n && o_check_err |=> o_check_err);
 `endif
 
 endmodule

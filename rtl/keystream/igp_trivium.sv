@@ -1,13 +1,16 @@
 // Unrolled Trivium steps
 
-module igp_trivium #(
-    parameter  int unsigned STEPS   = 64,
-    localparam int unsigned STATE_W = 288
+module igp_trivium
+  import igp_pkg::*;
+#(
+    parameter int unsigned STEPS = 64
 ) (
-    input  logic [STATE_W-1:0] i_state,
-    output logic [STATE_W-1:0] o_state,
-    output logic [  STEPS-1:0] o_stream
+    input  logic [KS_STATE_W-1:0] i_state,
+    output logic [KS_STATE_W-1:0] o_state,
+    output logic [     STEPS-1:0] o_stream
 );
+
+  localparam int unsigned STATE_W = KS_STATE_W;
 
   // Register ends, Trivium bit s_k at index k - 1
   localparam int unsigned A_LAST = 92;

@@ -112,6 +112,7 @@ package igp_pkg;
   // Keystream generator: Trivium instances, each giving KS_STEP_BITS bits per step.
   // A step gives the chi bits in its low CHI_RAND_W bits and the lane refresh word above.
   localparam int unsigned KS_INSTANCES = 8;
+  localparam int unsigned KS_STATE_W = 288;
   localparam int unsigned KS_STEP_BITS = 64;
   localparam int unsigned KS_OUT_W = KS_INSTANCES * KS_STEP_BITS;
   localparam int unsigned KS_KEY_W = 80;
@@ -122,6 +123,8 @@ package igp_pkg;
   localparam int unsigned KS_WARMUP_CYCLES = KS_WARMUP_STEPS / KS_STEP_BITS;
   localparam int unsigned CHI_RAND_W = 400;
   localparam int unsigned REFRESH_W = LANE_W;
+  // Bits of a step that are used, chi bits and refresh word, which the keystream check tests
+  localparam int unsigned KS_USED_W = CHI_RAND_W + REFRESH_W;
 
   // Command opcodes
   typedef enum logic [3:0] {
@@ -238,7 +241,8 @@ package igp_pkg;
   localparam int unsigned FATAL_MISMATCH = 1;
   localparam int unsigned FATAL_FAULT = 2;
   localparam int unsigned FATAL_LOCKSTEP = 3;
-  localparam int unsigned NUM_FATAL = 4;
+  localparam int unsigned FATAL_KEYSTREAM = 4;
+  localparam int unsigned NUM_FATAL = 5;
 
   // Configuration registers as seen by the units
   typedef struct packed {

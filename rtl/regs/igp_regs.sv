@@ -92,8 +92,9 @@ module igp_regs
     input  logic i_gmd_busy,
     input  logic i_rm_busy,
 
-    // Decoder pair lockstep
+    // Decoder pair lockstep, keystream check and the window's deferral of both
     input  logic i_lockstep_err,
+    input  logic i_keystream_err,
     output logic o_lockstep_defer,
 
     // Keccak unit
@@ -149,6 +150,12 @@ module igp_regs
   logic locked;
   logic [2:0] discarded;
   logic zeroize_settling;
+
+  // Hardware faults that the window check turns into ERR_FAULT: the decoder copies differ
+  // or the keystream check failed. The dispatcher takes both on its lockstep input.
+  logic window_err;
+
+  assign window_err = i_lockstep_err || i_keystream_err;
 
   igp_apb_regs u_apb_regs (
       .i_clk             (i_clk),
@@ -280,7 +287,7 @@ module igp_regs
       .i_gmd_fail       (i_gmd_fail),
       .i_gmd_busy       (i_gmd_busy),
       .i_rm_busy        (i_rm_busy),
-      .i_lockstep_err   (i_lockstep_err),
+      .i_lockstep_err   (window_err),
       .o_lockstep_defer (o_lockstep_defer),
       .o_kc_start       (o_kc_start),
       .o_kc_mode        (o_kc_mode),

@@ -130,7 +130,7 @@ module igp_window_check
   );
 
   // Fault if either code will not stand good after this cycle, the tag code holds neither
-  // value, or the decoder copies differ
+  // value, or the decoder copies differ or the keystream check failed (joined in igp_regs)
   assign o_rebuild_end = i_in_window && (count_r == CYCLE_W'(REBUILD_END));
   assign o_end = window_end;
   assign o_fault = (schedule_nxt != CODE_GOOD) || (fault_nxt != CODE_GOOD) ||

@@ -139,6 +139,7 @@ module igp_top
   logic [CHI_RAND_W-1:0] chi_rand;
   logic [REFRESH_W-1:0] refresh;
   logic derive_end;
+  logic keystream_err;
 
   // PUF sequencer
   logic puf_start;
@@ -318,6 +319,7 @@ module igp_top
       .i_gmd_busy         (gmd_busy),
       .i_rm_busy          (rm_busy),
       .i_lockstep_err     (lockstep_err),
+      .i_keystream_err    (keystream_err),
       .o_lockstep_defer   (lockstep_defer),
       .o_kc_start         (kc_start),
       .o_kc_mode          (kc_mode),
@@ -353,6 +355,7 @@ module igp_top
       .i_fsm_mismatch  (fsm_mismatch),
       .i_fault_posted  (fault_posted),
       .i_lockstep_err  (lockstep_err),
+      .i_keystream_err (keystream_err),
       .i_lockstep_defer(lockstep_defer),
       .i_zeroize_req   (zeroize_req),
       .i_wipe_busy     (wram_wipe_busy),
@@ -412,12 +415,14 @@ module igp_top
   );
 
   // Keystream generator for the Keccak unit's masking. It steps in every cycle of a Keccak
-  // operation, and is cleared with the unit and at the end of a derive.
+  // operation, and is cleared with the unit and at the end of a derive. Its check flag runs
+  // on the ungated clock, like the lockstep flag.
   assign ks_step  = kc_busy;
   assign ks_clear = unit_clear | derive_end;
 
   igp_keystream u_keystream (
       .i_clk      (unit_clk[CG_KECCAK]),
+      .i_flag_clk (i_clk),
       .i_rst_n    (i_rst_n),
       .i_clear    (ks_clear),
       .i_seed     (ks_seed),
@@ -430,6 +435,7 @@ module igp_top
       .o_chi_rand (chi_rand),
       .o_refresh  (refresh),
       .o_busy     (ks_busy),
+      .o_check_err(keystream_err),
       .o_fsm_err  (fsm_err[FS_KEYSTREAM])
   );
 
@@ -955,6 +961,29 @@ module igp_top
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && ks_clear |=> !ks_seeded);
   a_idle_unseeded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) dispatch_idle |-> !ks_seeded);
+
+  // Keystream check. A busy Keccak cycle without a seeded generator, or a step whose used
+  // bits are all zero, is a keystream fault. Outside a timed window it sets
+  // ALERT_CAUSE.keystream and the fatal alert in the second cycle after the faulty cycle,
+  // and the zeroize starts with them. Outside a window the Keccak unit runs only in an enroll or a
+  // derive, or after a post that ended a window, so the deferral stays low until the alert.
+  logic keystream_fault;
+
+  assign keystream_fault = kc_busy && (!ks_seeded || ((chi_rand == '0) && (refresh == '0)));
+
+  a_keystream_alert :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && keystream_fault && !lockstep_defer |->
+      ##2 (fatal_cause[FATAL_KEYSTREAM] && o_alert_fatal));
+
+  // Inside a window the fault waits for the post at the end count, which then posts
+  // ERR_FAULT and loads no root key
+  a_keystream_window_fault :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      keystream_err && window_post |-> window_fault);
+  a_keystream_no_root :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && keystream_err |=> !root_promote);
 `endif
 
 endmodule
