@@ -14,4 +14,5 @@ dv/coverage/igp_cover_pair.sv
 dv/coverage/igp_cover_window.sv
 dv/coverage/igp_cover_mask.sv
 dv/coverage/igp_cover_seed.sv
+dv/coverage/igp_cover_keystream.sv
 dv/coverage/igp_cover_bind.sv

@@ -8,7 +8,8 @@ module igp_cover_alert (
     input logic       i_fsm_mismatch,
     input logic       i_fault_posted,
     input logic       i_fault_cause,
-    input logic       i_lockstep_cause
+    input logic       i_lockstep_cause,
+    input logic       i_keystream_cause
 );
 
   // Take every point into flops of its own, which read the bound signals before the
@@ -22,6 +23,8 @@ module igp_cover_alert (
   logic fault_set_r;
   logic lockstep_cause_r;
   logic lockstep_set_r;
+  logic keystream_cause_r;
+  logic keystream_set_r;
 
   always_ff @(posedge i_clk) begin
     armed_r <= 1'b1;
@@ -32,6 +35,8 @@ module igp_cover_alert (
     fault_set_r <= i_rst_n && fault_new_r && i_fault_cause;
     lockstep_cause_r <= i_rst_n && i_lockstep_cause;
     lockstep_set_r <= i_rst_n && i_lockstep_cause && !lockstep_cause_r;
+    keystream_cause_r <= i_rst_n && i_keystream_cause;
+    keystream_set_r <= i_rst_n && i_keystream_cause && !keystream_cause_r;
   end
 
   // Recoverable causes
@@ -69,5 +74,12 @@ module igp_cover_alert (
   endgroup
 
   lockstep_cause_cg lockstep_cause_points = new();
+
+  // ALERT_CAUSE.keystream rises, for the same reason a covergroup
+  covergroup keystream_cause_cg @(posedge i_clk);
+    cause: coverpoint keystream_set_r iff (armed_r) {bins set = {1'b1};}
+  endgroup
+
+  keystream_cause_cg keystream_cause_points = new();
 
 endmodule

@@ -53,7 +53,8 @@ bind igp_alert_pwr igp_cover_alert u_cover_alert (
     .i_fsm_mismatch  (|i_fsm_mismatch),
     .i_fault_posted  (i_fault_posted),
     .i_fault_cause   (fatal_cause_r[FATAL_FAULT]),
-    .i_lockstep_cause(fatal_cause_r[FATAL_LOCKSTEP])
+    .i_lockstep_cause(fatal_cause_r[FATAL_LOCKSTEP]),
+    .i_keystream_cause(fatal_cause_r[FATAL_KEYSTREAM])
 );
 
 bind igp_puf_seq igp_cover_puf u_cover_puf (
@@ -207,4 +208,16 @@ bind igp_dispatch_seq igp_cover_seed u_cover_seed (
     .i_seed_state    ({state_r[S_D_KSEED], state_r[S_R_KSEED], state_r[S_E_KSEED]}),
     .i_zeroize       (i_zeroize_active),
     .i_fallback_clear(state_r[S_R_KDF] && rebuild_end && !i_done_now[D_ENC] && !secret_cleared_r)
+);
+
+// Keystream check faults by the command that meets them, bound at the top for the
+// command's opcode and the window's deferral
+bind igp_top igp_cover_keystream u_cover_keystream (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_check_err    (keystream_err),
+    .i_unseeded_busy(u_keystream.unseeded_busy),
+    .i_zero_step    (u_keystream.zero_step),
+    .i_opcode       (u_regs.u_dispatch.cmd_r.opcode),
+    .i_in_window    (lockstep_defer)
 );

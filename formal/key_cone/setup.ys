@@ -102,15 +102,18 @@ select -set ro_secret w:i_ro_rdata w:u_puf_seq.u_ro.count_r w:u_puf_seq.u_ro.dif
 select -set secret w:u_vault.root_key_a_r w:u_vault.root_key_b_r w:u_vault.slot_key_a_r w:u_vault.slot_key_b_r w:u_vault.lane_a_r w:u_vault.lane_b_r w:u_keccak.state_a_r w:u_keccak.state_b_r w:u_keccak.cross_a_r w:u_keccak.cross_b_r w:u_keccak.key_a_r w:u_keccak.key_b_r w:u_keccak.message_a_r w:u_keccak.message_b_r w:u_keccak.tag_r w:u_encoder.u_rs_enc.codeword_r w:u_encoder.skid_symbol_r w:u_encoder.lane_a_r w:u_encoder.lane_b_r w:u_encoder.y_r w:u_encoder.cls_r w:u_encoder.cand_r w:u_pair.u_rm_a.feed_y_r w:u_pair.u_rm_a.feed_cls_r w:u_pair.u_rm_a.ping_r w:u_pair.u_rm_a.pong_r w:u_pair.u_rm_a.u_top_two.low_r w:u_pair.u_rm_a.u_top_two.high_r w:u_pair.u_rm_a.u_top_two.sym_r w:u_pair.u_rm_a.u_top_two.margin_r w:u_pair.u_rm_b.feed_y_r w:u_pair.u_rm_b.feed_cls_r w:u_pair.u_rm_b.ping_r w:u_pair.u_rm_b.pong_r w:u_pair.u_rm_b.u_top_two.low_r w:u_pair.u_rm_b.u_top_two.high_r w:u_pair.u_rm_b.u_top_two.sym_r w:u_pair.u_rm_b.u_top_two.margin_r w:u_pair.u_gmd_a.rx_r w:u_pair.u_gmd_a.cand_r w:u_pair.u_gmd_a.chosen_r w:u_pair.u_gmd_a.u_rank.margin_r w:u_pair.u_gmd_a.u_dec.lambda_r w:u_pair.u_gmd_a.u_dec.omega_r w:u_pair.u_gmd_a.u_dec.queue_r w:u_pair.u_gmd_b.rx_r w:u_pair.u_gmd_b.cand_r w:u_pair.u_gmd_b.chosen_r w:u_pair.u_gmd_b.u_rank.margin_r w:u_pair.u_gmd_b.u_dec.lambda_r w:u_pair.u_gmd_b.u_dec.omega_r w:u_pair.u_gmd_b.u_dec.queue_r w:u_pair.feed_y_d_r w:u_pair.feed_cls_d_r w:u_pair.rm_out_d_r w:u_pair.gmd_out_d_r w:u_puf_seq.raw_r w:u_puf_seq.slot_a_r w:u_puf_seq.slot_b_r w:u_puf_seq.ones_r w:u_enroll.buffer_r w:u_enroll.response_r w:u_enroll.offset_r w:u_enroll.class_r w:u_enroll.carry_r w:u_enroll.tie_r w:u_enroll.lane_a_r w:u_enroll.lane_b_r w:u_entropy.hold_data_r w:u_keystream.state_r w:u_entropy.u_mask_gen.s0_r w:u_entropy.u_mask_gen.s1_r w:u_entropy.u_mask_gen.mask_r w:u_wram.u_ram.rdata_r @ro_secret
 
 # Cut the command outcomes that the specification makes readable: tag match,
-# GMD failure, lockstep error, PUF status and the health alert. The lockstep flag
-# compares every output of both decoder copies and is readable by design as
-# ALERT_CAUSE.lockstep. The RO window and class 0 flags are readable only as
+# GMD failure, lockstep error, keystream check, PUF status and the health alert. The
+# lockstep flag compares every output of both decoder copies and is readable by design
+# as ALERT_CAUSE.lockstep. The keystream check tells whether the generator is seeded
+# and whether all used bits of a step are zero, and is readable by design as
+# ALERT_CAUSE.keystream. Its flag is checked to hold no key bit in the APB task. The RO window and class 0 flags are readable only as
 # ERR_HEALTH, so the cut of the status and the health alert covers them, as it
 # covers the SRAM health tests. They are not cut in the front end, which keeps
 # every other path from them in the check.
 select -assert-count 1 w:u_helper.o_tag_code
 select -assert-count 1 w:u_pair.o_gmd_fail
 select -assert-count 1 w:u_pair.o_lockstep_err
+select -assert-count 1 w:u_keystream.o_check_err
 select -assert-count 1 w:u_puf_seq.o_status
 select -assert-count 1 w:u_puf_seq.o_recov_health
 select -assert-min 1 w:u_puf_seq.u_ro.window_fail_r %ci1 t:$dff %i
@@ -120,6 +123,7 @@ select -set ro_health w:u_puf_seq.u_ro.window_fail_r w:u_puf_seq.u_ro.class0_r w
 connect -unset u_helper.o_tag_code
 connect -unset u_pair.o_gmd_fail
 connect -unset u_pair.o_lockstep_err
+connect -unset u_keystream.o_check_err
 connect -unset u_puf_seq.o_status
 connect -unset u_puf_seq.o_recov_health
 opt_clean

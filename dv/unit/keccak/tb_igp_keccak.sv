@@ -70,6 +70,7 @@ module tb_igp_keccak;
   logic [REFRESH_W-1:0] refresh;
   logic generator_busy;
   logic generator_fsm_err;
+  logic generator_check_err;
 
   int unsigned checks = 0;
   int unsigned errors = 0;
@@ -102,6 +103,7 @@ module tb_igp_keccak;
 
   igp_keystream u_keystream (
       .i_clk      (clk),
+      .i_flag_clk (clk),
       .i_rst_n    (rst_n),
       .i_clear    (clear || generator_clear),
       .i_seed     (seed),
@@ -114,6 +116,7 @@ module tb_igp_keccak;
       .o_chi_rand (chi_rand),
       .o_refresh  (refresh),
       .o_busy     (generator_busy),
+      .o_check_err(generator_check_err),
       .o_fsm_err  (generator_fsm_err)
   );
 
@@ -142,6 +145,10 @@ module tb_igp_keccak;
       if (fsm_err || generator_fsm_err) begin
         errors++;
         $error("control state not one-hot (unit %b, generator %b)", fsm_err, generator_fsm_err);
+      end
+      if (generator_check_err) begin
+        errors++;
+        $error("keystream check set by a working generator");
       end
     end
   end

@@ -77,6 +77,7 @@ module tb_igp_keccak_leak;
   logic [REFRESH_W-1:0] refresh;
   logic generator_busy;
   logic generator_fsm_err;
+  logic generator_check_err;
 
   int unsigned errors = 0;
 
@@ -105,6 +106,7 @@ module tb_igp_keccak_leak;
 
   igp_keystream u_keystream (
       .i_clk      (clk),
+      .i_flag_clk (clk),
       .i_rst_n    (rst_n),
       .i_clear    (clear),
       .i_seed     (seed),
@@ -117,6 +119,7 @@ module tb_igp_keccak_leak;
       .o_chi_rand (chi_rand),
       .o_refresh  (refresh),
       .o_busy     (generator_busy),
+      .o_check_err(generator_check_err),
       .o_fsm_err  (generator_fsm_err)
   );
 
@@ -214,6 +217,9 @@ module tb_igp_keccak_leak;
       end
       if (fsm_err || generator_fsm_err) begin
         fail($sformatf("run %0d: control state not one-hot", run));
+      end
+      if (generator_check_err) begin
+        fail($sformatf("run %0d: keystream check set", run));
       end
 
       // The HMAC starts once the unit is idle after the KDF's done

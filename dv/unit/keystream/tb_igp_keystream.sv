@@ -10,6 +10,11 @@ module tb_igp_keystream;
   localparam int unsigned LONG_STALL = 400;
   localparam int unsigned SEED_TIMEOUT = 2000;
   localparam int unsigned WATCHDOG_CYCLES = 100000;
+  localparam int unsigned MAX_CHECK_CASES = 16;
+
+  // Check case flags from the vector file
+  localparam int unsigned CASE_SEEDED = 0;
+  localparam int unsigned CASE_FAULT = 1;
 
   // Ways to reach a seed
   typedef enum int unsigned {
@@ -28,6 +33,9 @@ module tb_igp_keystream;
   logic [OUT_W-1:0] outputs[MAX_SEEDS*(MAX_STEPS+1)];
   int unsigned seed_count;
   int unsigned step_count;
+  logic [31:0] check_params[MAX_CHECK_CASES+1];
+  logic [STATE_W-1:0] check_states[MAX_CHECK_CASES];
+  logic [OUT_W-1:0] check_outputs[MAX_CHECK_CASES];
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -42,6 +50,7 @@ module tb_igp_keystream;
   logic [CHI_RAND_W-1:0] chi_rand;
   logic [REFRESH_W-1:0] refresh;
   logic busy;
+  logic check_err;
   logic fsm_err;
 
   // Values the last clock edge saw
@@ -51,6 +60,7 @@ module tb_igp_keystream;
   logic edge_step;
   logic edge_clear;
   logic edge_reset;
+  logic edge_seeded;
   logic [STATE_W-1:0] edge_state;
   logic [OUT_W-1:0] edge_out;
 
@@ -67,10 +77,16 @@ module tb_igp_keystream;
   int unsigned seed_latency = 0;
   int unsigned done_pulses = 0;
 
+  // Keystream check expected from the values each edge sees: a step without a seed or a
+  // step whose used bits are all zero sets the flag at that edge, and only reset clears it
+  logic expect_err = 1'b0;
+  int unsigned check_sets = 0;
+
   always #5 clk = ~clk;
 
   igp_keystream u_dut (
       .i_clk      (clk),
+      .i_flag_clk (clk),
       .i_rst_n    (rst_n),
       .i_clear    (clear),
       .i_seed     (seed),
@@ -83,6 +99,7 @@ module tb_igp_keystream;
       .o_chi_rand (chi_rand),
       .o_refresh  (refresh),
       .o_busy     (busy),
+      .o_check_err(check_err),
       .o_fsm_err  (fsm_err)
   );
 
@@ -135,11 +152,26 @@ module tb_igp_keystream;
     edge_step  = step;
     edge_clear = clear;
     edge_reset = !rst_n;
+    edge_seeded = seeded;
     edge_state = u_dut.state_r;
     edge_out   = out_now();
     @(negedge clk);
     if (edge_req && edge_ack && !edge_clear && !edge_reset) begin
       words_taken++;
+    end
+    if (edge_reset) begin
+      expect_err = 1'b0;
+    end else begin
+      if (!expect_err && edge_step && (!edge_seeded || (edge_out == '0))) begin
+        check_sets++;
+      end
+      expect_err = expect_err || (edge_step && (!edge_seeded || (edge_out == '0)));
+    end
+    if (rst_n || edge_reset) begin
+      check(u_dut.u_flag.state_r == (expect_err ? CODE_BAD : CODE_GOOD), $sformatf(
+            "check flag %b, expected %b", u_dut.u_flag.state_r, expect_err ? CODE_BAD : CODE_GOOD));
+      check(check_err == expect_err, $sformatf("o_check_err %b, expected %b", check_err,
+                                                expect_err));
     end
     if (rst_n) begin
       check(!fsm_err, "control state not one-hot");
@@ -227,8 +259,9 @@ module tb_igp_keystream;
     $display("%s: aborted after %0d words", what, words_taken);
   endtask
 
-  // Draw one seed from the file and warm up
-  task automatic seed_from_file(input int unsigned index, input plan_e plan);
+  // Draw one seed from the file and warm up. A quiet seed holds i_step low until the seed is
+  // done, as the top level does, and otherwise i_step toggles at random.
+  task automatic seed_from_file(input int unsigned index, input plan_e plan, input bit quiet = 1'b0);
     int unsigned waited;
     int unsigned last_word_cycle;
     int unsigned latency;
@@ -246,7 +279,7 @@ module tb_igp_keystream;
     start_draw();
     waited = 0;
 
-    // i_step toggles at random, and the generator must ignore it while busy
+    // The generator must ignore i_step while busy
     while (!seed_done && (waited < SEED_TIMEOUT + LONG_STALL)) begin
       check(busy, $sformatf("seed %0d: busy fell before the seed was done", index));
       check(!seeded, $sformatf("seed %0d: o_seeded high during the draw", index));
@@ -254,7 +287,7 @@ module tb_igp_keystream;
         stall_left = LONG_STALL;
         stalled = 1'b1;
       end
-      step = $urandom_range(1);
+      step = quiet ? 1'b0 : 1'(($urandom_range(1)));
       cycle();
       waited++;
       if ((words_taken == KS_SEED_WORDS) && (last_word_cycle == 0)) begin
@@ -342,6 +375,82 @@ module tb_igp_keystream;
     $display("seed %0d: %0d steps compared with %0d idle cycles between them", index, taken, idle);
   endtask
 
+  // Reset the generator, which alone clears the check flag
+  task automatic reset_generator(input string what);
+    step  = 1'b0;
+    rst_n = 1'b0;
+    cycle();
+    rst_n = 1'b1;
+    check_empty(what);
+    check(!check_err, $sformatf("%s: check flag set after reset", what));
+  endtask
+
+  // A working generator, seeded and stepped as the top level does it, never sets the check.
+  // The model found no step of these seeds with all used bits zero.
+  task automatic check_working();
+    int unsigned sets;
+    sets = check_sets;
+    reset_generator("working generator");
+    for (int unsigned index = 0; index < seed_count; index++) begin
+      seed_from_file(index, (index % 2 == 1) ? PLAN_FAST : PLAN_PLAIN, 1'b1);
+      run_steps(index, 50);
+      check(!check_err, $sformatf("working generator: check set in seed %0d", index));
+      pulse_clear($sformatf("working generator: clear after seed %0d", index));
+    end
+    check((check_sets == sets) && !check_err, "working generator: check set");
+    $display("keystream check: %0d working seeds of %0d steps each, check never set", seed_count,
+             step_count);
+  endtask
+
+  // Deposit a state and seeded flag in a seeded, idle generator, then take one busy cycle.
+  // The model gives the output of the state and whether the check must fail.
+  task automatic check_case(input int unsigned index);
+    logic seeded_after;
+    logic fault;
+    string what;
+    seeded_after = check_params[index+1][CASE_SEEDED];
+    fault = check_params[index+1][CASE_FAULT];
+    what = $sformatf("check case %0d (%0s, %0s)", index,
+                     seeded_after ? "seeded" : "seeded flag dropped",
+                     fault ? "fault" : "no fault");
+    reset_generator(what);
+    seed_from_file(2, PLAN_FAST, 1'b1);
+    check(seeded && !busy && !check_err, $sformatf("%s: generator not ready", what));
+
+    u_dut.state_r  = check_states[index];
+    u_dut.seeded_r = seeded_after;
+    #1;
+    check(out_now() == check_outputs[index], $sformatf(
+          "%s: output %h, model %h", what, out_now(), check_outputs[index]));
+    check(seeded == seeded_after, $sformatf("%s: o_seeded does not follow the deposit", what));
+
+    // Without a busy cycle the check holds, whatever the state
+    repeat (3) begin
+      cycle();
+      check(!check_err, $sformatf("%s: check set without a busy cycle", what));
+    end
+
+    // One busy cycle: the check shows in the next cycle
+    step = 1'b1;
+    cycle();
+    step = 1'b0;
+    check(check_err == fault, $sformatf(
+          "%s: check %b in the cycle after the busy cycle", what, check_err));
+    repeat (5) begin
+      cycle();
+      check(check_err == fault, $sformatf("%s: check did not hold", what));
+    end
+
+    // Only reset clears a set flag: a clear and a new seed keep it
+    if (fault) begin
+      pulse_clear(what);
+      check(check_err, $sformatf("%s: check cleared by a clear", what));
+      seed_from_file(3, PLAN_FAST, 1'b1);
+      check(check_err, $sformatf("%s: check cleared by a new seed", what));
+    end
+    $display("%s: passed", what);
+  endtask
+
   initial begin
     plan_e plans  [MAX_SEEDS];
     string prefix;
@@ -358,6 +467,12 @@ module tb_igp_keystream;
     $readmemh({prefix, "/seed_words.hex"}, seed_words);
     $readmemh({prefix, "/states.hex"}, warm_states);
     $readmemh({prefix, "/outputs.hex"}, outputs);
+    $readmemh({prefix, "/check_params.hex"}, check_params);
+    $readmemh({prefix, "/check_states.hex"}, check_states);
+    $readmemh({prefix, "/check_outputs.hex"}, check_outputs);
+    if ((check_params[0] == 0) || (check_params[0] > MAX_CHECK_CASES)) begin
+      $fatal(1, "check_params.hex: %0d check cases is out of range", check_params[0]);
+    end
 
     plans = '{default: PLAN_PLAIN};
     plans[0] = PLAN_CLEAR_DRAW;
@@ -387,6 +502,14 @@ module tb_igp_keystream;
     // A final clear leaves nothing behind
     pulse_clear("final clear");
     check_quiet("final clear");
+    $display("keystream check: set %0d times in the runs above, each expected", check_sets);
+
+    // Keystream check: a working generator never sets it, and each deposit gives the
+    // model's result
+    check_working();
+    for (int unsigned index = 0; index < check_params[0]; index++) begin
+      check_case(index);
+    end
 
     if (errors != 0) begin
       $fatal(1, "TEST FAILED: %0d of %0d checks failed", errors, checks);

@@ -282,8 +282,9 @@ module tb_igp_regs;
   int unsigned hlp_delay_now;
   int unsigned kc_delay_now;
 
-  // Decoder pair lockstep flag
+  // Decoder pair lockstep flag and keystream check flag
   logic lockstep_err = 1'b0;
+  logic keystream_err = 1'b0;
   logic lockstep_defer;
 
   // Responder outputs
@@ -707,6 +708,7 @@ module tb_igp_regs;
       .i_gmd_busy       (gmd_busy),
       .i_rm_busy        (1'b0),
       .i_lockstep_err   (lockstep_err),
+      .i_keystream_err  (keystream_err),
       .o_lockstep_defer (lockstep_defer),
       .o_kc_start       (kc_start),
       .o_kc_mode        (kc_mode),
@@ -741,6 +743,7 @@ module tb_igp_regs;
       .i_fsm_mismatch  (fsm_mismatch),
       .i_fault_posted  (fault_posted),
       .i_lockstep_err  (lockstep_err),
+      .i_keystream_err (keystream_err),
       .i_lockstep_defer(lockstep_defer),
       .i_zeroize_req   (zeroize_req),
       .i_wipe_busy     (wipe_busy),
@@ -1134,6 +1137,7 @@ module tb_igp_regs;
     gmd_fail_cfg = 1'b0;
     tag_code_cfg = CODE_GOOD;
     lockstep_err <= 1'b0;
+    keystream_err <= 1'b0;
   endtask
 
   // Window delays that end every stage at its scheduled count. A responder started in the
@@ -1273,6 +1277,7 @@ module tb_igp_regs;
   task automatic reset_block();
     rst_n <= 1'b0;
     lockstep_err <= 1'b0;
+    keystream_err <= 1'b0;
     wait_cycles(3);
     rst_n <= 1'b1;
     wait_cycles(1);
@@ -1399,14 +1404,15 @@ module tb_igp_regs;
   endtask
 
   // Upset a decision code of the window check 100 cycles into stage 1, or raise the
-  // lockstep flag 200 cycles into it, where only reset clears the flag
+  // lockstep or keystream flag 200 cycles into it, where only reset clears the flag
   typedef enum int unsigned {
     UPSET_NONE,
     UPSET_SCHEDULE_00,
     UPSET_SCHEDULE_11,
     UPSET_FAULT_00,
     UPSET_FAULT_11,
-    UPSET_LOCKSTEP
+    UPSET_LOCKSTEP,
+    UPSET_KEYSTREAM
   } upset_e;
   upset_e upset = UPSET_NONE;
 
@@ -1417,6 +1423,9 @@ module tb_igp_regs;
         if (upset == UPSET_LOCKSTEP) begin
           wait_cycles(199);
           lockstep_err <= 1'b1;
+        end else if (upset == UPSET_KEYSTREAM) begin
+          wait_cycles(199);
+          keystream_err <= 1'b1;
         end else begin
           wait_cycles(99);
           case (upset)
@@ -1446,6 +1455,7 @@ module tb_igp_regs;
     int unsigned clear_ok;
     int unsigned count_before;
     int unsigned lockstep_cycle;
+    int unsigned keystream_cycle;
     int unsigned clears_before;
     int unsigned push_cycle;
     int unsigned clear_cycle;
@@ -2205,6 +2215,89 @@ module tb_igp_regs;
     expect_reg(A_DISCARDED, 32'd1, "readout: DISCARDED counts the reconstruct");
     expect_reg(A_RESULT, 32'h0, "readout: no result");
     expect_field(A_STATUS, 32'h80, 32'h0, "readout: no root");
+    reset_block();
+    default_delays();
+
+    // The keystream check's flag is deferred by the window and raised at once outside it,
+    // like the lockstep flag, with its own cause. The flag stands for the generator's,
+    // which rises at most two cycles after the faulty cycle.
+    $display("phase: keystream check");
+    upset = UPSET_KEYSTREAM;
+    window_fault(9, "reconstruct, keystream fault in stage 1", 32'h0014_0000);
+    upset = UPSET_KEYSTREAM;
+    gmd_fail_cfg = 1'b1;
+    tag_code_cfg = CODE_BAD;
+    window_fault(9, "reconstruct, keystream fault with a GMD failure and a bad tag",
+                 32'h0014_0000);
+
+    wait_quiet();
+    count_before = zeroize_starts;
+    @(posedge clk);
+    keystream_err <= 1'b1;
+    keystream_cycle = cycle + 1;
+    wait_cycles(4);
+    check(alert_fatal && (fatal_rise_cycle <= keystream_cycle + 2), $sformatf(
+          "keystream idle: fatal alert in cycle %0d, flag raised in cycle %0d", fatal_rise_cycle,
+          keystream_cycle));
+    check(zeroize_starts == count_before + 1, "keystream idle: the fault starts a zeroize");
+    wait_quiet();
+    expect_reg(A_ALERT_CAUSE, 32'h0010_0000, "keystream idle: ALERT_CAUSE.keystream alone");
+    expect_reg(A_RESULT, 32'h0, "keystream idle: no result");
+    reset_block();
+
+    // An enroll in its KDF ends without a result
+    write_reg(A_INTR_STATE, 32'h7);
+    events.delete();
+    kc_delay = 200;
+    push(cmd_word(C_ENROLL, 3'd0, 4'd0, 4'd0));
+    polls = 0;
+    while ((events.size() == 0) ||
+           (events[events.size()-1] != "enroll majority + kc KM_KDF KC_ENROLL KD_NONE")) begin
+      wait_cycles(1);
+      polls++;
+      if (polls > POLL_LIMIT) $fatal(1, "keystream enroll: KDF never started");
+    end
+    wait_cycles(50);
+    @(posedge clk);
+    keystream_err <= 1'b1;
+    keystream_cycle = cycle + 1;
+    wait_cycles(4);
+    check(alert_fatal && (fatal_rise_cycle <= keystream_cycle + 2), $sformatf(
+          "keystream enroll: fatal alert in cycle %0d, flag raised in cycle %0d",
+          fatal_rise_cycle, keystream_cycle));
+    wait_quiet();
+    expect_reg(A_ALERT_CAUSE, 32'h0010_0000, "keystream enroll: ALERT_CAUSE.keystream alone");
+    expect_reg(A_DISCARDED, 32'd1, "keystream enroll: DISCARDED counts the enroll");
+    expect_reg(A_RESULT, 32'h0, "keystream enroll: no result");
+    reset_block();
+    default_delays();
+
+    // A derive from the root ends without a result
+    run_reconstruct(R_OK, "root_promote", "keystream derive: reconstruct before it");
+    write_reg(A_INTR_STATE, 32'h7);
+    events.delete();
+    kc_delay = 200;
+    derive_delay = 200;
+    push(cmd_word(C_DERIVE, 3'd2, 4'd8, 4'b0000));
+    polls = 0;
+    while ((events.size() == 0) ||
+           (events[events.size()-1] != "kc KM_DERIVE KC_VAULT KD_SLOT + derive")) begin
+      wait_cycles(1);
+      polls++;
+      if (polls > POLL_LIMIT) $fatal(1, "keystream derive: derive never started");
+    end
+    wait_cycles(20);
+    @(posedge clk);
+    keystream_err <= 1'b1;
+    keystream_cycle = cycle + 1;
+    wait_cycles(4);
+    check(alert_fatal && (fatal_rise_cycle <= keystream_cycle + 2), $sformatf(
+          "keystream derive: fatal alert in cycle %0d, flag raised in cycle %0d",
+          fatal_rise_cycle, keystream_cycle));
+    wait_quiet();
+    expect_reg(A_ALERT_CAUSE, 32'h0010_0000, "keystream derive: ALERT_CAUSE.keystream alone");
+    expect_reg(A_DISCARDED, 32'd1, "keystream derive: DISCARDED counts the derive");
+    expect_reg(A_RESULT, 32'h0, "keystream derive: no result");
     reset_block();
     default_delays();
 
