@@ -313,7 +313,7 @@ At the end count the result is decided as follows, in this order:
      - Root key
    * - The schedule code or the window fault code, as updated in this cycle, is not
        ``CODE_GOOD``, the tag code holds neither ``CODE_GOOD`` nor ``CODE_BAD``, or the
-       lockstep error is high
+       lockstep error or the keystream check flag is high
      - ``ERR_FAULT``
      - Cleared
    * - A GMD failure was recorded
@@ -353,7 +353,9 @@ none in the same cycle, so a Keccak unit that is still in the KDF loads no key.
 ``S_R_HMAC`` or ``S_R_CHECK``. It is low in the cycle that leaves ``S_R_FETCH`` and in
 ``S_POST``. A lockstep error that is still high in ``S_POST`` sets
 ``ALERT_CAUSE.lockstep`` one cycle after the post, together with
-``ALERT_CAUSE.fault``.
+``ALERT_CAUSE.fault``. The keystream check flag is deferred in the same way and sets
+``ALERT_CAUSE.keystream``. ``igp_regs`` ORs the two flags into the dispatcher's
+``i_lockstep_err``, which reaches the window check as its one hardware fault input.
 
 The PUF sequencer loads its status flop (``u_puf_seq.u_status.state_r``) in the cycle
 in which it enters ``C_DONE``. A failed power-up sets the power failure flag only in
@@ -1015,7 +1017,53 @@ therefore used at most once. The unit clear, a zeroize, a reset and the end of a
 derive zero the state, and an all-zero Trivium state gives an all-zero output, so a
 command that runs the Keccak unit must seed it first. The dispatcher does so in the
 seed states below and the top level asserts that the Keccak unit never starts
-without a seeded generator.
+without a seeded generator. The keystream check below catches both faults in
+hardware.
+
+Keystream check
+~~~~~~~~~~~~~~~
+
+``igp_keystream`` forms the keystream fault from its own signals in every cycle:
+``i_step`` (the Keccak unit's busy flag) high with ``seeded_r`` low, or ``i_step`` high
+with the 464 used bits of the step, ``o_chi_rand`` and ``o_refresh``, all zero. The
+48 unused bits of the last instance do not count. Each stream bit is the XOR of six
+state bits, so the zero test is a short path of a 464-input OR tree, and it ends in
+the flag alone, off the chi and lane paths.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Register
+     - Content
+   * - ``u_keystream.u_flag.state_r``
+     - Keystream check flag, two complementary bits on the ungated clock
+       (``i_flag_clk``), ``CODE_GOOD`` from reset, ``CODE_BAD`` from the cycle after
+       the first faulty cycle. Only reset returns it to ``CODE_GOOD``; a clear, a
+       seed or a zeroize keep it
+
+``o_check_err`` is high while the flag holds any value other than ``CODE_GOOD``. It
+goes to the alert controller, which sets ``ALERT_CAUSE.keystream`` at the next edge
+unless ``i_lockstep_defer`` holds it back, and through ``igp_regs`` to the window
+check. Outside a timed window the flag rises in the cycle after the faulty cycle, and
+``ALERT_CAUSE.keystream``, ``o_alert_fatal`` and the zeroize flag in the second
+cycle, so the zeroize ends a running enroll or derive before its post. The one
+exception is the end of a derive. Its Keccak unit's last busy cycle carries the key
+pulse, the slot write and the vault's done, and the derive posts in the next cycle. A
+fault in that last cycle therefore finds the result posted and the slot written before
+the zeroize clears it. A fault in the cycle before stops the post, but the slot is
+written at the end of the last busy cycle and held for one cycle, in which the
+zeroize refuses every sideload acknowledge. Neither step's bits mask anything: chi
+takes random bits only in permutation steps 1 to 4, and no lane is taken after the
+last block. Inside a window the flag waits for the post at the end count, which posts
+``ERR_FAULT`` and clears the root key, and the cause follows one cycle after the post.
+The Keccak unit is never busy in the cycles that open a window, so no fault seen
+outside a window reaches the window check before its alert.
+
+The stream bits and the seeded flag are on the Keccak unit's gated clock, the flag on
+the ungated clock. When the gate closes, ``i_step`` is low and the check is quiet. The
+key cone proof cuts ``o_check_err``, which is readable as ``ALERT_CAUSE.keystream``,
+and checks that the flag's cone holds no key register, key share or key bus.
 
 Lane refresh
 ~~~~~~~~~~~~
