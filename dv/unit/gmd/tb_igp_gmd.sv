@@ -1,48 +1,56 @@
 // GMD sequencer unit testbench
 
 module tb_igp_gmd #(
-    parameter int unsigned M = 8,
-    parameter int unsigned POLY = 'h11d,
-    parameter int unsigned N = 44,
-    parameter int unsigned T = 6,
-    parameter int unsigned TRIALS = 4,
-    parameter int unsigned ERASE_STEP = 4,
-    parameter int unsigned MARGIN_BITS = 10,
+    parameter int unsigned M = 6,
+    parameter int unsigned POLY = 'h43,
+    parameter int unsigned N = 47,
+    parameter int unsigned T = 4,
+    parameter int unsigned TRIALS = 5,
+    parameter int unsigned ERASE_STEP = 2,
+    parameter int unsigned MARGIN_BITS = 9,
     parameter int unsigned INDEX_W = 6
 ) ();
 
   localparam int unsigned NSYM = 2 * T;
+  localparam int unsigned LEVELS = 2;
   localparam int unsigned RANK_DEPTH = ERASE_STEP * (TRIALS - 1);
   localparam int unsigned BUDGET = 800;
-  localparam int unsigned WATCHDOG = 2_000_000;
+  localparam int unsigned WATCHDOG = 4_000_000;
   localparam int KIND_RUN = 0;
-  localparam int KIND_CLEAR_RECV = 1;
-  localparam int KIND_CLEAR_TRIAL = 2;
-  localparam int KIND_RESET_RECV = 3;
-  localparam int KIND_RESET_TRIAL = 4;
+  localparam int KIND_CLEAR = 1;
+  localparam int KIND_RESET = 2;
+  localparam int AT_SYMBOLS1 = 0;
+  localparam int AT_TRIALS1 = 1;
+  localparam int AT_BETWEEN = 2;
+  localparam int AT_SYMBOLS2 = 3;
 
-  logic                          clk;
-  logic                          rst_n;
-  logic                          clear;
-  logic                          start;
-  logic                          busy;
-  logic                          sym_valid;
-  logic        [          M-1:0] sym;
-  logic        [MARGIN_BITS-1:0] margin;
-  logic                          done;
-  logic                          fail;
-  logic        [     TRIALS-1:0] trial_pass;
-  logic        [    INDEX_W-1:0] cand_index;
-  logic        [          M-1:0] cand_symbol;
-  logic                          fsm_err;
+  logic                            clk;
+  logic                            rst_n;
+  logic                            clear;
+  logic                            start;
+  logic                            busy;
+  logic                            sym_valid;
+  logic        [            M-1:0] sym;
+  logic        [  MARGIN_BITS-1:0] margin;
+  logic                            level_done;
+  logic                            done;
+  logic                            fail;
+  logic        [LEVELS*TRIALS-1:0] trial_pass;
+  logic        [      INDEX_W-1:0] cand_index;
+  logic        [            M-1:0] cand_symbol;
+  logic                            cand_bit;
+  logic                            fsm_err;
 
-  int unsigned                   cycle;
-  int unsigned                   checks;
-  int unsigned                   errors;
-  int unsigned                   done_count;
-  logic        [          M-1:0] word        [N];
-  logic        [MARGIN_BITS-1:0] margins     [N];
-  int                            gaps        [N];
+  int unsigned                     cycle;
+  int unsigned                     checks;
+  int unsigned                     errors;
+  int unsigned                     level_done_count;
+  int unsigned                     done_count;
+  logic        [            M-1:0] word             [LEVELS] [N];
+  logic        [  MARGIN_BITS-1:0] margins          [LEVELS] [N];
+  int                              gaps             [LEVELS] [N];
+  logic        [            M-1:0] decoded1         [     N];
+  logic                            decoded2         [     N];
 
   igp_gmd #(
       .M          (M),
@@ -62,11 +70,13 @@ module tb_igp_gmd #(
       .i_sym_valid  (sym_valid),
       .i_sym        (sym),
       .i_margin     (margin),
+      .o_level_done (level_done),
       .o_done       (done),
       .o_fail       (fail),
       .o_trial_pass (trial_pass),
       .i_cand_index (cand_index),
       .o_cand_symbol(cand_symbol),
+      .o_cand_bit   (cand_bit),
       .o_fsm_err    (fsm_err)
   );
 
@@ -80,6 +90,9 @@ module tb_igp_gmd #(
     if (cycle > WATCHDOG) begin
       $fatal(1, "watchdog: no progress after %0d cycles", cycle);
     end
+    if (rst_n && level_done) begin
+      level_done_count <= level_done_count + 1;
+    end
     if (rst_n && done) begin
       done_count <= done_count + 1;
     end
@@ -90,7 +103,7 @@ module tb_igp_gmd #(
   assert property (@(posedge clk) disable iff (!rst_n) !fsm_err);
 
   a_done_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) done |-> busy);
+  assert property (@(posedge clk) disable iff (!rst_n) (done || level_done) |-> busy);
 
   a_symbol_busy :
   assert property (@(posedge clk) disable iff (!rst_n) sym_valid |-> busy);
@@ -119,26 +132,32 @@ module tb_igp_gmd #(
     start <= 1'b0;
   endtask
 
-  // Drive the first count symbols with the case's gaps, the last one without a gap
-  task automatic feed(int count);
+  // Drive the first count symbols of a level with the case's gaps, the last one without a
+  // gap. With read set, read the level-1 decoded word at the same index, as the feed does.
+  task automatic feed(int level, int count, bit read, int c);
     for (int j = 0; j < count; j++) begin
       sym_valid <= 1'b1;
-      sym       <= word[j];
-      margin    <= margins[j];
+      sym <= word[level][j];
+      margin <= margins[level][j];
+      if (read) cand_index <= INDEX_W'(j);
       @(posedge clk);
+      if (read) begin
+        check($sformatf("case %0d level-1 symbol %0d in the level-2 feed", c, j), cand_symbol,
+              decoded1[j]);
+      end
       // Assign each signal once per time step, Verilator drops a second one
-      if (j == count - 1 || gaps[j] != 0) begin
+      if (j == count - 1 || gaps[level][j] != 0) begin
         sym_valid <= 1'b0;
-        sym       <= '0;
-        margin    <= '0;
+        sym <= '0;
+        margin <= '0;
       end
       if (j != count - 1) begin
-        repeat (gaps[j]) @(posedge clk);
+        repeat (gaps[level][j]) @(posedge clk);
       end
     end
   endtask
 
-  // A cleared or reset sequencer holds nothing of the word
+  // A cleared or reset sequencer holds nothing of either word
   task automatic check_wiped(int c);
     check($sformatf("case %0d idle after abort", c), busy, 0);
     check($sformatf("case %0d fail after abort", c), fail, 0);
@@ -147,32 +166,49 @@ module tb_igp_gmd #(
       cand_index <= INDEX_W'(j);
       @(posedge clk);
       check($sformatf("case %0d symbol %0d after abort", c, j), cand_symbol, 0);
+      check($sformatf("case %0d bit %0d after abort", c, j), cand_bit, 0);
     end
     check($sformatf("case %0d syndromes wiped", c), int'(u_dut.syndromes == '0), 1);
     check($sformatf("case %0d ranking wiped", c), int'(u_dut.ranking == '0), 1);
+    check($sformatf("case %0d received word wiped", c), int'(u_dut.rx_r == '0), 1);
     check($sformatf("case %0d lambda wiped", c), int'(u_dut.u_dec.lambda_r == '0), 1);
     check($sformatf("case %0d omega wiped", c), int'(u_dut.u_dec.omega_r == '0), 1);
+  endtask
+
+  // Count cycles from the edge that takes a level's last symbol to its done pulse
+  task automatic wait_level(int level, output int cycles);
+    cycles = 0;
+    while (!(level == 0 ? level_done : done)) begin
+      @(posedge clk);
+      cycles++;
+    end
   endtask
 
   initial begin
     string path;
     int fd;
     int num_cases;
-    int latency;
+    int latency[LEVELS];
     int kind;
+    int point;
     int abort;
     int back_to_back;
+    int between;
     int cycles;
     int fail_expected;
-    int pass_expected[TRIALS];
-    logic [M-1:0] decoded_expected[N];
-    int ranking_expected[RANK_DEPTH];
+    int pass_expected[LEVELS][TRIALS];
+    int ranking_expected[LEVELS][RANK_DEPTH];
+    int fails;
+    int level_dones_expected;
 
     cycle = 0;
     checks = 0;
     errors = 0;
+    level_done_count = 0;
     done_count = 0;
-    latency = -1;
+    fails = 0;
+    level_dones_expected = 0;
+    latency = '{-1, -1};
     rst_n = 1'b0;
     clear = 1'b0;
     start = 1'b0;
@@ -205,36 +241,59 @@ module tb_igp_gmd #(
       $fatal(1, "vectors were written for another configuration");
     end
     num_cases = read_token(fd);
-    $display("gmd: M=%0d N=%0d NSYM=%0d TRIALS=%0d ERASE_STEP=%0d, %0d cases", M, N, NSYM, TRIALS,
-             ERASE_STEP, num_cases);
+    $display("gmd: M=%0d N=%0d NSYM=%0d TRIALS=%0d ERASE_STEP=%0d, %0d decodes", M, N, NSYM,
+             TRIALS, ERASE_STEP, num_cases);
 
     for (int c = 0; c < num_cases; c++) begin
       kind = read_token(fd);
+      point = read_token(fd);
       abort = read_token(fd);
       back_to_back = read_token(fd);
-      for (int j = 0; j < N; j++) word[j] = M'(read_token(fd));
-      for (int j = 0; j < N; j++) margins[j] = MARGIN_BITS'(read_token(fd));
-      for (int j = 0; j < N; j++) gaps[j] = read_token(fd);
-      for (int t = 0; t < TRIALS; t++) pass_expected[t] = read_token(fd);
+      between = read_token(fd);
+      for (int level = 0; level < LEVELS; level++) begin
+        for (int j = 0; j < N; j++) word[level][j] = M'(read_token(fd));
+        for (int j = 0; j < N; j++) margins[level][j] = MARGIN_BITS'(read_token(fd));
+        for (int j = 0; j < N; j++) gaps[level][j] = read_token(fd);
+      end
+      for (int level = 0; level < LEVELS; level++) begin
+        for (int t = 0; t < TRIALS; t++) pass_expected[level][t] = read_token(fd);
+      end
       fail_expected = read_token(fd);
-      for (int j = 0; j < N; j++) decoded_expected[j] = M'(read_token(fd));
-      for (int i = 0; i < RANK_DEPTH; i++) ranking_expected[i] = read_token(fd);
+      for (int j = 0; j < N; j++) decoded1[j] = M'(read_token(fd));
+      for (int j = 0; j < N; j++) decoded2[j] = 1'(read_token(fd));
+      for (int level = 0; level < LEVELS; level++) begin
+        for (int i = 0; i < RANK_DEPTH; i++) ranking_expected[level][i] = read_token(fd);
+      end
 
       if (back_to_back == 0) begin
         repeat (2) @(posedge clk);
       end
 
-      // Abort a first attempt, then decode the word from the start
+      // Abort a first attempt at the case's point, then decode the words from the start
       if (kind != KIND_RUN) begin
         pulse_start();
-        if (kind == KIND_CLEAR_RECV || kind == KIND_RESET_RECV) begin
-          feed(abort);
+        if (point == AT_SYMBOLS1) begin
+          feed(0, abort, 1'b0, c);
         end else begin
-          feed(N);
-          repeat (abort) @(posedge clk);
-          check($sformatf("case %0d still busy before abort", c), busy, 1);
+          feed(0, N, 1'b0, c);
+          if (point == AT_TRIALS1) begin
+            repeat (abort) @(posedge clk);
+          end else begin
+            wait_level(0, cycles);
+            @(posedge clk);
+            if (point == AT_BETWEEN) begin
+              repeat (abort) @(posedge clk);
+            end else if (point == AT_SYMBOLS2) begin
+              feed(1, abort, 1'b0, c);
+            end else begin
+              feed(1, N, 1'b0, c);
+              repeat (abort) @(posedge clk);
+            end
+          end
         end
-        if (kind == KIND_CLEAR_RECV || kind == KIND_CLEAR_TRIAL) begin
+        check($sformatf("case %0d still busy before abort", c), busy, 1);
+        if (point >= AT_BETWEEN) level_dones_expected++;
+        if (kind == KIND_CLEAR) begin
           clear <= 1'b1;
           @(posedge clk);
           clear <= 1'b0;
@@ -247,50 +306,77 @@ module tb_igp_gmd #(
         check_wiped(c);
       end
 
+      // Level 1
       pulse_start();
-      feed(N);
-
-      // Count cycles from the edge that takes the last symbol to the done pulse
-      cycles = 0;
-      while (!done) begin
-        @(posedge clk);
-        cycles++;
+      feed(0, N, 1'b0, c);
+      wait_level(0, cycles);
+      if (latency[0] < 0) begin
+        latency[0] = cycles;
+        $display("gmd: level 1 done %0d cycles after its last symbol", latency[0]);
       end
-      if (latency < 0) begin
-        latency = cycles;
-        $display("gmd: done %0d cycles after the last symbol", latency);
-      end
-      check($sformatf("case %0d done latency", c), cycles, latency);
-      check($sformatf("case %0d latency within budget", c), int'(cycles < BUDGET), 1);
-      check($sformatf("case %0d fail", c), fail, fail_expected);
+      check($sformatf("case %0d level 1 latency", c), cycles, latency[0]);
+      check($sformatf("case %0d level 1 within budget", c), int'(cycles < BUDGET), 1);
       for (int t = 0; t < TRIALS; t++) begin
-        check($sformatf("case %0d trial %0d pass", c, t), trial_pass[t], pass_expected[t]);
+        check($sformatf("case %0d level 1 trial %0d pass", c, t), trial_pass[t],
+              pass_expected[0][t]);
       end
       for (int i = 0; i < RANK_DEPTH; i++) begin
-        check($sformatf("case %0d ranking %0d", c, i), u_dut.ranking[i], ranking_expected[i]);
+        check($sformatf("case %0d level 1 ranking %0d", c, i), u_dut.ranking[i],
+              ranking_expected[0][i]);
       end
+      @(posedge clk);
+      repeat (between) @(posedge clk);
 
-      // Read the decoded word, the flags must hold meanwhile
+      // Level 2, reading the level-1 word as the feed does
+      feed(1, N, 1'b1, c);
+      wait_level(1, cycles);
+      if (latency[1] < 0) begin
+        latency[1] = cycles;
+        $display("gmd: level 2 done %0d cycles after its last symbol", latency[1]);
+      end
+      check($sformatf("case %0d level 2 latency", c), cycles, latency[1]);
+      check($sformatf("case %0d level 2 within budget", c), int'(cycles < BUDGET), 1);
+      check($sformatf("case %0d fail", c), fail, fail_expected);
+      for (int level = 0; level < LEVELS; level++) begin
+        for (int t = 0; t < TRIALS; t++) begin
+          check($sformatf("case %0d level %0d trial %0d pass", c, level + 1, t),
+                trial_pass[level*TRIALS+t], pass_expected[level][t]);
+        end
+      end
+      for (int i = 0; i < RANK_DEPTH; i++) begin
+        check($sformatf("case %0d level 2 ranking %0d", c, i), u_dut.ranking[i],
+              ranking_expected[1][i]);
+      end
+      fails += fail_expected;
+      level_dones_expected++;
+
+      // Read both decoded words, the flags must hold meanwhile
       for (int j = 0; j < N; j++) begin
         cand_index <= INDEX_W'(j);
         @(posedge clk);
-        check($sformatf("case %0d symbol %0d", c, j), cand_symbol, decoded_expected[j]);
+        check($sformatf("case %0d symbol %0d", c, j), cand_symbol, decoded1[j]);
+        check($sformatf("case %0d bit %0d", c, j), cand_bit, decoded2[j]);
         check($sformatf("case %0d fail held", c), fail, fail_expected);
         check($sformatf("case %0d done once", c), done, 0);
       end
       if ((1 << INDEX_W) > N) begin
         cand_index <= INDEX_W'(N);
         @(posedge clk);
-        check($sformatf("case %0d index past the word", c), cand_symbol, 0);
+        check($sformatf("case %0d symbol past the word", c), cand_symbol, 0);
+        check($sformatf("case %0d bit past the word", c), cand_bit, 0);
       end
       if (c % 10 == 0) begin
-        $display("gmd: case %0d of %0d, %0d checks", c, num_cases, checks);
+        $display("gmd: decode %0d of %0d, %0d checks", c, num_cases, checks);
       end
     end
 
     @(posedge clk);
     $fclose(fd);
+    check("level-1 done pulses", level_done_count, level_dones_expected);
     check("done pulses", done_count, num_cases);
+    $display("gmd: %0d decodes, %0d failed as the model says", num_cases, fails);
+    $display("gmd: levels done %0d and %0d cycles after their last symbols", latency[0],
+             latency[1]);
     if (errors != 0) begin
       $fatal(1, "TEST FAILED: %0d of %0d checks", errors, checks);
     end

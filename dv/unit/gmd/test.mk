@@ -12,9 +12,9 @@ gmd_small_GEN   := $(PYTHON) dv/unit/gmd/gen_vectors.py --out $(BUILD)/gmd_small
 gmd_small_ARGS  := +vectors=vectors.hex
 gmd_small_SEED  := 2
 
-TESTS += gmd_three
-gmd_three_TOP   := tb_igp_gmd_three
-gmd_three_FLIST := rtl/gmd/gmd.f dv/unit/gmd/tb_three.f
-gmd_three_GEN   := $(PYTHON) dv/unit/gmd/gen_vectors.py --out $(BUILD)/gmd_three --size three --seed 3
-gmd_three_ARGS  := +vectors=vectors.hex
-gmd_three_SEED  := 3
+TESTS += gmd_four
+gmd_four_TOP   := tb_igp_gmd_four
+gmd_four_FLIST := rtl/gmd/gmd.f dv/unit/gmd/tb_four.f
+gmd_four_GEN   := $(PYTHON) dv/unit/gmd/gen_vectors.py --out $(BUILD)/gmd_four --size four --seed 3
+gmd_four_ARGS  := +vectors=vectors.hex
+gmd_four_SEED  := 3
