@@ -28,6 +28,7 @@ rtl/enroll/igp_enroll_majority.sv
 rtl/enroll/igp_enroll.sv
 rtl/encoder/igp_rm_enc.sv
 rtl/encoder/igp_rs_enc.sv
+rtl/encoder/igp_binary_enc.sv
 rtl/encoder/igp_encoder.sv
 rtl/helper/igp_ahb_mgr.sv
 rtl/helper/igp_rec_reader.sv

@@ -1,6 +1,6 @@
 rtl/pkg/igp_pkg.sv
 rtl/common/igp_flop.sv
-rtl/common/igp_gf_mul.sv
 rtl/encoder/igp_rm_enc.sv
 rtl/encoder/igp_rs_enc.sv
+rtl/encoder/igp_binary_enc.sv
 rtl/encoder/igp_encoder.sv

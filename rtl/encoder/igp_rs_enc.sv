@@ -1,37 +1,41 @@
-// RS(44,32) encoder and codeword register
+// RS(47,39) encoder and level-1 codeword register
 
 module igp_rs_enc
   import igp_pkg::*;
-(
-    input  logic                            i_clk,
-    input  logic                            i_rst_n,
-    input  logic                            i_clear,
-    input  logic                            i_init,
-    input  logic                            i_word_valid,
-    input  logic [PUF_WORD_W-1:0]           i_word,
-    output logic [      RS_N-1:0][GF_M-1:0] o_codeword
+#(
+    parameter int unsigned WORD_INDEX_W = $clog2(MSG_WORDS)
+) (
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
+    input  logic                              i_clear,
+    input  logic                              i_init,
+    input  logic                              i_word_valid,
+    input  logic [WORD_INDEX_W-1:0]           i_word_index,
+    input  logic [  PUF_WORD_W-1:0]           i_word,
+    input  logic                              i_step,
+    output logic [        RS_N-1:0][GF_M-1:0] o_codeword
 );
 
-  localparam int unsigned SYMS_PER_WORD = PUF_WORD_W / GF_M;
+  localparam int unsigned MESSAGE_BITS = GF_M * RS_K;
 
   typedef logic [RS_NSYM:0][GF_M-1:0] generator_t;
 
-  // Multiply two field elements at elaboration time
-  function automatic logic [GF_M-1:0] gf_mul_const(logic [GF_M-1:0] a, logic [GF_M-1:0] b);
+  // Multiply by a field element, shifting and reducing once per bit of the factor
+  function automatic logic [GF_M-1:0] times(logic [GF_M-1:0] value, logic [GF_M-1:0] factor);
     logic [GF_M-1:0] product;
     logic [GF_M-1:0] shifted;
     product = '0;
-    shifted = a;
+    shifted = value;
     for (int unsigned i = 0; i < GF_M; i++) begin
-      if (b[i]) begin
+      if (factor[i]) begin
         product = product ^ shifted;
       end
-      shifted = shifted[GF_M-1] ? ((shifted << 1) ^ GF_M'(GF_POLY)) : (shifted << 1);
+      shifted = (shifted << 1) ^ (GF_M'(GF_POLY) & {GF_M{shifted[GF_M-1]}});
     end
     return product;
   endfunction
 
-  // Expand (x + alpha^1) ... (x + alpha^12), entry i is the coefficient of x^i
+  // Expand (x + alpha^1) ... (x + alpha^8), entry i is the coefficient of x^i
   function automatic generator_t rs_generator();
     generator_t g;
     logic [GF_M-1:0] root;
@@ -39,11 +43,11 @@ module igp_rs_enc
     g[0] = GF_M'(1);
     root = GF_M'(1);
     for (int unsigned k = 1; k <= RS_NSYM; k++) begin
-      root = gf_mul_const(root, GF_M'(2));
+      root = times(root, GF_M'(2));
       for (int unsigned i = RS_NSYM; i > 0; i--) begin
-        g[i] = g[i-1] ^ gf_mul_const(g[i], root);
+        g[i] = g[i-1] ^ times(g[i], root);
       end
-      g[0] = gf_mul_const(g[0], root);
+      g[0] = times(g[0], root);
     end
     return g;
   endfunction
@@ -52,69 +56,42 @@ module igp_rs_enc
 
   logic [RS_N-1:0][GF_M-1:0] codeword_r;
   logic [RS_N-1:0][GF_M-1:0] codeword_nxt;
+  logic [GF_M-1:0] feedback;
 
-  localparam int unsigned PARITY_W = RS_NSYM * GF_M;
-  localparam int unsigned STEP_IN_W = PUF_WORD_W + PARITY_W;
-
-  typedef logic [PARITY_W-1:0][STEP_IN_W-1:0] step_matrix_t;
-
-  // Divide by g(x) for one word, byte 0 first, as a matrix over GF(2). Row i marks the
-  // bits of {word, parity} that parity bit i of the result sums. Four chained symbol
-  // steps were too deep for the slow corner.
-  function automatic step_matrix_t rs_step_matrix();
-    step_matrix_t matrix;
-    logic [RS_NSYM-1:0][GF_M-1:0] parity;
-    logic [PUF_WORD_W-1:0] word;
-    logic [GF_M-1:0] feedback;
-    for (int unsigned column = 0; column < STEP_IN_W; column++) begin
-      parity = '0;
-      word   = '0;
-      if (column < PARITY_W) begin
-        parity[column/GF_M][column%GF_M] = 1'b1;
-      end else begin
-        word[column-PARITY_W] = 1'b1;
-      end
-      for (int unsigned s = 0; s < SYMS_PER_WORD; s++) begin
-        feedback = word[GF_M*s+:GF_M] ^ parity[0];
-        for (int unsigned t = 0; t < RS_NSYM - 1; t++) begin
-          parity[t] = parity[t+1] ^ gf_mul_const(GENERATOR[RS_NSYM-1-t], feedback);
-        end
-        parity[RS_NSYM-1] = gf_mul_const(GENERATOR[0], feedback);
-      end
-      for (int unsigned row = 0; row < PARITY_W; row++) begin
-        matrix[row][column] = parity[row/GF_M][row%GF_M];
-      end
-    end
-    return matrix;
-  endfunction
-
-  localparam step_matrix_t STEP_MATRIX = rs_step_matrix();
-
-  logic [STEP_IN_W-1:0] step_in;
-  logic [RS_NSYM-1:0][GF_M-1:0] parity_word;
-
-  assign step_in = {i_word, codeword_r[RS_N-1:RS_K]};
-
-  // Sum each parity bit as one tree
-  for (genvar row = 0; row < PARITY_W; row++) begin : g_parity
-    assign parity_word[row/GF_M][row%GF_M] = ^(STEP_MATRIX[row] & step_in);
-  end
+  // Symbol 0 is the highest power, so it enters the division first
+  assign feedback = codeword_r[0] ^ codeword_r[RS_K];
 
   always_comb begin
     codeword_nxt = codeword_r;
+
+    // Zero the parity of a new codeword
+    if (i_init) begin
+      codeword_nxt[RS_N-1:RS_K] = '0;
+    end
+
+    // Write each word into the message bits it carries
+    if (i_word_valid) begin
+      for (int unsigned i = 0; i < MESSAGE_BITS; i++) begin
+        if (i_word_index == WORD_INDEX_W'(i / PUF_WORD_W)) begin
+          codeword_nxt[i/GF_M][i%GF_M] = i_word[i%PUF_WORD_W];
+        end
+      end
+    end
+
+    // Divide by g(x) one symbol per step while the message rotates past symbol 0
+    if (i_step) begin
+      for (int unsigned j = 0; j < RS_K - 1; j++) begin
+        codeword_nxt[j] = codeword_r[j+1];
+      end
+      codeword_nxt[RS_K-1] = codeword_r[0];
+      for (int unsigned t = 0; t < RS_NSYM - 1; t++) begin
+        codeword_nxt[RS_K+t] = codeword_r[RS_K+t+1] ^ times(feedback, GENERATOR[RS_NSYM-1-t]);
+      end
+      codeword_nxt[RS_N-1] = times(feedback, GENERATOR[0]);
+    end
+
     if (i_clear) begin
       codeword_nxt = '0;
-    end else if (i_init) begin
-      codeword_nxt[RS_N-1:RS_K] = '0;
-    end else if (i_word_valid) begin
-      // Shift the message up by one word
-      for (int unsigned j = 0; j < RS_K - SYMS_PER_WORD; j++) begin
-        codeword_nxt[j] = codeword_r[j+SYMS_PER_WORD];
-      end
-      for (int unsigned s = 0; s < SYMS_PER_WORD; s++) begin
-        codeword_nxt[RS_K-SYMS_PER_WORD+s] = i_word[GF_M*s+:GF_M];
-      end
-      codeword_nxt[RS_N-1:RS_K] = parity_word;
     end
   end
 
@@ -134,7 +111,9 @@ module igp_rs_enc
       i_rst_n && i_clear |=> (codeword_r == '0));
 
   a_single_action :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_init && i_word_valid));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {i_init, i_word_valid, i_step}
+  ));
 `endif
 
 endmodule
