@@ -7,13 +7,13 @@ import sys
 
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "..", "model"))
 
-from igp_model import block, record, rm, rs  # noqa: E402
+from igp_model import gc, record, rm  # noqa: E402
 from igp_model.stats import FAMILY_ERROR, threshold  # noqa: E402
 
-SYMBOLS = 44
-LANES = 2 * SYMBOLS
-BITS = 128
-LANE_MASK = (1 << 64) - 1
+CODE = gc.CODE
+BLOCKS = CODE.n
+LANES = BLOCKS
+BITS = CODE.block_bits
 REGISTERS = 2
 
 GROUP_FIXED = 0
@@ -32,10 +32,10 @@ def write_hex(path, values, width):
 
 def enrolled_device(rng):
     """Response, secret codeword and record rows of one enrolled device."""
-    secret = rs.encode([rng.getrandbits(8) for _ in range(32)], block.FIELD, block.NSYM)
-    response = [rng.getrandbits(1) for _ in range(SYMBOLS * BITS)]
-    offsets = [r ^ c for r, c in zip(response, block.rm_bits(secret))]
-    classes = [rng.randrange(4) for _ in range(SYMBOLS * BITS)]
+    secret = CODE.encode([rng.getrandbits(32) for _ in range(CODE.message_words)])
+    response = [rng.getrandbits(1) for _ in range(CODE.bits)]
+    offsets = [r ^ c for r, c in zip(response, CODE.to_bits(secret))]
+    classes = [rng.randrange(4) for _ in range(CODE.bits)]
     tag = bytes(rng.getrandbits(8) for _ in range(28))
     words = record.build(offsets, classes, tag)
     rows = [words[2 * i] | (words[2 * i + 1] << 32) for i in range(record.ROWS)]
@@ -44,22 +44,19 @@ def enrolled_device(rng):
 
 def rebuild_run(rng, device):
     """One reconstruct's rebuild: a fresh mask codeword over the device's record."""
-    entropy = [rng.getrandbits(32) for _ in range(block.MSG_WORDS)]
-    mask = rs.encode(block.message_symbols(entropy), block.FIELD, block.NSYM)
+    entropy = [rng.getrandbits(32) for _ in range(CODE.message_words)]
+    mask = CODE.encode(entropy)
     decoded = [s ^ m for s, m in zip(device["secret"], mask)]
 
-    # Lane A = RM(d) + h, lane B = RM(c_m), so A + B is the response lane
+    # Lane A = RM(d) + h, lane B = RM(c_m), so A + B is the response lane of the block
     lane_a = []
     lane_b = []
-    for j in range(SYMBOLS):
-        part = slice(BITS * j, BITS * (j + 1))
-        code = bits_to_int([d ^ h for d, h in zip(rm.encode(decoded[j]), device["offsets"][part])])
-        masks = bits_to_int(rm.encode(mask[j]))
-        lane_a.extend([code & LANE_MASK, code >> 64])
-        lane_b.extend([masks & LANE_MASK, masks >> 64])
-    response = bits_to_int(device["response"])
-    for k in range(LANES):
-        assert lane_a[k] ^ lane_b[k] == (response >> (64 * k)) & LANE_MASK
+    for b in range(BLOCKS):
+        part = slice(BITS * b, BITS * (b + 1))
+        lane_a.append(bits_to_int([d ^ h for d, h in zip(rm.encode(decoded[b]),
+                                                          device["offsets"][part])]))
+        lane_b.append(bits_to_int(rm.encode(mask[b])))
+        assert lane_a[b] ^ lane_b[b] == bits_to_int(device["response"][part])
     return {"ent": entropy, "dec": decoded, "rows": device["rows"], "lane_a": lane_a,
             "lane_b": lane_b}
 

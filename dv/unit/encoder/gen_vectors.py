@@ -7,27 +7,23 @@ import sys
 
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "..", "model"))
 
-from igp_model import record, rm, rs  # noqa: E402
-from igp_model.gf import GF  # noqa: E402
+from igp_model import bch, gc, record, rm  # noqa: E402
 
+CODE = gc.CODE
 CASES = 4
-NSYM = 12
-MSG_SYMBOLS = 32
-SYMBOLS = 44
-BITS = 128
-RAM_ROWS = 512
-SHARE_A_ROW0 = 268
-SHARE_B_ROW0 = 356
-RESPONSE_BITS = SYMBOLS * BITS
+BLOCKS = CODE.n
+PASSES = 2
+BITS = CODE.block_bits
+WORDS = CODE.message_words
+RAM_ROWS = 256
+SHARE_A_ROW0 = 148
+SHARE_B_ROW0 = 195
+RESPONSE_BITS = CODE.bits
+LEVEL2_GENERATOR = 0x1DB2777
 
 
 def bits_to_int(bits):
     return sum(bit << k for k, bit in enumerate(bits))
-
-
-def share_rows(bits):
-    """Pack response bits into rows of two PUF words, word 2p low in row p."""
-    return [bits_to_int(bits[64 * p:64 * p + 64]) for p in range(RESPONSE_BITS // 64)]
 
 
 def write_hex(path, values, width):
@@ -37,27 +33,32 @@ def write_hex(path, values, width):
             handle.write(f"{value:0{digits}x}\n")
 
 
-def make_case(rng, field, index):
-    # Mask codeword from eight entropy words, byte j mod 4 of word j div 4
-    entropy = [rng.getrandbits(32) for _ in range(8)]
-    message = [(entropy[j // 4] >> (8 * (j % 4))) & 0xFF for j in range(MSG_SYMBOLS)]
+def message_words(rng, index):
+    """Random words, all zeros or all ones, the last also setting the unused bits."""
     if index == 1:
-        entropy = [0] * 8
-        message = [0] * MSG_SYMBOLS
-    mask_cw = rs.encode(message, field, NSYM)
+        return [0] * WORDS
+    if index == 2:
+        return [0xFFFFFFFF] * WORDS
+    return [rng.getrandbits(32) for _ in range(WORDS)]
+
+
+def make_case(rng, index):
+    # Mask codeword of the nine drawn words, both levels from the model
+    entropy = message_words(rng, index)
+    symbols, bits = CODE.split_message(entropy)
+    level1, level2 = CODE.encode_levels(symbols, bits)
+    mask = gc.pack(level1, level2)
+    assert mask == CODE.encode(entropy)
 
     # Enrolled codeword, response and record
-    secret = rs.encode([rng.getrandbits(8) for _ in range(MSG_SYMBOLS)], field, NSYM)
+    secret = CODE.encode([rng.getrandbits(32) for _ in range(WORDS)])
     response = [rng.getrandbits(1) for _ in range(RESPONSE_BITS)]
-    offsets = []
-    for j in range(SYMBOLS):
-        code = rm.encode(secret[j])
-        offsets.extend(r ^ c for r, c in zip(response[BITS * j:BITS * (j + 1)], code))
+    offsets = [r ^ c for r, c in zip(response, CODE.to_bits(secret))]
     classes = [rng.randrange(4) for _ in range(RESPONSE_BITS)]
     tag = bytes(rng.getrandbits(8) for _ in range(28))
     words = record.build(offsets, classes, tag)
 
-    # Noisy readout split into two shares
+    # Noisy readout split into two shares, two PUF words per row
     noisy = [bit ^ (1 if rng.random() < 0.05 else 0) for bit in response]
     share_b = [rng.getrandbits(1) for _ in range(RESPONSE_BITS)]
     share_a = [n ^ b for n, b in zip(noisy, share_b)]
@@ -65,38 +66,40 @@ def make_case(rng, field, index):
     ram = [rng.getrandbits(64) for _ in range(RAM_ROWS)]
     for row in range(record.ROWS):
         ram[row] = words[2 * row] | (words[2 * row + 1] << 32)
-    for p, value in enumerate(share_rows(share_a)):
-        ram[SHARE_A_ROW0 + p] = value
-    for p, value in enumerate(share_rows(share_b)):
-        ram[SHARE_B_ROW0 + p] = value
+    for b in range(BLOCKS):
+        part = slice(BITS * b, BITS * (b + 1))
+        ram[SHARE_A_ROW0 + b] = bits_to_int(share_a[part])
+        ram[SHARE_B_ROW0 + b] = bits_to_int(share_b[part])
 
-    # Feed: y = r' + h + RM(c_m), classes two bits per response bit
+    # Feed of both passes: y = r' + h + RM(c_m) and the classes of each block
     feed_y = []
     feed_cls = []
-    for j in range(SYMBOLS):
-        part = slice(BITS * j, BITS * (j + 1))
-        mask = rm.encode(mask_cw[j])
-        y = [n ^ h ^ m for n, h, m in zip(noisy[part], offsets[part], mask)]
-        feed_y.append(bits_to_int(y))
-        feed_cls.append(sum(c << (2 * k) for k, c in enumerate(classes[part])))
+    feed_index = []
+    for level in range(PASSES):
+        for b in range(BLOCKS):
+            part = slice(BITS * b, BITS * (b + 1))
+            y = [n ^ h ^ m for n, h, m in zip(noisy[part], offsets[part], rm.encode(mask[b]))]
+            feed_y.append(bits_to_int(y))
+            feed_cls.append(sum(c << (2 * k) for k, c in enumerate(classes[part])))
+            feed_index.append(BLOCKS * level + b)
 
-    # Rebuild from a decoded word, lane A = RM(d) + h, lane B = RM(c_m)
-    decoded = [s ^ m for s, m in zip(secret, mask_cw)]
+    # Rebuild from the right decoded word or from any pair of words
+    decoded = [s ^ m for s, m in zip(secret, mask)]
     if index >= 2:
-        decoded = [rng.getrandbits(8) for _ in range(SYMBOLS)]
+        decoded = [rng.getrandbits(7) for _ in range(BLOCKS)]
     lane_a = []
     lane_b = []
-    for j in range(SYMBOLS):
-        part = slice(BITS * j, BITS * (j + 1))
-        code = bits_to_int([d ^ h for d, h in zip(rm.encode(decoded[j]), offsets[part])])
-        mask = bits_to_int(rm.encode(mask_cw[j]))
-        lane_a.extend([code & (2**64 - 1), code >> 64])
-        lane_b.extend([mask & (2**64 - 1), mask >> 64])
+    for b in range(BLOCKS):
+        part = slice(BITS * b, BITS * (b + 1))
+        lane_a.append(bits_to_int([d ^ h for d, h in zip(rm.encode(decoded[b]), offsets[part])]))
+        lane_b.append(bits_to_int(rm.encode(mask[b])))
+        if index < 2:
+            assert lane_a[b] ^ lane_b[b] == bits_to_int(response[part])
 
-    cw_bits = [bits_to_int(rm.encode(s)) for s in mask_cw]
     return {
-        "ent": entropy, "ram": ram, "cw": mask_cw, "cwbits": cw_bits, "dec": decoded,
-        "y": feed_y, "cls": feed_cls, "lane_a": lane_a, "lane_b": lane_b,
+        "ent": entropy, "ram": ram, "cw": mask, "cwbits": [bits_to_int(rm.encode(s)) for s in mask],
+        "dec": decoded, "y": feed_y, "cls": feed_cls, "index": feed_index, "lane_a": lane_a,
+        "lane_b": lane_b, "level1": level1, "level2": level2,
     }
 
 
@@ -106,18 +109,24 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
     rng = random.Random(args.seed)
-    field = GF()
     os.makedirs(args.out, exist_ok=True)
 
-    cases = [make_case(rng, field, index) for index in range(CASES)]
-    widths = {"ent": 32, "ram": 64, "cw": 8, "cwbits": 128, "dec": 8, "y": 128, "cls": 256,
-              "lane_a": 64, "lane_b": 64}
+    # The model's level-2 generator is the one the specification gives
+    generator = bch.to_int(bch.generator(CODE.field, CODE.nsym))
+    if generator != LEVEL2_GENERATOR:
+        sys.exit(f"gen: level-2 generator {generator:#x}, expected {LEVEL2_GENERATOR:#x}")
+
+    cases = [make_case(rng, index) for index in range(CASES)]
+    widths = {"ent": 32, "ram": 64, "cw": 8, "cwbits": 64, "dec": 8, "y": 64, "cls": 128,
+              "index": 8, "lane_a": 64, "lane_b": 64}
     for name, width in widths.items():
         values = [value for case in cases for value in case[name]]
         write_hex(os.path.join(args.out, f"{name}.hex"), values, width)
     for index, case in enumerate(cases):
-        print(f"case {index}: mask codeword starts {case['cw'][:4]}, parity {case['cw'][32:36]}")
-    print(f"wrote {CASES} cases to {args.out}")
+        parity2 = "".join(str(bit) for bit in case["level2"][CODE.k2:])
+        print(f"gen: case {index}: level-1 parity {case['level1'][CODE.k1:]}, "
+              f"level-2 parity {parity2}")
+    print(f"gen: wrote {CASES} cases to {args.out}")
 
 
 if __name__ == "__main__":

@@ -4,10 +4,10 @@ module tb_igp_encoder_leak;
   import igp_pkg::*;
 
   localparam int unsigned MAX_RUNS = 2000;
-  localparam int unsigned LANES = 2 * RS_N;
+  localparam int unsigned LANES = RS_N;
   localparam int unsigned REGISTERS = 2;
   localparam int unsigned RATE_LANES = 17;
-  localparam int unsigned PERMUTE_CYCLES = 25;
+  localparam int unsigned PERMUTE_CYCLES = 144;
   localparam int unsigned WATCHDOG_CYCLES = 2000000;
   localparam int unsigned GROUP_FIXED = 0;
   localparam int unsigned REPORT_LARGEST = 5;
@@ -34,9 +34,10 @@ module tb_igp_encoder_leak;
   logic feed_valid;
   logic [RM_N-1:0] feed_y;
   logic [CLASS_W*RM_N-1:0] feed_cls;
-  logic [SYM_INDEX_W-1:0] feed_index;
+  logic [FEED_INDEX_W-1:0] feed_index;
   logic [SYM_INDEX_W-1:0] cand_index;
   logic [GF_M-1:0] cand_symbol;
+  logic cand_bit;
   logic cand_read;
   logic lane_valid;
   logic [LANE_W-1:0] lane_a;
@@ -71,8 +72,10 @@ module tb_igp_encoder_leak;
       .o_feed_cls     (feed_cls),
       .o_feed_index   (feed_index),
       .i_feed_ready   (1'b0),
+      .i_level_done   (1'b0),
       .o_cand_index   (cand_index),
       .i_cand_symbol  (cand_symbol),
+      .i_cand_bit     (cand_bit),
       .o_cand_read    (cand_read),
       .o_lane_valid   (lane_valid),
       .o_lane_a       (lane_a),
@@ -87,7 +90,7 @@ module tb_igp_encoder_leak;
   // Runs from the Python model
   logic [3:0] group_mem[MAX_RUNS];
   logic [31:0] ent_mem[MAX_RUNS*MSG_WORDS];
-  logic [GF_M-1:0] dec_mem[MAX_RUNS*RS_N];
+  logic [7:0] dec_mem[MAX_RUNS*RS_N];
   logic [WRAM_DATA_W-1:0] rows_mem[MAX_RUNS*REC_ROWS];
   logic [LANE_W-1:0] lane_a_mem[MAX_RUNS*LANES];
   logic [LANE_W-1:0] lane_b_mem[MAX_RUNS*LANES];
@@ -120,7 +123,9 @@ module tb_igp_encoder_leak;
   // Entropy, work RAM and candidate symbols of the current run
   assign ent_ack = ent_req;
   assign ent_data = ent_mem[run_index*MSG_WORDS+(ent_count%MSG_WORDS)];
-  assign cand_symbol = (cand_index < RS_N) ? dec_mem[run_index*RS_N+cand_index] : '0;
+  // Decoded block (a_b << 1) | s_b
+  assign cand_symbol = (cand_index < RS_N) ? dec_mem[run_index*RS_N+cand_index][GF_M:1] : '0;
+  assign cand_bit = (cand_index < RS_N) ? dec_mem[run_index*RS_N+cand_index][0] : 1'b0;
 
   always @(posedge clk) begin
     if (rst_n && ent_ack) ent_count <= ent_count + 1;
@@ -246,8 +251,8 @@ module tb_igp_encoder_leak;
     int handle;
     real t[REGISTERS][LANES];
     real largest[REGISTERS];
-    int unsigned over = 0;
-    string name[REGISTERS] = '{"lane A", "lane B"};
+    static int unsigned over = 0;
+    static string name[REGISTERS] = '{"lane A", "lane B"};
 
     handle = $fopen("leak.txt", "r");
     if (handle == 0) $fatal(1, "leak.txt missing");
