@@ -30,12 +30,14 @@ module ct_rsdec
   logic [M-1:0] cand_sym_a;
   logic         done_a;
   logic         pass_a;
+  logic         binary_a;
   logic         fsm_err_a;
   logic         busy_b;
   logic         cand_valid_b;
   logic [M-1:0] cand_sym_b;
   logic         done_b;
   logic         pass_b;
+  logic         binary_b;
   logic         fsm_err_b;
 
   // Both copies share the control inputs and see their own data
@@ -59,6 +61,7 @@ module ct_rsdec
       .o_cand_sym     (cand_sym_a),
       .o_done         (done_a),
       .o_pass         (pass_a),
+      .o_binary       (binary_a),
       .o_fsm_err      (fsm_err_a)
   );
 
@@ -82,6 +85,7 @@ module ct_rsdec
       .o_cand_sym     (cand_sym_b),
       .o_done         (done_b),
       .o_pass         (pass_b),
+      .o_binary       (binary_b),
       .o_fsm_err      (fsm_err_b)
   );
 
@@ -118,8 +122,12 @@ module ct_rsdec
   a_fsm_err_equal :
   assert property (@(posedge i_clk) !reset_seen_r || (fsm_err_a == fsm_err_b));
 
-  // Reach results that differ between the copies
+  // Reach results that differ between the copies, and a codeword that only one copy
+  // finds binary
   c_pass_differs :
   cover property (@(posedge i_clk) reset_seen_r && done_a && pass_a && !pass_b);
+
+  c_binary_differs :
+  cover property (@(posedge i_clk) reset_seen_r && pass_a && pass_b && binary_a && !binary_b);
 
 endmodule
