@@ -31,7 +31,8 @@ Units
      - One-counts in the work RAM, majority and class, record rows in place
    * - Encoder
      - ``igp_encoder``
-     - RS(44,32) and RM(1,7) encoders, masked RM feed, response rebuild
+     - RS(47,39) and level-2 encoders, RM(1,6) blocks, masked two-pass feed, response
+       rebuild
    * - Helper-data manager
      - ``igp_helper``
      - Record header, AHB-Lite bursts, digest stream, tag write and check
@@ -107,14 +108,18 @@ and drives lane A only, with lane B zero.
 RM feed
 ~~~~~~~
 
-The encoder hands one symbol at a time to the decoder pair: the 128 masked bits
-``o_feed_y``, their 256 class bits ``o_feed_cls`` and the symbol index
-``o_feed_index`` (0 to 43), held with ``o_feed_valid`` until ``i_feed_ready``. A
-symbol moves in a cycle in which both are high. The index is the encoder's own
-symbol counter, so it names the symbol whose rows the feed registers hold. Each copy
-of the decoder counts the transfers it accepts after a clear and flags any transfer
-whose index is not its count. In the rebuild the encoder raises ``o_cand_read`` in
-each cycle in which it takes ``i_cand_symbol`` for a lane.
+The encoder hands one block at a time to the decoder pair: the 64 masked bits
+``o_feed_y``, their 128 class bits ``o_feed_cls`` and the feed index
+``o_feed_index``, held with ``o_feed_valid`` until ``i_feed_ready``. A block moves in
+a cycle in which both are high. A reconstruct feeds the 47 blocks twice, for level 1
+and then for level 2, and the index is 47 x pass + block (0 to 93). It names the
+block whose rows the feed register holds. Each copy of the decoder counts the
+transfers it accepts after a clear and flags any transfer whose index is not its
+count. The count runs on across the pass boundary, so the first level-2 block
+carries index 47. The encoder holds the level-2 blocks back until the pair reports
+the end of level 1 on ``i_level_done``. In the rebuild the encoder raises
+``o_cand_read`` in each cycle in which it takes ``i_cand_symbol`` and ``i_cand_bit``
+for a lane.
 
 Entropy
 ~~~~~~~
@@ -123,7 +128,7 @@ The encoder and the enrollment engine request entropy words with the port's own
 handshake (request held until an acknowledge with data), and ``igp_entropy``
 forwards one request at a time to the port. It registers each port word and hands
 it to the client in the next cycle, with the port request low in that cycle, so the
-port data never runs straight into the RS parity update. The mask generator draws
+port data never runs straight into the codeword registers. The mask generator draws
 its two seed words when the dispatcher asks, and then gives a fresh 32-bit mask word
 each time the PUF sequencer advances it. Its output is registered and sums the two
 state halves byte by byte.
@@ -204,8 +209,8 @@ decode of the state raises the state mismatch, as a differing state copy does.
 
 Enroll:
 
-1. Encoder ``ENC_DRAW``: eight message words, RS parity, codeword c kept in the
-   encoder.
+1. Encoder ``ENC_DRAW``: nine message words, both levels encoded, codeword c kept
+   in the encoder.
 2. Mask generator seed (two words).
 3. Sixteen readouts. For each, the enrollment engine is started in accumulate
    mode (``i_first`` on the first readout) and the PUF sequencer in stream mode.
@@ -238,13 +243,13 @@ Reconstruct:
 1. Vault root clear, encoder ``ENC_DRAW`` (mask codeword c_m), mask seed.
 2. PUF sequencer in store mode: shares A and B into rows 268 to 443.
 3. Helper ``HLP_FETCH``: the record into rows 0 to 267, header checked.
-4. Timed window, stage 1: GMD start, encoder ``ENC_FEED`` (44 symbols to the RM
-   decoder, whose symbols flow on into the GMD), and helper ``HLP_DIGEST`` with
-   Keccak ``KM_DIGEST``. The feed has priority on the work RAM, and the digest
-   reads in the cycles the feed leaves free. The stage ends when the encoder, GMD,
-   helper and Keccak unit have all finished.
+4. Timed window, stage 1: GMD start, encoder ``ENC_FEED`` (the 47 blocks for level 1,
+   then again for level 2 once the pair reports the level-1 done), and helper
+   ``HLP_DIGEST`` with Keccak ``KM_DIGEST``. The feed has priority on the work RAM,
+   and the digest reads in the cycles the feed leaves free. The stage ends when the
+   encoder, GMD, helper and Keccak unit have all finished.
 5. Stage 2: Keccak ``KM_KDF`` with the encoder as client and key destination root,
-   encoder ``ENC_REBUILD``. The encoder re-encodes the decoded word and sends
+   encoder ``ENC_REBUILD``. The encoder re-encodes both decoded words and sends
    RM(decoded) XOR h as lane A and RM(c_m) as lane B. The vault holds K_root as
    pending. When the encoder is done, the response clear and the wipe of rows 268
    to 443 follow.
@@ -491,13 +496,13 @@ is listed here, with its name below ``igp_top``.
        count planes of half a symbol, r of half a symbol, the tie words, the
        refreshed lane shares (r XOR u, u)
    * - Encoder
-     - ``u_encoder.u_rs_enc.codeword_r``
+     - ``u_encoder.u_rs_enc.codeword_r``, ``u_encoder.u_binary_enc.codeword_r``
      - c during an enroll, c_m during a reconstruct
    * - Encoder
-     - ``u_encoder.y_r``, ``u_encoder.cand_r``, ``u_encoder.skid_symbol_r``,
-       ``u_encoder.lane_a_r``, ``u_encoder.lane_b_r``
-     - Masked word r' XOR h XOR RM(c_m) of a symbol, decoded symbol, decoded
-       symbols held in the skid buffer, the refreshed lane shares
+     - ``u_encoder.y_r``, ``u_encoder.feed_y_r``, ``u_encoder.skid_symbol_r``,
+       ``u_encoder.skid_bit_r``, ``u_encoder.lane_a_r``, ``u_encoder.lane_b_r``
+     - Masked word of the block being read and of the feed register, decoded
+       blocks held in the skid buffer, the refreshed lane shares
    * - RM decoder, copy A and copy B
      - ``u_pair.u_rm_a.feed_y_r``, ``u_pair.u_rm_a.ping_r``,
        ``u_pair.u_rm_a.pong_r``, ``u_pair.u_rm_a.u_top_two.low_r``,
@@ -729,6 +734,178 @@ the OR of the two, which the top level adds to the sequencer's wake terms.
 ``o_busy`` keeps its meaning, a readout in progress. Once both counts are over the
 clock stops. A synchronizer can then hold a stale value, which is why the request
 waits for ``flush_r`` in ``H_WAIT_LOW``.
+
+Encoder
+-------
+
+``igp_encoder`` draws the codeword, builds the masked feed of a reconstruct and
+rebuilds the response lanes after the decode. The level-1 word a_0 to a_46 is held
+in ``igp_rs_enc`` and the level-2 word s_0 to s_46 in ``igp_binary_enc``. Every
+RM(1,6) block word is formed by an ``igp_rm_enc`` instance.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 62
+
+   * - Port
+     - Width
+     - Function
+   * - ``i_start``, ``i_op``, ``o_busy``, ``o_done``
+     - 1, 2, 1, 1
+     - Start and done of ``ENC_DRAW``, ``ENC_FEED`` or ``ENC_REBUILD``
+   * - ``o_ent_req``, ``i_ent_ack``, ``i_ent_data``
+     - 1, 1, 32
+     - Message words
+   * - ``i_cw_index``, ``o_cw_bits``
+     - 6, 64
+     - Block b and its word RM(a_b, s_b), for the enrollment engine
+   * - ``o_ram_req``, ``o_ram_we``, ``o_ram_addr``, ``o_ram_wdata``,
+       ``o_ram_wmask``, ``i_ram_gnt``, ``i_ram_rdata``
+     - 1, 1, 8, 64, 64, 1, 64
+     - Work RAM client, reads only
+   * - ``o_feed_valid``, ``o_feed_y``, ``o_feed_cls``, ``o_feed_index``,
+       ``i_feed_ready``
+     - 1, 64, 128, 7, 1
+     - RM feed of both passes
+   * - ``i_level_done``
+     - 1
+     - Level 1 is decoded, so the level-2 blocks may move
+   * - ``o_cand_index``, ``i_cand_symbol``, ``i_cand_bit``, ``o_cand_read``
+     - 6, 6, 1, 1
+     - Read of the decoded level-1 symbol and level-2 bit of a block
+   * - ``o_lane_valid``, ``o_lane_a``, ``o_lane_b``, ``o_lane_last``,
+       ``i_lane_ready``
+     - 1, 64, 64, 1, 1
+     - Rebuild lanes
+   * - ``i_refresh``, ``i_refresh_valid``
+     - 64, 1
+     - Lane refresh word of the keystream generator
+
+Draw
+~~~~
+
+A draw zeroes the parity of both levels and writes each entropy word straight into
+the message bits it carries. Word w fills message bits 32w to 32w + 31, so a level-1
+symbol can span two words (symbol 5 takes bits 30 and 31 of word 0 and bits 0 to 3
+of word 1). After the ninth word both messages are divided by their generators, one
+step per cycle for 39 cycles. Each step feeds symbol 0 into the RS parity register
+and rotates the 39 message symbols down by one place, so the message is back in
+place after the last step. The level-2 division takes bit 0 in the same way and stops
+after its 23 message bits. The done follows 40 cycles after the ninth word.
+
+The enrollment engine reads the codeword through ``i_cw_index``. ``o_cw_bits`` is
+combinational from the codeword registers.
+
+Feed
+~~~~
+
+``ENC_FEED`` runs both passes of a reconstruct. For block b the encoder reads five
+rows, in this order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 60
+
+   * - Row
+     - Address
+     - Use
+   * - Share A
+     - 148 + b
+     - Loaded into ``y_r``
+   * - Offset h
+     - 4 + 3b
+     - XORed into ``y_r``
+   * - Classes, low
+     - 5 + 3b
+     - Bits 63 to 0 of ``feed_cls_r``. RM(c_m) of the block is XORed into ``y_r``
+       in the same cycle
+   * - Classes, high
+     - 6 + 3b
+     - Bits 127 to 64 of ``feed_cls_r``
+   * - Share B
+     - 195 + b
+     - ``feed_y_r`` takes ``y_r`` XOR share B
+
+``y_r`` holds share A, then A XOR h, then A XOR h XOR RM(c_m), so r' XOR h, which is
+the codeword plus the errors, is never held in a register. If you change the read
+order, keep the mask ahead of share B for this reason. ``o_feed_y`` comes from
+``feed_y_r``, so the XOR with share B is registered before it reaches the pair.
+
+The class rows and share B are written into the feed register, so they are read
+only while it is empty. The share A and offset rows of the next block are read while
+the pair still holds the current one. In level 1 the RM decoder takes a block every
+24 cycles and the next block is always ready. In level 2 the five reads set the pace
+of one block every 5 cycles.
+
+After level-1 block 46 has moved, the encoder reads level-2 block 0 into the feed
+register but keeps ``o_feed_valid`` low until ``i_level_done`` has been high in
+``ENC_FEED``. The valid rises in the next cycle, so feed index 47 moves in the cycle
+after the level-1 done. While a block is offered, ``o_cand_index`` holds its block number.
+
+Rebuild
+~~~~~~~
+
+For block b the rebuild reads the offset row 4 + 3b. In the cycle the row returns,
+``o_cand_read`` is high and ``o_cand_index`` is b, and the encoder takes the decoded
+symbol a'_b and bit s'_b. It loads lane A with RM(a'_b, s'_b) XOR h_b XOR u and
+lane B with RM of the mask block XOR u (see Lane refresh). A two-entry skid buffer
+keeps the rows that return while the lane register is full, so the encoder always
+has a lane ready when the Keccak unit takes one. Lane 46 carries ``o_lane_last``, and
+the done follows one cycle after it is taken.
+
+Cycle counts
+~~~~~~~~~~~~
+
+Every count depends only on the work RAM grants, the feed ready, the level-1 done and
+the lane ready, never on data. Inside the timed window the PUF sequencer and the
+enrollment engine are idle, so every encoder read is granted at once. Take S as the
+start cycle and L as the cycle in which ``i_level_done`` is high. The figures are
+those of the encoder testbench in its fixed timing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Event
+     - Cycle
+   * - Feed index 0, the first level-1 block, moves
+     - S + 7
+   * - Feed index 46, the last level-1 block, moves
+     - S + 1,111
+   * - Feed index 47, the first level-2 block, moves
+     - L + 1
+   * - Feed index 93 moves
+     - L + 231
+   * - Feed done
+     - L + 232
+   * - Rebuild: first lane valid
+     - S + 3
+   * - Rebuild done, with the Keccak unit ready from the start, taking 17 lanes and
+       then permuting for 144 cycles
+     - S + 338
+
+Registers
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Register
+     - Content
+   * - ``u_rs_enc.codeword_r``, ``u_binary_enc.codeword_r``
+     - Level-1 and level-2 words of c (enroll) or c_m (reconstruct)
+   * - ``y_r``
+     - Masked word of the block being read
+   * - ``feed_y_r``, ``feed_cls_r``, ``feed_index_r``
+     - Feed register
+   * - ``feed_full_r``, ``feed_valid_r``, ``level_seen_r``
+     - The feed register holds a block, the block is offered, the level-1 done has
+       been seen
+   * - ``skid_offset_r``, ``skid_symbol_r``, ``skid_bit_r``
+     - Offset rows and decoded blocks of the rebuild that wait for the lane register
+   * - ``lane_a_r``, ``lane_b_r``
+     - Refreshed lane shares
 
 Decoder pair
 ------------
@@ -1075,8 +1252,8 @@ Lane refresh
 
 The encoder, the enrollment engine and the vault load their lane registers
 (``lane_a_r``, ``lane_b_r``) with one fresh refresh word in both shares. Without it
-lane A of the rebuild is r XOR RM(c_m), whose 64 bits are an affine function of
-eight bits within a symbol. The mean toggle count of the lane register is then
+lane A of the rebuild is r XOR RM(c_m), whose mask is an affine function of the
+seven bits of a block. The mean toggle count of the lane register is then
 independent of r, but its variance is not. The refresh makes both lane registers
 uniform, and the XOR of a lane pair is unchanged. A lane register loads only in a
 cycle in which the generator steps, so no two lanes take the same word.
