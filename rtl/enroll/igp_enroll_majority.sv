@@ -253,9 +253,20 @@ module igp_enroll_majority
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_active && o_write && !o_read) |->
       (o_write_addr >= RECORD_BASE) && (o_write_addr < WRAM_ADDR_W'(REC_ROWS)));
 
-  // The pad rows are written with one block only
-  a_pad_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pad_write |-> pad_block);
+  // Every pad row is written once before the pass ends
+  logic [2:0] pads_written_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_wipe) begin
+      pads_written_r <= '0;
+    end else if (maj_gnt && pad_write && !select_read) begin
+      pads_written_r <= pads_written_r + 1'b1;
+    end
+  end
+
+  a_pads_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_finish |-> (pads_written_r == PAD_WRITES));
 
   // The entropy request holds until acknowledged
   a_ent_held :
