@@ -1175,8 +1175,8 @@ y[k] = 1, with w the weight of its class. For every u in 0 to 63
 
     F(u) = sum over k of v[k] (-1)^parity(u AND k)
 
-Every F(u) fits in 10 bits signed, and every margin and reliability below in 9
-bits unsigned.
+Every F(u) fits in 10 bits signed, and every margin and reliability in 9 bits
+unsigned.
 
 In the level-1 pass the received symbol of block b is the u with the largest
 |F(u)|, and among equal magnitudes the smallest u. Its margin is |F(u)| minus the
