@@ -215,7 +215,8 @@ def _decode(readout, record_words, entropy, mask, header):
     level2 = detail["level2"]
     common = dict(decode=detail, blocks=detail["blocks"], level1=detail["level1"],
                   level2=level2, correlations=detail["correlations"], mask=mask,
-                  masked=masked, trial1=detail["level1"]["chosen"],
+                  masked=masked, trial=detail["level1"]["chosen"],
+                  trial1=detail["level1"]["chosen"],
                   trial2=None if level2 is None else level2["chosen"])
     if detail["decoded"] is None:
         return _result("ERR_DECODE", entropy, k_root=None, **common)
