@@ -1028,11 +1028,11 @@ work RAM's read data register is zeroed one cycle after the rows.
      - Read data register
    * - RECONSTRUCT
      - 3
-     - 179 (rows 268 to 443)
+     - 179 (rows 148 to 241)
      - 180
    * - ENROLL
      - 6 at the latest
-     - 250 at the latest (rows 268 to 511)
+     - 250 at the latest (rows 21 to 255)
      - 251 at the latest
 
 In a reconstruct the wipe runs at a fixed point inside the timed window, which
