@@ -57,7 +57,7 @@ package igp_pkg;
   localparam int unsigned PAIR_DELAY = 2;
 
   // Timed window, last record beat to posted result
-  localparam int unsigned WINDOW_CYCLES = 4487;
+  localparam int unsigned WINDOW_CYCLES = 3468;
 
   // Class weights, index = class
   localparam logic [3:0] CLASS_WEIGHT[4] = '{4'd0, 4'd1, 4'd3, 4'd7};
