@@ -14,6 +14,7 @@ module igp_dec_pair
     parameter int unsigned TRIALS = GMD_TRIALS,
     parameter int unsigned ERASE_STEP = GMD_ERASE_STEP,
     parameter int unsigned INDEX_W = SYM_INDEX_W,
+    parameter int unsigned FEED_INDEX_BITS = FEED_INDEX_W,
     parameter int unsigned DELAY = PAIR_DELAY
 ) (
     input  logic                      i_rm_clk,
@@ -21,33 +22,38 @@ module igp_dec_pair
     input  logic                      i_flag_clk,
     input  logic                      i_rst_n,
     input  logic                      i_clear,
-    input  logic                      i_feed_valid,
-    input  logic [        (1<<M)-1:0] i_feed_y,
-    input  logic [CLASS_W*(1<<M)-1:0] i_feed_cls,
-    input  logic [       INDEX_W-1:0] i_feed_index,
-    output logic                      o_feed_ready,
-    input  logic                      i_gmd_start,
-    input  logic [       INDEX_W-1:0] i_cand_index,
-    input  logic                      i_cand_read,
-    output logic [       FIELD_W-1:0] o_cand_symbol,
-    output logic                      o_rm_busy,
-    output logic                      o_gmd_busy,
-    output logic                      o_gmd_done,
-    output logic                      o_gmd_fail,
-    output logic [        TRIALS-1:0] o_trial_pass,
-    output logic                      o_rm_clk_req,
-    output logic                      o_gmd_clk_req,
-    output logic                      o_lockstep_err,
-    output logic                      o_rm_fsm_err,
-    output logic                      o_gmd_fsm_err
+    input  logic                          i_feed_valid,
+    input  logic [            (1<<M)-1:0] i_feed_y,
+    input  logic [    CLASS_W*(1<<M)-1:0] i_feed_cls,
+    input  logic [   FEED_INDEX_BITS-1:0] i_feed_index,
+    output logic                          o_feed_ready,
+    input  logic                          i_gmd_start,
+    input  logic [           INDEX_W-1:0] i_cand_index,
+    input  logic                          i_cand_read,
+    output logic [           FIELD_W-1:0] o_cand_symbol,
+    output logic                          o_cand_bit,
+    output logic                          o_rm_busy,
+    output logic                          o_gmd_busy,
+    output logic                          o_pass_done,
+    output logic                          o_level_done,
+    output logic                          o_gmd_done,
+    output logic                          o_gmd_fail,
+    output logic [  GC_LEVELS*TRIALS-1:0] o_trial_pass,
+    output logic                          o_rm_clk_req,
+    output logic                          o_gmd_clk_req,
+    output logic                          o_lockstep_err,
+    output logic                          o_rm_fsm_err,
+    output logic                          o_gmd_fsm_err
 );
 
   localparam int unsigned POINTS = 1 << M;
   localparam int unsigned CLS_W = CLASS_W * POINTS;
-  localparam int unsigned SYM_W = M + 1;
+  localparam int unsigned PASS_W = GC_LEVELS * TRIALS;
   localparam int unsigned LAST = DELAY - 1;
-  localparam int unsigned RM_OUT_W = 3 + SYM_W + MARGIN_BITS;
-  localparam int unsigned GMD_OUT_W = 3 + TRIALS + FIELD_W;
+  localparam int unsigned RM_OUT_W = 3 + M + MARGIN_BITS;
+  localparam int unsigned GMD_OUT_W = 4 + PASS_W + FIELD_W + 1;
+  localparam logic [FEED_INDEX_BITS-1:0] LEVEL2_FIRST = FEED_INDEX_BITS'(N);
+  localparam logic [FEED_INDEX_BITS-1:0] LEVEL1_LAST = FEED_INDEX_BITS'(N - 1);
 
   // A cleared RM decoder is idle and ready with a zero symbol and margin, and a
   // cleared GMD sequencer reads zero at every index.
@@ -58,38 +64,80 @@ module igp_dec_pair
     $error("The pair needs at least one delay stage");
   end
 
-  if (FIELD_W > SYM_W) begin : g_bad_field
+  if (FIELD_W > M) begin : g_bad_field
     $error("The GF field is wider than the RM symbol");
+  end
+
+  if ((1 << FEED_INDEX_BITS) < GC_LEVELS * N) begin : g_bad_feed_index
+    $error("The feed index cannot count the blocks of both passes");
   end
 
   // Name the outputs of both copies
   logic                   rm_busy_a;
   logic                   feed_ready_a;
   logic                   sym_valid_a;
-  logic [      SYM_W-1:0] sym_a;
+  logic [          M-1:0] sym_a;
   logic [MARGIN_BITS-1:0] margin_a;
   logic                   rm_fsm_err_a;
   logic                   gmd_busy_a;
+  logic                   level_done_a;
   logic                   gmd_done_a;
   logic                   gmd_fail_a;
-  logic [     TRIALS-1:0] trial_pass_a;
+  logic [     PASS_W-1:0] trial_pass_a;
   logic [    FIELD_W-1:0] cand_symbol_a;
+  logic                   cand_bit_a;
   logic                   gmd_fsm_err_a;
 
   logic                   rm_busy_b;
   logic                   feed_ready_b;
   logic                   sym_valid_b;
-  logic [      SYM_W-1:0] sym_b;
+  logic [          M-1:0] sym_b;
   logic [MARGIN_BITS-1:0] margin_b;
   logic                   rm_fsm_err_b;
   logic                   gmd_busy_b;
+  logic                   level_done_b;
   logic                   gmd_done_b;
   logic                   gmd_fail_b;
-  logic [     TRIALS-1:0] trial_pass_b;
+  logic [     PASS_W-1:0] trial_pass_b;
   logic [    FIELD_W-1:0] cand_symbol_b;
+  logic                   cand_bit_b;
   logic                   gmd_fsm_err_b;
 
-  // Run copy A on the pair inputs
+  // Take the level of each block from its feed index, and hold it between transfers, so
+  // that the RM decoder sees one level while a block is in flight. The encoder already
+  // shows the first level-2 index while the last level-1 block is still decoded.
+  logic accept_a;
+  logic index_level2_a;
+  logic rm_level_a;
+  (* keep *) logic level_a_r;
+  logic level_a_nxt;
+
+  assign accept_a = i_feed_valid && feed_ready_a;
+  assign index_level2_a = (i_feed_index >= LEVEL2_FIRST);
+  assign rm_level_a = accept_a ? index_level2_a : level_a_r;
+
+  always_comb begin
+    level_a_nxt = rm_level_a;
+    if (i_clear) level_a_nxt = 1'b0;
+  end
+
+  always_ff @(posedge i_rm_clk) begin
+    if (!i_rst_n) begin
+      level_a_r <= 1'b0;
+    end else begin
+      level_a_r <= level_a_nxt;
+    end
+  end
+
+  // Widen copy A's decoded level-1 symbol of the block to the RM symbol
+  logic [M-1:0] feed_sym_a;
+
+  always_comb begin
+    feed_sym_a = '0;
+    feed_sym_a[FIELD_W-1:0] = cand_symbol_a;
+  end
+
+  // Run copy A on the pair inputs, with its own decoded level-1 symbol of the block
   (* keep_hierarchy *)
   igp_rm_dec #(
       .M          (M),
@@ -100,10 +148,12 @@ module igp_dec_pair
       .i_clk       (i_rm_clk),
       .i_rst_n     (i_rst_n),
       .i_clear     (i_clear),
+      .i_level     (rm_level_a),
       .o_busy      (rm_busy_a),
       .i_feed_valid(i_feed_valid),
       .i_feed_y    (i_feed_y),
       .i_feed_cls  (i_feed_cls),
+      .i_feed_sym  (feed_sym_a),
       .o_feed_ready(feed_ready_a),
       .o_sym_valid (sym_valid_a),
       .o_sym       (sym_a),
@@ -130,23 +180,25 @@ module igp_dec_pair
       .i_sym_valid  (sym_valid_a),
       .i_sym        (sym_a[FIELD_W-1:0]),
       .i_margin     (margin_a),
+      .o_level_done (level_done_a),
       .o_done       (gmd_done_a),
       .o_fail       (gmd_fail_a),
       .o_trial_pass (trial_pass_a),
       .i_cand_index (i_cand_index),
       .o_cand_symbol(cand_symbol_a),
+      .o_cand_bit   (cand_bit_a),
       .o_fsm_err    (gmd_fsm_err_a)
   );
 
   // Delay the feed for copy B
-  (* keep *) logic [DELAY-1:0]              feed_valid_d_r;
-  (* keep *) logic [DELAY-1:0][ POINTS-1:0] feed_y_d_r;
-  (* keep *) logic [DELAY-1:0][  CLS_W-1:0] feed_cls_d_r;
-  (* keep *) logic [DELAY-1:0][INDEX_W-1:0] feed_index_d_r;
-  logic [DELAY-1:0]              feed_valid_d_nxt;
-  logic [DELAY-1:0][ POINTS-1:0] feed_y_d_nxt;
-  logic [DELAY-1:0][  CLS_W-1:0] feed_cls_d_nxt;
-  logic [DELAY-1:0][INDEX_W-1:0] feed_index_d_nxt;
+  (* keep *) logic [DELAY-1:0]                      feed_valid_d_r;
+  (* keep *) logic [DELAY-1:0][         POINTS-1:0] feed_y_d_r;
+  (* keep *) logic [DELAY-1:0][          CLS_W-1:0] feed_cls_d_r;
+  (* keep *) logic [DELAY-1:0][FEED_INDEX_BITS-1:0] feed_index_d_r;
+  logic [DELAY-1:0]                      feed_valid_d_nxt;
+  logic [DELAY-1:0][         POINTS-1:0] feed_y_d_nxt;
+  logic [DELAY-1:0][          CLS_W-1:0] feed_cls_d_nxt;
+  logic [DELAY-1:0][FEED_INDEX_BITS-1:0] feed_index_d_nxt;
 
   always_comb begin
     feed_valid_d_nxt[0] = i_feed_valid;
@@ -217,7 +269,38 @@ module igp_dec_pair
     end
   end
 
-  // Run copy B on the delayed inputs only
+  // Take copy B's level from its own delayed index in the same way
+  logic accept_b;
+  logic index_level2_b;
+  logic rm_level_b;
+  (* keep *) logic level_b_r;
+  logic level_b_nxt;
+
+  assign accept_b = feed_valid_d_r[LAST] && feed_ready_b;
+  assign index_level2_b = (feed_index_d_r[LAST] >= LEVEL2_FIRST);
+  assign rm_level_b = accept_b ? index_level2_b : level_b_r;
+
+  always_comb begin
+    level_b_nxt = rm_level_b;
+    if (i_clear) level_b_nxt = 1'b0;
+  end
+
+  always_ff @(posedge i_rm_clk) begin
+    if (!i_rst_n) begin
+      level_b_r <= 1'b0;
+    end else begin
+      level_b_r <= level_b_nxt;
+    end
+  end
+
+  logic [M-1:0] feed_sym_b;
+
+  always_comb begin
+    feed_sym_b = '0;
+    feed_sym_b[FIELD_W-1:0] = cand_symbol_b;
+  end
+
+  // Run copy B on the delayed inputs and its own decoded word only
   (* keep_hierarchy *)
   igp_rm_dec #(
       .M          (M),
@@ -228,10 +311,12 @@ module igp_dec_pair
       .i_clk       (i_rm_clk),
       .i_rst_n     (i_rst_n),
       .i_clear     (i_clear),
+      .i_level     (rm_level_b),
       .o_busy      (rm_busy_b),
       .i_feed_valid(feed_valid_d_r[LAST]),
       .i_feed_y    (feed_y_d_r[LAST]),
       .i_feed_cls  (feed_cls_d_r[LAST]),
+      .i_feed_sym  (feed_sym_b),
       .o_feed_ready(feed_ready_b),
       .o_sym_valid (sym_valid_b),
       .o_sym       (sym_b),
@@ -258,11 +343,13 @@ module igp_dec_pair
       .i_sym_valid  (sym_valid_b),
       .i_sym        (sym_b[FIELD_W-1:0]),
       .i_margin     (margin_b),
+      .o_level_done (level_done_b),
       .o_done       (gmd_done_b),
       .o_fail       (gmd_fail_b),
       .o_trial_pass (trial_pass_b),
       .i_cand_index (cand_index_d_r[LAST]),
       .o_cand_symbol(cand_symbol_b),
+      .o_cand_bit   (cand_bit_b),
       .o_fsm_err    (gmd_fsm_err_b)
   );
 
@@ -271,7 +358,7 @@ module igp_dec_pair
   logic index_error_b;
 
   igp_feed_check #(
-      .INDEX_W(INDEX_W)
+      .INDEX_W(FEED_INDEX_BITS)
   ) u_check_a (
       .i_clk       (i_rm_clk),
       .i_rst_n     (i_rst_n),
@@ -283,7 +370,7 @@ module igp_dec_pair
   );
 
   igp_feed_check #(
-      .INDEX_W(INDEX_W)
+      .INDEX_W(FEED_INDEX_BITS)
   ) u_check_b (
       .i_clk       (i_rm_clk),
       .i_rst_n     (i_rst_n),
@@ -294,6 +381,20 @@ module igp_dec_pair
       .o_error     (index_error_b)
   );
 
+  // Mark copy A's last level-1 transfer with a pulse on the ungated clock
+  logic pass_done_r;
+  logic pass_done_nxt;
+
+  assign pass_done_nxt = accept_a && (i_feed_index == LEVEL1_LAST) && !i_clear;
+
+  always_ff @(posedge i_flag_clk) begin
+    if (!i_rst_n) begin
+      pass_done_r <= 1'b0;
+    end else begin
+      pass_done_r <= pass_done_nxt;
+    end
+  end
+
   // Delay copy A outputs for the compare
   logic [ RM_OUT_W-1:0] rm_out_a;
   logic [ RM_OUT_W-1:0] rm_out_b;
@@ -302,8 +403,12 @@ module igp_dec_pair
 
   assign rm_out_a  = {feed_ready_a, rm_busy_a, sym_valid_a, sym_a, margin_a};
   assign rm_out_b  = {feed_ready_b, rm_busy_b, sym_valid_b, sym_b, margin_b};
-  assign gmd_out_a = {gmd_busy_a, gmd_done_a, gmd_fail_a, trial_pass_a, cand_symbol_a};
-  assign gmd_out_b = {gmd_busy_b, gmd_done_b, gmd_fail_b, trial_pass_b, cand_symbol_b};
+  assign gmd_out_a = {
+    gmd_busy_a, level_done_a, gmd_done_a, gmd_fail_a, trial_pass_a, cand_symbol_a, cand_bit_a
+  };
+  assign gmd_out_b = {
+    gmd_busy_b, level_done_b, gmd_done_b, gmd_fail_b, trial_pass_b, cand_symbol_b, cand_bit_b
+  };
 
   (* keep *) logic [DELAY-1:0][ RM_OUT_W-1:0] rm_out_d_r;
   (* keep *) logic [DELAY-1:0][GMD_OUT_W-1:0] gmd_out_d_r;
@@ -414,10 +519,13 @@ module igp_dec_pair
   assign o_feed_ready = feed_ready_a;
   assign o_rm_busy = rm_busy_a;
   assign o_gmd_busy = gmd_busy_a;
+  assign o_pass_done = pass_done_r;
+  assign o_level_done = level_done_a;
   assign o_gmd_done = gmd_done_a;
   assign o_gmd_fail = gmd_fail_a;
   assign o_trial_pass = trial_pass_a;
   assign o_cand_symbol = cand_symbol_a;
+  assign o_cand_bit = cand_bit_a;
   assign o_rm_fsm_err = rm_fsm_err_a || rm_fsm_err_b;
   assign o_gmd_fsm_err = gmd_fsm_err_a || gmd_fsm_err_b;
 
@@ -444,7 +552,12 @@ module igp_dec_pair
   assert property (@(posedge i_rm_clk) disable iff (!i_rst_n)
       !i_clear || ((feed_valid_d_nxt == '0) && (feed_y_d_nxt == '0) && (feed_cls_d_nxt == '0) &&
       (feed_index_d_nxt == '0) && (rm_out_d_nxt == {DELAY{RM_OUT_CLEAR}}) &&
-      (rm_busy_d_nxt == '0)));
+      (rm_busy_d_nxt == '0) && !level_a_nxt && !level_b_nxt));
+
+  // The pass pulse marks an accepted transfer of the last level-1 index
+  a_pass_done_on_last :
+  assert property (@(posedge i_flag_clk) disable iff (!i_rst_n)
+      !pass_done_nxt || (accept_a && (i_feed_index == LEVEL1_LAST)));
 
   a_gmd_clear :
   assert property (@(posedge i_gmd_clk) disable iff (!i_rst_n)

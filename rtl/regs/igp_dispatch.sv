@@ -76,8 +76,10 @@ module igp_dispatch
     input  code_e        i_hlp_tag_code,
     input  logic         i_hlp_busy,
 
-    // GMD sequencer and RM decoder
+    // Decoder pair: the last level-1 transfer, the level-1 done and the decode's done
     output logic o_gmd_start,
+    input  logic i_pass_done,
+    input  logic i_level_done,
     input  logic i_gmd_done,
     input  logic i_gmd_fail,
     input  logic i_gmd_busy,
@@ -195,6 +197,8 @@ module igp_dispatch
   logic step_end;
 
   assign done_now = {
+    i_level_done,
+    i_pass_done,
     i_ks_seed_done,
     i_derive_done,
     i_mask_seed_done,
@@ -460,12 +464,24 @@ module igp_dispatch
 
   // Window stages move on done pulses, or to the post at the end count, which then clears
   // or promotes the root
-  a_window_decode :
+  a_window_pass1 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r[S_R_DECODE] && !i_zeroize_start && !state_nxt[S_R_DECODE] |->
-      state_nxt[S_POST] || (state_nxt[S_R_KDF] && step_done(
-      done_all, done_bit(D_ENC) | done_bit(D_GMD) | done_bit(D_HLP) | done_bit(D_KC)
+      state_r[S_R_PASS1] && !i_zeroize_start && !state_nxt[S_R_PASS1] |->
+      state_nxt[S_POST] || (state_nxt[S_R_GMD1] && step_done(done_all, done_bit(D_PASS))));
+  a_window_gmd1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r[S_R_GMD1] && !i_zeroize_start && !state_nxt[S_R_GMD1] |->
+      state_nxt[S_POST] || (state_nxt[S_R_PASS2] && step_done(
+      done_all, done_bit(D_LEVEL) | done_bit(D_HLP) | done_bit(D_KC)
   )));
+  a_window_pass2 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r[S_R_PASS2] && !i_zeroize_start && !state_nxt[S_R_PASS2] |->
+      state_nxt[S_POST] || (state_nxt[S_R_GMD2] && step_done(done_all, done_bit(D_ENC))));
+  a_window_gmd2 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r[S_R_GMD2] && !i_zeroize_start && !state_nxt[S_R_GMD2] |->
+      state_nxt[S_POST] || (state_nxt[S_R_KDF] && step_done(done_all, done_bit(D_GMD))));
   a_window_kdf :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r[S_R_KDF] && !i_zeroize_start && !state_nxt[S_R_KDF] |->

@@ -19,18 +19,21 @@ package igp_dispatch_pkg;
   localparam int unsigned S_R_KSEED = 13;
   localparam int unsigned S_R_READ = 14;
   localparam int unsigned S_R_FETCH = 15;
-  localparam int unsigned S_R_DECODE = 16;
-  localparam int unsigned S_R_KDF = 17;
-  localparam int unsigned S_R_HMAC = 18;
-  localparam int unsigned S_R_CHECK = 19;
-  localparam int unsigned S_D_CHECK = 20;
-  localparam int unsigned S_D_KSEED = 21;
-  localparam int unsigned S_D_RUN = 22;
-  localparam int unsigned S_POST = 23;
-  localparam int unsigned S_CLEAN = 24;
-  localparam int unsigned S_Z_CLEAR = 25;
-  localparam int unsigned S_Z_DRAIN = 26;
-  localparam int unsigned NUM_STATES = 27;
+  localparam int unsigned S_R_PASS1 = 16;
+  localparam int unsigned S_R_GMD1 = 17;
+  localparam int unsigned S_R_PASS2 = 18;
+  localparam int unsigned S_R_GMD2 = 19;
+  localparam int unsigned S_R_KDF = 20;
+  localparam int unsigned S_R_HMAC = 21;
+  localparam int unsigned S_R_CHECK = 22;
+  localparam int unsigned S_D_CHECK = 23;
+  localparam int unsigned S_D_KSEED = 24;
+  localparam int unsigned S_D_RUN = 25;
+  localparam int unsigned S_POST = 26;
+  localparam int unsigned S_CLEAN = 27;
+  localparam int unsigned S_Z_CLEAR = 28;
+  localparam int unsigned S_Z_DRAIN = 29;
+  localparam int unsigned NUM_STATES = 30;
 
   typedef logic [NUM_STATES-1:0] state_t;
   localparam state_t STATE_RESET = state_t'(1) << S_IDLE;
@@ -49,7 +52,9 @@ package igp_dispatch_pkg;
   localparam int unsigned D_SEED = 6;
   localparam int unsigned D_DERIVE = 7;
   localparam int unsigned D_KSEED = 8;
-  localparam int unsigned NUM_DONE = 9;
+  localparam int unsigned D_PASS = 9;
+  localparam int unsigned D_LEVEL = 10;
+  localparam int unsigned NUM_DONE = 11;
 
   typedef logic [NUM_DONE-1:0] done_t;
 
@@ -61,8 +66,18 @@ package igp_dispatch_pkg;
     return (seen & need) == need;
   endfunction
 
-  // What ends a step: the dones it waits for, or a failure that posts at once. Stage 4
-  // waits for the end count alone, so no done ends it.
+  // Stages of the reconstruct window, each ending at its own count
+  localparam int unsigned STAGE_PASS1 = 0;
+  localparam int unsigned STAGE_GMD1 = 1;
+  localparam int unsigned STAGE_PASS2 = 2;
+  localparam int unsigned STAGE_GMD2 = 3;
+  localparam int unsigned STAGE_KDF = 4;
+  localparam int unsigned STAGE_HMAC = 5;
+  localparam int unsigned STAGE_CHECK = 6;
+  localparam int unsigned WINDOW_STAGES = 7;
+
+  // What ends a step: the dones it waits for, or a failure that posts at once. The tag
+  // check waits for the end count alone, so no done ends it.
   typedef struct packed {
     done_t need;
     logic  ends_on_done;
@@ -97,7 +112,10 @@ package igp_dispatch_pkg;
         step.need = done_bit(D_PUF);
         step.puf_fail_posts = 1'b1;
       end
-      S_R_DECODE: step.need = done_bit(D_ENC) | done_bit(D_GMD) | done_bit(D_HLP) | done_bit(D_KC);
+      S_R_PASS1: step.need = done_bit(D_PASS);
+      S_R_GMD1: step.need = done_bit(D_LEVEL) | done_bit(D_HLP) | done_bit(D_KC);
+      S_R_PASS2: step.need = done_bit(D_ENC);
+      S_R_GMD2: step.need = done_bit(D_GMD);
       S_R_KDF: step.need = done_bit(D_KC) | done_bit(D_ENC);
       S_D_CHECK: step.check_posts = 1'b1;
       S_D_RUN: step.need = done_bit(D_KC) | done_bit(D_DERIVE);

@@ -83,7 +83,8 @@ module igp_dispatch_seq
 
   localparam int unsigned READOUT_W = $clog2(READOUTS);
 
-  localparam state_t WINDOW_STATES = (state_t'(1) << S_R_DECODE) | (state_t'(1) << S_R_KDF) |
+  localparam state_t WINDOW_STATES = (state_t'(1) << S_R_PASS1) | (state_t'(1) << S_R_GMD1) |
+      (state_t'(1) << S_R_PASS2) | (state_t'(1) << S_R_GMD2) | (state_t'(1) << S_R_KDF) |
       (state_t'(1) << S_R_HMAC) | (state_t'(1) << S_R_CHECK);
 
   // Map a unit's status to a result. A code outside the unit's own set can only come
@@ -127,7 +128,7 @@ module igp_dispatch_seq
   // Window check
   logic in_window;
   logic window_open;
-  logic [3:0] stage_done;
+  logic [WINDOW_STAGES-1:0] stage_done;
   logic rebuild_end;
   logic window_end;
   logic window_fault;
@@ -180,12 +181,19 @@ module igp_dispatch_seq
   assign in_window = (state_r & WINDOW_STATES) != '0;
   assign window_open = i_step_en && state_r[S_R_FETCH] && !hlp_fail &&
       step_done(done_all, done_bit(D_HLP));
-  assign stage_done[0] = i_step_en && state_r[S_R_DECODE] &&
-      step_done(done_all, done_bit(D_ENC) | done_bit(D_GMD) | done_bit(D_HLP) | done_bit(D_KC));
-  assign stage_done[1] = i_step_en && state_r[S_R_KDF] &&
+  assign stage_done[STAGE_PASS1] = i_step_en && state_r[S_R_PASS1] &&
+      step_done(done_all, done_bit(D_PASS));
+  assign stage_done[STAGE_GMD1] = i_step_en && state_r[S_R_GMD1] &&
+      step_done(done_all, done_bit(D_LEVEL) | done_bit(D_HLP) | done_bit(D_KC));
+  assign stage_done[STAGE_PASS2] = i_step_en && state_r[S_R_PASS2] &&
+      step_done(done_all, done_bit(D_ENC));
+  assign stage_done[STAGE_GMD2] = i_step_en && state_r[S_R_GMD2] &&
+      step_done(done_all, done_bit(D_GMD));
+  assign stage_done[STAGE_KDF] = i_step_en && state_r[S_R_KDF] &&
       step_done(done_all, done_bit(D_KC) | done_bit(D_ENC));
-  assign stage_done[2] = i_step_en && state_r[S_R_HMAC] && step_done(done_all, done_bit(D_KC));
-  assign stage_done[3] = i_step_en && state_r[S_R_CHECK] && i_done_now[D_HLP];
+  assign stage_done[STAGE_HMAC] = i_step_en && state_r[S_R_HMAC] &&
+      step_done(done_all, done_bit(D_KC));
+  assign stage_done[STAGE_CHECK] = i_step_en && state_r[S_R_CHECK] && i_done_now[D_HLP];
 
   igp_window_check u_window (
       .i_clk          (i_clk),
@@ -385,7 +393,8 @@ module igp_dispatch_seq
             state_nxt     = state_t'(1) << S_R_FETCH;
           end
 
-          // Window stage 1: decode and digest side by side
+          // Open the window: both feed passes and the digest side by side. The encoder
+          // holds the level-2 blocks until the pair's level-1 done by itself.
           state_r[S_R_FETCH]: begin
             gmd_start_nxt = 1'b1;
             enc_start_nxt = 1'b1;
@@ -395,11 +404,24 @@ module igp_dispatch_seq
             kc_start_nxt  = 1'b1;
             kc_mode_nxt   = KM_DIGEST;
             kc_client_nxt = KC_HELPER;
-            state_nxt     = state_t'(1) << S_R_DECODE;
+            state_nxt     = state_t'(1) << S_R_PASS1;
           end
 
-          // Timed window, whose stages end on done pulses
-          state_r[S_R_DECODE]: begin
+          // Decode steps, which start nothing and only check their ends
+          state_r[S_R_PASS1]: begin
+            state_nxt = state_t'(1) << S_R_GMD1;
+          end
+
+          state_r[S_R_GMD1]: begin
+            state_nxt = state_t'(1) << S_R_PASS2;
+          end
+
+          state_r[S_R_PASS2]: begin
+            state_nxt = state_t'(1) << S_R_GMD2;
+          end
+
+          // KDF and rebuild once both levels are decoded
+          state_r[S_R_GMD2]: begin
             kc_start_nxt  = 1'b1;
             kc_mode_nxt   = KM_KDF;
             kc_client_nxt = KC_ENCODER;
@@ -632,8 +654,7 @@ module igp_dispatch_seq
 
   a_window_left_at_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      in_window && i_step_en && !state_nxt[S_R_DECODE] && !state_nxt[S_R_KDF] &&
-      !state_nxt[S_R_HMAC] && !state_nxt[S_R_CHECK] |->
+      in_window && i_step_en && ((state_nxt & WINDOW_STATES) == '0) |->
       window_end && (window_cycles == WINDOW_COUNT_W'(WINDOW_END_COUNT)));
   a_window_posts_at_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

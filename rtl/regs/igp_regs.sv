@@ -85,8 +85,10 @@ module igp_regs
     input  code_e        i_hlp_tag_code,
     input  logic         i_hlp_busy,
 
-    // GMD sequencer and RM decoder
+    // Decoder pair
     output logic o_gmd_start,
+    input  logic i_pass_done,
+    input  logic i_level_done,
     input  logic i_gmd_done,
     input  logic i_gmd_fail,
     input  logic i_gmd_busy,
@@ -283,6 +285,8 @@ module igp_regs
       .i_hlp_tag_code   (i_hlp_tag_code),
       .i_hlp_busy       (i_hlp_busy),
       .o_gmd_start      (o_gmd_start),
+      .i_pass_done      (i_pass_done),
+      .i_level_done     (i_level_done),
       .i_gmd_done       (i_gmd_done),
       .i_gmd_fail       (i_gmd_fail),
       .i_gmd_busy       (i_gmd_busy),

@@ -2,6 +2,8 @@
 
 module igp_window_check
   import igp_pkg::*;
+  import igp_dispatch_pkg::WINDOW_STAGES;
+  import igp_dispatch_pkg::STAGE_CHECK;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -9,7 +11,7 @@ module igp_window_check
     // Window opening and stage events
     input logic       i_open,
     input logic       i_in_window,
-    input logic [3:0] i_stage_done,
+    input logic [WINDOW_STAGES-1:0] i_stage_done,
     input logic       i_hlp_fail,
     input code_e      i_tag_code,
     input logic       i_lockstep_err,
@@ -29,21 +31,33 @@ module igp_window_check
   localparam int unsigned END_COUNT = WINDOW_CYCLES - FETCH_TAIL - POST_CYCLES;
 
   // Stage lengths of a working block, from one stage end to the next, and the encoder's
-  // rebuild done ahead of the KDF's end (the last permutation and five cycles)
+  // rebuild done ahead of the KDF's end
   localparam int unsigned TAG_CHECK_CYCLES = 8;
   localparam int unsigned HMAC_CYCLES = 623;
-  localparam int unsigned KDF_CYCLES = 961;
-  localparam int unsigned REBUILD_TAIL = 149;
+  localparam int unsigned KDF_CYCLES = 632;
+  localparam int unsigned GMD2_CYCLES = 407;
+  localparam int unsigned PASS2_CYCLES = 232;
+  localparam int unsigned GMD1_CYCLES = 448;
+  localparam int unsigned REBUILD_TAIL = 293;
 
   localparam int unsigned CHECK_END = END_COUNT;
   localparam int unsigned HMAC_END = CHECK_END - TAG_CHECK_CYCLES;
   localparam int unsigned KDF_END = HMAC_END - HMAC_CYCLES;
-  localparam int unsigned DECODE_END = KDF_END - KDF_CYCLES;
+  localparam int unsigned GMD2_END = KDF_END - KDF_CYCLES;
+  localparam int unsigned PASS2_END = GMD2_END - GMD2_CYCLES;
+  localparam int unsigned GMD1_END = PASS2_END - PASS2_CYCLES;
+  localparam int unsigned PASS1_END = GMD1_END - GMD1_CYCLES;
   localparam int unsigned REBUILD_END = KDF_END - REBUILD_TAIL;
 
   localparam int unsigned CYCLE_W = $clog2(WINDOW_CYCLES + 1);
-  localparam logic [3:0][CYCLE_W-1:0] STAGE_END = {
-    CYCLE_W'(CHECK_END), CYCLE_W'(HMAC_END), CYCLE_W'(KDF_END), CYCLE_W'(DECODE_END)
+  localparam logic [WINDOW_STAGES-1:0][CYCLE_W-1:0] STAGE_END = {
+    CYCLE_W'(CHECK_END),
+    CYCLE_W'(HMAC_END),
+    CYCLE_W'(KDF_END),
+    CYCLE_W'(GMD2_END),
+    CYCLE_W'(PASS2_END),
+    CYCLE_W'(GMD1_END),
+    CYCLE_W'(PASS1_END)
   };
 
   logic [CYCLE_W-1:0] count_r;
@@ -79,15 +93,15 @@ module igp_window_check
       .o_q    (count_r)
   );
 
-  // Check each stage end against its count, and stage 4 at the end count
+  // Check each stage end against its count, and the tag check at the end count
   always_comb begin
     off_count = 1'b0;
-    for (int unsigned stage = 0; stage < 4; stage++) begin
+    for (int unsigned stage = 0; stage < WINDOW_STAGES; stage++) begin
       if (i_stage_done[stage] && (count_r != STAGE_END[stage])) begin
         off_count = 1'b1;
       end
     end
-    if (window_end && !i_stage_done[3]) begin
+    if (window_end && !i_stage_done[STAGE_CHECK]) begin
       off_count = 1'b1;
     end
   end
@@ -144,7 +158,8 @@ module igp_window_check
 
   // The stage ends are in order and inside the window
   initial begin
-    assert (DECODE_END > 0 && DECODE_END < REBUILD_END && REBUILD_END < KDF_END &&
+    assert (PASS1_END > 0 && PASS1_END < GMD1_END && GMD1_END < PASS2_END &&
+            PASS2_END < GMD2_END && GMD2_END < REBUILD_END && REBUILD_END < KDF_END &&
             KDF_END < HMAC_END && HMAC_END < CHECK_END);
   end
 

@@ -181,7 +181,8 @@ module igp_top
   logic feed_ready;
   logic [SYM_INDEX_W-1:0] cand_index;
   logic [GF_M-1:0] cand_symbol;
-  logic [SYM_INDEX_W-1:0] feed_index;
+  logic cand_bit;
+  logic [FEED_INDEX_W-1:0] feed_index;
   logic cand_read;
   logic enc_lane_valid;
   logic [LANE_W-1:0] enc_lane_a;
@@ -205,10 +206,12 @@ module igp_top
   logic rm_clk_req;
   logic gmd_clk_req;
   logic gmd_start;
+  logic pass_done;
+  logic level_done;
   logic gmd_done;
   logic gmd_fail;
   logic gmd_busy;
-  logic [GMD_TRIALS-1:0] gmd_trial_pass;
+  logic [GC_LEVELS*GMD_TRIALS-1:0] gmd_trial_pass;
   logic lockstep_err;
   logic lockstep_defer;
 
@@ -314,6 +317,8 @@ module igp_top
       .i_hlp_tag_code     (hlp_tag_code),
       .i_hlp_busy         (hlp_busy),
       .o_gmd_start        (gmd_start),
+      .i_pass_done        (pass_done),
+      .i_level_done       (level_done),
       .i_gmd_done         (gmd_done),
       .i_gmd_fail         (gmd_fail),
       .i_gmd_busy         (gmd_busy),
@@ -552,8 +557,10 @@ module igp_top
       .o_feed_cls     (feed_cls),
       .o_feed_index   (feed_index),
       .i_feed_ready   (feed_ready),
+      .i_level_done   (level_done),
       .o_cand_index   (cand_index),
       .i_cand_symbol  (cand_symbol),
+      .i_cand_bit     (cand_bit),
       .o_cand_read    (cand_read),
       .o_lane_valid   (enc_lane_valid),
       .o_lane_a       (enc_lane_a),
@@ -620,8 +627,11 @@ module igp_top
       .i_cand_index  (cand_index),
       .i_cand_read   (cand_read),
       .o_cand_symbol (cand_symbol),
+      .o_cand_bit    (cand_bit),
       .o_rm_busy     (rm_busy),
       .o_gmd_busy    (gmd_busy),
+      .o_pass_done   (pass_done),
+      .o_level_done  (level_done),
       .o_gmd_done    (gmd_done),
       .o_gmd_fail    (gmd_fail),
       .o_trial_pass  (gmd_trial_pass),
@@ -780,7 +790,7 @@ module igp_top
     unit_wake[CG_ENTROPY] = (|ent_req) | mask_seed | mask_next | unit_clear;
   end
 
-  logic [GMD_TRIALS-1:0] unused_trial_pass;
+  logic [GC_LEVELS*GMD_TRIALS-1:0] unused_trial_pass;
   assign unused_trial_pass = gmd_trial_pass;
 
 `ifndef SYNTHESIS
@@ -814,7 +824,7 @@ module igp_top
   // Count the cycles since the first of the KDF's last response lane and the response
   // clear. The count saturates, so the first of the two in a command starts it.
   localparam int unsigned CLEAR_LIMIT = 5;
-  localparam int unsigned RANGE_LIMIT = 250;
+  localparam int unsigned RANGE_LIMIT = CLEAR_LIMIT + 1 + ENROLL_SECRET_LAST - SECRET_ROW0 + 1;
   localparam int unsigned SINCE_W = 9;
 
   logic kdf_last_lane;
@@ -906,6 +916,36 @@ module igp_top
   a_gmd_clock_at_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && cand_read |-> cg_en[CG_GMD] ##1 cg_en[CG_GMD] [* PAIR_DELAY]);
+  a_gmd_clock_at_level :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && level_done |-> cg_en[CG_GMD] ##1 cg_en[CG_GMD] [* PAIR_DELAY]);
+
+  // Copy B takes its level-1 symbol through the candidate index delayed on the GMD clock,
+  // so that clock runs with every level-2 transfer as well
+  a_gmd_clock_at_level2 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && feed_take && (feed_index >= FEED_INDEX_W'(RS_N)) |->
+      cg_en[CG_GMD] ##1 cg_en[CG_GMD] [* PAIR_DELAY]);
+
+  // The level-2 blocks move only after the level-1 done, and the pass pulse follows the
+  // last level-1 transfer
+  logic level_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || datapath_clear) begin
+      level_seen_r <= 1'b0;
+    end else if (level_done) begin
+      level_seen_r <= 1'b1;
+    end
+  end
+
+  a_level2_after_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      feed_take && (feed_index >= FEED_INDEX_W'(RS_N)) |-> level_seen_r);
+  a_pass_after_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && feed_take && (feed_index == FEED_INDEX_W'(RS_N - 1)) && !datapath_clear |=>
+      pass_done);
 
   // The response clear never cuts off copy B before it repeats a candidate read
   a_clear_after_reads :
