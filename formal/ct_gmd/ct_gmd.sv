@@ -25,18 +25,22 @@ module ct_gmd
     input logic [    INDEX_W-1:0] i_cand_index_b
 );
 
-  logic              busy_a;
-  logic              done_a;
-  logic              fail_a;
-  logic [TRIALS-1:0] trial_pass_a;
-  logic [     M-1:0] cand_symbol_a;
-  logic              fsm_err_a;
-  logic              busy_b;
-  logic              done_b;
-  logic              fail_b;
-  logic [TRIALS-1:0] trial_pass_b;
-  logic [     M-1:0] cand_symbol_b;
-  logic              fsm_err_b;
+  logic                        busy_a;
+  logic                        level_done_a;
+  logic                        done_a;
+  logic                        fail_a;
+  logic [GC_LEVELS*TRIALS-1:0] trial_pass_a;
+  logic [               M-1:0] cand_symbol_a;
+  logic                        cand_bit_a;
+  logic                        fsm_err_a;
+  logic                        busy_b;
+  logic                        level_done_b;
+  logic                        done_b;
+  logic                        fail_b;
+  logic [GC_LEVELS*TRIALS-1:0] trial_pass_b;
+  logic [               M-1:0] cand_symbol_b;
+  logic                        cand_bit_b;
+  logic                        fsm_err_b;
 
   // Both copies share the control inputs and see their own data
   igp_gmd #(
@@ -57,11 +61,13 @@ module ct_gmd
       .i_sym_valid  (i_sym_valid),
       .i_sym        (i_sym_a),
       .i_margin     (i_margin_a),
+      .o_level_done (level_done_a),
       .o_done       (done_a),
       .o_fail       (fail_a),
       .o_trial_pass (trial_pass_a),
       .i_cand_index (i_cand_index_a),
       .o_cand_symbol(cand_symbol_a),
+      .o_cand_bit   (cand_bit_a),
       .o_fsm_err    (fsm_err_a)
   );
 
@@ -83,11 +89,13 @@ module ct_gmd
       .i_sym_valid  (i_sym_valid),
       .i_sym        (i_sym_b),
       .i_margin     (i_margin_b),
+      .o_level_done (level_done_b),
       .o_done       (done_b),
       .o_fail       (fail_b),
       .o_trial_pass (trial_pass_b),
       .i_cand_index (i_cand_index_b),
       .o_cand_symbol(cand_symbol_b),
+      .o_cand_bit   (cand_bit_b),
       .o_fsm_err    (fsm_err_b)
   );
 
@@ -101,11 +109,11 @@ module ct_gmd
   m_reset_first :
   assume property (@(posedge i_clk) reset_seen_r || !i_rst_n);
 
-  // Count the symbols of the word, which must stop once all N are in
+  // Count the symbols of each level's word, which must stop once all N are in
   logic [INDEX_W:0] received_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear || i_start) begin
+    if (!i_rst_n || i_clear || i_start || level_done_a) begin
       received_r <= '0;
     end else if (i_sym_valid && busy_a && (received_r < (INDEX_W + 1)'(N))) begin
       received_r <= received_r + 1'b1;
@@ -118,6 +126,9 @@ module ct_gmd
   // Handshake and timing outputs match in every cycle
   a_busy_equal :
   assert property (@(posedge i_clk) !reset_seen_r || (busy_a == busy_b));
+
+  a_level_done_equal :
+  assert property (@(posedge i_clk) !reset_seen_r || (level_done_a == level_done_b));
 
   a_done_equal :
   assert property (@(posedge i_clk) !reset_seen_r || (done_a == done_b));
@@ -134,6 +145,9 @@ module ct_gmd
 
   a_trial_equal :
   assert property (@(posedge i_clk) !reset_seen_r || (u_copy_a.trial_r == u_copy_b.trial_r));
+
+  a_level_equal :
+  assert property (@(posedge i_clk) !reset_seen_r || (u_copy_a.level_r == u_copy_b.level_r));
 
   a_erase_count_equal :
   assert property (@(posedge i_clk)
@@ -152,10 +166,20 @@ module ct_gmd
   assert property (@(posedge i_clk)
       !reset_seen_r || (received_r == (INDEX_W + 1)'(u_copy_a.position_r)));
 
-  // Reach a trial result that differs between the copies, and the end of a word
+  // Reach a trial result that differs between the copies at each level, and the end of
+  // each level
   c_trial_differs :
   cover property (@(posedge i_clk)
-      reset_seen_r && u_copy_a.dec_done && (u_copy_a.dec_pass != u_copy_b.dec_pass));
+      reset_seen_r && u_copy_a.dec_done && !u_copy_a.level_r &&
+      (u_copy_a.trial_pass != u_copy_b.trial_pass));
+
+  c_level2_trial_differs :
+  cover property (@(posedge i_clk)
+      reset_seen_r && u_copy_a.dec_done && u_copy_a.level_r &&
+      (u_copy_a.trial_pass != u_copy_b.trial_pass));
+
+  c_level_done :
+  cover property (@(posedge i_clk) reset_seen_r && level_done_a);
 
   c_done :
   cover property (@(posedge i_clk) reset_seen_r && done_a);
