@@ -9,13 +9,14 @@ import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
 
-from igp_model import block, sram, vault  # noqa: E402
+from igp_model import block, record, sram, vault  # noqa: E402
 from igp_model.block import STATUS  # noqa: E402
 from igp_model.health import health  # noqa: E402
 
 import gen_age  # noqa: E402
 import gen_age_abort  # noqa: E402
 import gen_mask  # noqa: E402
+import gen_gc  # noqa: E402
 import gen_pair  # noqa: E402
 import gen_reset_mid  # noqa: E402
 import gen_ro  # noqa: E402
@@ -135,11 +136,19 @@ class Case:
             handle.writelines(f"{w:08x}\n" for w in words)
         return index
 
+    def fixed_readout(self, words):
+        """Write a readout that the SRAM model returns at every power-up."""
+        index = self.fixed_readouts = getattr(self, "fixed_readouts", -1) + 1
+        with open(os.path.join(self.out, f"readout{index}.hex"), "w") as handle:
+            handle.writelines(f"{w:08x}\n" for w in words)
+        return index
+
     def enroll_offline(self, name):
         """Enroll outside the simulation and return the record index for NVM."""
         readouts = self.readouts(16, self.seed64())
         result = block.enroll(readouts, self.enroll_words())
         assert result["status"] == "OK", result["status"]
+        self.codeword = result["codeword"]
         self.record = list(result["record"])
         index = self.write_record(self.record)
         self.set(f"{name}.record", index)
@@ -192,12 +201,25 @@ class Case:
         result = self.vault.reconstruct(readout, self.record, words, fault)
         self.set(f"{name}.status", result["code"])
         self.set(f"{name}.vault", self.vault.vault_status())
-        trial = result.get("trial")
-        if trial is not None:
-            self.set(f"{name}.trial", trial)
+        trial = self.decode_fields(name, result)
         print(f"gen: {name}: reconstruct {result['status']}"
-              + ("" if trial is None else f", first passing trial {trial}"))
+              + ("" if trial is None else f", first passing trials {trial}"))
         return result
+
+    def decode_fields(self, name, result):
+        """Note the first passing trial and the pass flags of both levels of a decode."""
+        if result.get("level1") is None:
+            return None
+        self.set(f"{name}.trial", result["trial1"])
+        self.set(f"{name}.trial1", result["trial1"])
+        passed = sum(1 << t for t, ok in enumerate(result["level1"]["passed"]) if ok)
+        if result["level2"] is not None:
+            passed |= sum(1 << (block.CODE.trials + t)
+                          for t, ok in enumerate(result["level2"]["passed"]) if ok)
+        if result["trial2"] is not None:
+            self.set(f"{name}.trial2", result["trial2"])
+        self.set(f"{name}.passed", passed)
+        return (result["trial1"], result["trial2"])
 
     def derive(self, slot, parent, policy, name=None, listname=None):
         name = name or self.step(listname, KIND_DERIVE)
@@ -277,12 +299,18 @@ def case_reconstruct(case, args):
     case.check_vault(listname=steps)
 
 
+# Block b's offset words are 8 + 6b and 9 + 6b, its class words 10 + 6b to 13 + 6b,
+# and words 290 to 295 are the pad
 FLIPS = (
-    ("offset", 8 + 12 * 5 + 1, 17),
-    ("class", 8 + 12 * 20 + 5, 3),
+    ("offset", 8 + 6 * 5 + 1, 17),
+    ("class", 10 + 6 * 20 + 3, 3),
     ("tag", 4, 9),
     ("header", 0, 16),
+    ("pad", record.WORDS - 3, 30),
 )
+
+
+OLD_HEADER = (536 << 16) | (0x01 << 8) | record.VERSION
 
 
 def case_flip(case, args):
@@ -298,17 +326,26 @@ def case_flip(case, args):
         case.set(f"{name}.header", what == "header")
     case.set("flips", len(FLIPS))
 
+    # A record of release 1.x, code 1 and 536 words, fails its header
+    current = case.record
+    case.record = [OLD_HEADER] + current[1:]
+    case.set("old.record", case.write_record(case.record))
+    case.reconstruct("old.run")
+    case.record = current
+    case.reconstruct("old.after")
+
 
 def case_health(case, args):
     case.device(0, 41, 0.15)
     case.enroll_offline("nvm")
     stuck = 0x5A5AC3C3
     case.set("stuck.word", stuck)
-    case.reconstruct("zero", readout=[0] * 176)
-    case.reconstruct("stuck", readout=[stuck] * 176)
+    case.reconstruct("zero", readout=[0] * block.PUF_WORDS)
+    case.reconstruct("stuck", readout=[stuck] * block.PUF_WORDS)
     name = "stuck_enroll"
     case.set(f"{name}.seed", case.seed64())
-    result = case.vault.enroll([[stuck] * 176] * 16, case.take_entropy(name, ENROLL_WORDS))
+    result = case.vault.enroll([[stuck] * block.PUF_WORDS] * 16,
+                               case.take_entropy(name, ENROLL_WORDS))
     case.set(f"{name}.status", result["code"])
     case.reconstruct("after")
 
@@ -353,7 +390,7 @@ def case_bus(case, args):
     case.set("wretry.error_word", 16 * 2 + 7)
     case.enroll("wretry")
     record = case.record
-    case.set("wfail.error_word", 16 * 20)
+    case.set("wfail.error_word", 16 * 14)
     case.enroll("wfail", fault="ERR_BUS")
     case.record = record
     case.reconstruct("wafter")
@@ -369,8 +406,7 @@ def case_window(case, args):
         result = case.reconstruct(f"win{index}")
         runs.append(("ok", result["status"]))
 
-    # Readout of another device: every symbol is wrong. The trial with 12
-    # erasures always finds a codeword, so this ends with the tag check
+    # Readout of another device: nearly every block is wrong, and level 2 fails
     case.use_device(1)
     case.reconstruct("win3")
     case.use_device(0)
@@ -617,24 +653,28 @@ def case_policy(case, args):
     case.check_vault(listname=steps)
 
 
-def agree_outcome(result):
-    """Name the outcome of one response: the passing trial, or a wrong decode."""
+def agree_outcomes(result):
+    """Name the outcome of each level: its first passing trial, a wrong or a failed decode."""
     if result["status"] == "OK":
-        return f"trial{result['trial']}"
-    return "failed"
+        return f"trial{result['trial1']}", f"trial{result['trial2']}"
+    if result["status"] == "ERR_DECODE":
+        return f"trial{result['trial1']}", "failed"
+    return "wrong", "wrong"
 
 
-AGREE_OUTCOMES = ("trial0", "trial1", "trial2", "trial3", "failed")
+AGREE_OUTCOMES = ("trial0", "trial1", "trial2", "trial3", "trial4", "failed", "wrong")
+DRIFT_ERROR = 0.30
 
 
 def case_agree(case, args):
     # The first --count responses are at mean p_b 0.22. The --drift responses after
-    # them come from the same cells pushed towards 0.5, so that most of them fail
+    # them come from the same cells pushed to 0.30, where every outcome of both
+    # levels occurs
     case.device(0, 111, 0.22)
     case.enroll_offline("nvm")
-    case.device(1, 111, 0.36)
+    case.device(1, 111, DRIFT_ERROR)
     statuses = {}
-    outcomes = [dict.fromkeys(AGREE_OUTCOMES, 0), dict.fromkeys(AGREE_OUTCOMES, 0)]
+    tallies = [[dict.fromkeys(AGREE_OUTCOMES, 0) for _ in range(2)] for _ in range(2)]
     for index in range(args.count + args.drift):
         name = f"agree{index}"
         device = 0 if index < args.count else 1
@@ -642,17 +682,17 @@ def case_agree(case, args):
         case.set(f"{name}.device", device)
         result = case.reconstruct(name)
         statuses[result["status"]] = statuses.get(result["status"], 0) + 1
-        if "trial" in result:
-            outcomes[device][agree_outcome(result)] += 1
+        if result.get("level1") is not None:
+            case.set(f"{name}.level", gen_gc.level_outcome(result, case)["level"])
+            for level, named in enumerate(agree_outcomes(result)):
+                tallies[device][level][named] += 1
         case.derive(0, ROOT, EXPORTABLE, name=f"{name}.derive")
         case.sideload(0, 0, name=f"{name}.sideload")
     case.set("count", args.count + args.drift)
     print(f"gen: agree statuses {statuses}")
     for device, label in enumerate(("p_b 0.22", "drifted")):
-        print(f"gen: agree outcomes at {label}: {outcomes[device]}")
-    missing = [o for o in AGREE_OUTCOMES if outcomes[0][o] + outcomes[1][o] == 0]
-    if missing:
-        print(f"gen: agree outcomes never reached: {', '.join(missing)}")
+        for level in range(2):
+            print(f"gen: agree level {level + 1} at {label}: {tallies[device][level]}")
 
 
 def case_backtoback(case, args):
@@ -737,6 +777,7 @@ CASES.update(gen_age_abort.CASES)
 CASES.update(gen_ro.CASES)
 CASES.update(gen_status_fault.CASES)
 CASES.update(gen_pair.CASES)
+CASES.update(gen_gc.CASES)
 CASES.update(gen_ro_top.CASES)
 CASES.update(gen_ro_cover.CASES)
 CASES.update(gen_reset_mid.CASES)

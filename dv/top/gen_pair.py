@@ -26,25 +26,34 @@ TRIGGER_FEED = 1
 TRIGGER_READ = 2
 
 # Flips inside a reconstruct window: target, trigger, transfer or read count, mask.
-# The symbol counter mask is the step added to it after the transfer.
+# A feed index fault gives the block offered after transfer n the index n - 1 + mask,
+# so mask 0 repeats the index before it and 2 skips one. Transfers 46 and 47 are the
+# last level-1 block and the first level-2 block.
 WINDOW_FLIPS = (
     ("chosen_a", TARGET_CHOSEN_A, TRIGGER_READ, 10, 0x10),
     ("chosen_b", TARGET_CHOSEN_B, TRIGGER_READ, 30, 0x01),
     ("pass_b", TARGET_PASS_B, TRIGGER_FEED, 40, 0x1),
     ("repeat", TARGET_SYMBOL, TRIGGER_FEED, 12, 0),
     ("skip", TARGET_SYMBOL, TRIGGER_FEED, 25, 2),
+    ("repeat_boundary", TARGET_SYMBOL, TRIGGER_FEED, 47, 0),
+    ("skip_boundary", TARGET_SYMBOL, TRIGGER_FEED, 47, 2),
+    ("skip_level1_end", TARGET_SYMBOL, TRIGGER_FEED, 46, 2),
+    ("repeat_level2", TARGET_SYMBOL, TRIGGER_FEED, 70, 0),
 )
+
+# Mask that flips the highest bit of a compare stage, whatever its width
+TOP_BIT = 0xFFFFFFFF
 
 # Flips of a frozen pair on its compared side, each fatal at once: copy B's
 # outputs, the lowest and highest bits of the last stage of each comparator delay
-# register (15 bits a stage on the GMD side, 21 on the RM side) and the flag
+# register and the flag
 IDLE_FATAL_FLIPS = (
     ("fail_b", TARGET_FAIL_B, 0x1),
     ("pass_b", TARGET_PASS_B, 0x4),
     ("gmd_last_low", TARGET_GMD_OUT_LAST, 0x1),
-    ("gmd_last_high", TARGET_GMD_OUT_LAST, 1 << 14),
+    ("gmd_last_high", TARGET_GMD_OUT_LAST, TOP_BIT),
     ("rm_last_low", TARGET_RM_OUT_LAST, 0x1),
-    ("rm_last_high", TARGET_RM_OUT_LAST, 1 << 20),
+    ("rm_last_high", TARGET_RM_OUT_LAST, TOP_BIT),
     ("flag_low", TARGET_FLAG, 0x1),
     ("flag_high", TARGET_FLAG, 0x2),
 )

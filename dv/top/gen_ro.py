@@ -107,8 +107,9 @@ def ro_reconstruct(case, name, fault=None):
     detail = ""
     if "ones" in result:
         detail = f", {result['ones']} ones, {result['window']} counts outside the window"
-    if result.get("trial") is not None:
-        detail += f", first passing trial {result['trial']}"
+    trials = case.decode_fields(name, result)
+    if trials is not None:
+        detail += f", first passing trials {trials}"
     print(f"gen: {name}: RO reconstruct at gate {gate} {result['status']}{detail}")
     return result
 
@@ -221,7 +222,7 @@ def case_ro(case, args):
 
 # Oscillators broken in the health cases
 DEAD_OSCILLATOR = ro.oscillator(77, 13, 1)
-SATURATED_OSCILLATOR = ro.oscillator(140, 30, 0)
+SATURATED_OSCILLATOR = ro.oscillator(70, 30, 0)
 
 
 def failing_test(case, result):

@@ -14,7 +14,7 @@ BIAS_SHARE = 0.75
 
 # Groups of the stuck device whose every pair has oscillator a faster, so each
 # reads as an all-ones word, and the margin that keeps noise from flipping them
-STUCK_GROUPS = (40, 41, 120)
+STUCK_GROUPS = (40, 41, 80)
 STUCK_MARGIN_MHZ = 2.0
 
 

@@ -11,14 +11,14 @@ EXPORTABLE = vault.POLICY_EXPORTABLE
 AGREE_GATE = ro.GATE_MIN
 
 # The stressed array has about 15% class 0 bits at its own thresholds, so an
-# enroll at the reset limit of 563 would fail. The limit is raised to 20%.
-STRESSED_CLASS0_MAX = 1126
+# enroll at the reset limit of 300 would fail. The limit is raised to 20%.
+STRESSED_CLASS0_MAX = 602
 
 # Reconstruct noise of the noisy devices, enrolled at the nominal noise with the
-# reset thresholds. sweep_ro_noise.py over eight devices of 25 reconstructs gave 12%
-# failed decodes at lambda 1.65, 22% at 1.70 and 38% at 1.75, with first passes at
-# trials 1 to 3 at each, so 1.70 is used.
-NOISY_LAMBDA = 1.70
+# reset thresholds. sweep_ro_noise.py over six devices of 20 reconstructs gave 21%
+# failed decodes at lambda 1.10, 64% at 1.20 and 95% at 1.30, with first passes at
+# level-1 trials 1 to 3 at 1.10, so 1.10 is used.
+NOISY_LAMBDA = 1.10
 NOISY_SIGMA_NOISE_MHZ = NOISY_LAMBDA * ro.SIGMA_PV_MHZ
 
 # Agreement devices: a noise level (name, enroll noise sigma in MHz, reconstruct
@@ -32,14 +32,14 @@ LEVELS = ("nominal", "stressed", "noisy")
 AGREE_CI = (
     (STRESSED, ((301, 10),)),
     (NOMINAL, ((401, 10),)),
-    (NOISY, ((501, 8),)),
+    (NOISY, ((502, 8),)),
 )
 AGREE_REST = (
-    (NOISY, tuple((seed, 20) for seed in range(502, 506)) + ((506, 12),)),
+    (NOISY, ((501, 20),) + tuple((seed, 20) for seed in range(503, 506)) + ((506, 12),)),
     (STRESSED, tuple((seed, 20) for seed in range(302, 326)) + ((326, 10),)),
     (NOMINAL, tuple((seed, 20) for seed in range(402, 406)) + ((406, 10),)),
 )
-AGREE_OUTCOMES = ("trial0", "trial1", "trial2", "trial3", "failed", "health")
+AGREE_OUTCOMES = ("trial0", "trial1", "trial2", "trial3", "trial4", "failed", "health")
 
 
 def ro_config(sigma_mhz, class0_max=ro.DEFAULTS["class0_max"]):
@@ -65,7 +65,7 @@ def ro_enroll_offline(case, name, gate=AGREE_GATE):
 
 # Window: RO reconstructs that pass, one with a flipped offset bit and one of
 # another device, all against an offline RO record
-RO_WINDOW_FLIP = (8 + 12 * 7 + 3, 21)
+RO_WINDOW_FLIP = (8 + 6 * 7 + 1, 21)
 
 
 def window_ro(case):
@@ -138,8 +138,6 @@ def agree(case, groups):
                 port = index % vault.PORTS
                 case.derive(port, ROOT, EXPORTABLE | port, name=f"{run}.derive")
                 case.sideload(port, port, name=f"{run}.sideload")
-                if result.get("trial") is not None:
-                    case.set(f"{run}.trial", result["trial"])
                 case.set(f"{run}.words_at", len(words))
                 words.extend(result["words"])
                 tally[outcome(result)] += 1
@@ -161,12 +159,8 @@ def case_ro_agree(case, args):
     noisy = agree(case, AGREE_CI)["noisy"]
 
     # The noisy device must fail a decode and pass one at a later trial
-    later = noisy["trial1"] + noisy["trial2"] + noisy["trial3"]
+    later = noisy["trial1"] + noisy["trial2"] + noisy["trial3"] + noisy["trial4"]
     assert noisy["failed"] > 0 and later > 0, noisy
-
-
-def case_ro_agree(case, args):
-    agree(case, AGREE_CI)
 
 
 def case_ro_agree_rest(case, args):

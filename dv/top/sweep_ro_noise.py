@@ -13,7 +13,7 @@ from igp_model import block, ro, vault  # noqa: E402
 
 ENROLL_WORDS = block.ENROLL_WORDS
 RECONSTRUCT_WORDS = block.DRAW_WORDS
-OUTCOMES = ("trial0", "trial1", "trial2", "trial3", "failed", "health")
+OUTCOMES = ("trial0", "trial1", "trial2", "trial3", "trial4", "failed", "health")
 
 
 def outcome(result):
