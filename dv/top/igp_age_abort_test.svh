@@ -170,10 +170,10 @@
                                  puf_last_write_cycle, puf_fall_cycle),
                        puf_last_write_cycle < puf_fall_cycle);
     if (all_written) igp_check::equal({what, ": words written before the abort"}, puf_writes,
-                                      PUF_WORDS);
+                                      SPEC_PUF_WORDS);
     else
       igp_check::require($sformatf("%s: %0d words written before the abort", what, puf_writes),
-                         puf_writes > 0 && puf_writes < PUF_WORDS);
+                         puf_writes > 0 && puf_writes < SPEC_PUF_WORDS);
   endtask
 
   // From cycle ZEROIZE_STOP_CYCLE of the zeroize to the end of its outcome checks the
@@ -249,7 +249,7 @@
     powerup = puf_powerups + 1;
     do_reconstruct("at.run");
     igp_check::equal("at.run: power cycles", puf_powerups, powerup);
-    igp_check::equal("at.run: words written", puf_writes, PUF_WORDS);
+    igp_check::equal("at.run: words written", puf_writes, SPEC_PUF_WORDS);
     waited = env.result_cycle - puf_fall_cycle;
     $display("[%0d] at.run: failed %0d cycles after the request fell, PWR_TIMEOUT %0d", ctl.cycle,
              waited, ABORT_TIMEOUT);
@@ -282,7 +282,7 @@
     env.use_readout(run);
     powerup = puf_powerups + 1;
     push_check(run, OP_RECONSTRUCT, 3'd0, 4'd0, 4'd0, 1'b0);
-    wait_puf_write(run, powerup, in_dwell ? PUF_WORDS - 1 : ZEROIZE_WORD);
+    wait_puf_write(run, powerup, in_dwell ? SPEC_PUF_WORDS - 1 : ZEROIZE_WORD);
 
     // Watch the port from the zeroize until its outcome is checked
     zeroize_seen = 1'b0;

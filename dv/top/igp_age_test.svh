@@ -118,7 +118,7 @@
       if (ctl.cycle - start > env.command_limit) $fatal(1, "%s: point never reached", what);
       if (env.puf.power_cycles.size() < power_cycle) continue;
       if (env.puf.power_cycles[power_cycle-1].ended) continue;
-      if (in_dwell && env.puf.power_cycles[power_cycle-1].writes == PUF_WORDS) break;
+      if (in_dwell && env.puf.power_cycles[power_cycle-1].writes == SPEC_PUF_WORDS) break;
       if (!in_dwell && env.puf.power_cycles[power_cycle-1].reads >= AGE_BUSY_READ_WORDS) break;
     end
     apb.read(REG_STATUS, data);
@@ -159,9 +159,9 @@
       igp_check::require({what, ": ended normally"},
                          record.acknowledged && record.ended && !record.aborted);
       igp_check::require({what, ": fresh power-up state"}, !record.retained);
-      igp_check::equal({what, ": reads"}, record.reads, PUF_WORDS);
+      igp_check::equal({what, ": reads"}, record.reads, SPEC_PUF_WORDS);
       if (enable) begin
-        igp_check::equal({what, ": writes"}, record.writes, PUF_WORDS);
+        igp_check::equal({what, ": writes"}, record.writes, SPEC_PUF_WORDS);
         igp_check::equal({what, ": request cycles after the last write"},
                          record.req_fall - record.last_write - 1, held + dwell);
         igp_check::equal({what, ": request cycles"}, record.req_fall - record.req_rise,
@@ -188,11 +188,11 @@
     igp_check::equal({name, ": writes in the case file"}, addrs.size(),
                      exp.get_int({name, ".write_count"}));
     igp_check::equal({name, ": writes"}, writes,
-                     (failed && opcode == OP_ENROLL) ? readouts * (enable ? PUF_WORDS : 0) :
+                     (failed && opcode == OP_ENROLL) ? readouts * (enable ? SPEC_PUF_WORDS : 0) :
                      addrs.size());
     for (int unsigned k = 0; k < writes && k < addrs.size(); k++) begin
       igp_puf_model::write_t seen = env.puf.writes[first_write+k];
-      int unsigned readout = enable ? k / PUF_WORDS : 0;
+      int unsigned readout = enable ? k / SPEC_PUF_WORDS : 0;
       if (seen.addr !== addrs[k] || seen.data !== data[k] ||
           seen.power_cycle != first_cycle + readout) begin
         if (wrong < 8)

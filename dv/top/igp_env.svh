@@ -304,7 +304,7 @@ class igp_env;
   task load_record(string path);
     logic [31:0] words[$];
     igp_read_words(path, words);
-    if (words.size() != REC_WORDS) $fatal(1, "%s holds %0d words", path, words.size());
+    if (words.size() != SPEC_RECORD_WORDS) $fatal(1, "%s holds %0d words", path, words.size());
     nvm.load_record(nvm_base, words);
   endtask
 

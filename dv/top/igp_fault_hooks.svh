@@ -2,8 +2,8 @@
 
   // This block holds every hierarchical name into the design that the testbench
   // uses: the vault and dispatcher state flops, the unit status registers, the
-  // decoder pair's registers, the window's decision codes, count and done nets, the
-  // encoder's symbol counter, the wipe flag, the work RAM array, the registers that
+  // decoder pair's registers and ports, the window's decision codes, count and done
+  // nets, the encoder's feed index, the wipe flag, the work RAM array, the registers that
   // hold the response, the Keccak unit's mode and lane handshake, the share registers
   // of the masked Keccak path, the keystream state, the vault's lane ports and the
   // clock gate enables of the decoder pair. The fault tests force or peek through it, and the
@@ -49,8 +49,10 @@
         (u_dut.u_enroll.carry_r !== '0) || (u_dut.u_enroll.buffer_r !== '0) ||
         (u_dut.u_enroll.response_r !== '0) || (u_dut.u_enroll.tie_r !== '0) ||
         (u_dut.u_enroll.lane_a_r !== '0) || (u_dut.u_enroll.lane_b_r !== '0);
-    set[SECRET_CODEWORD] = (u_dut.u_encoder.u_rs_enc.codeword_r !== '0);
-    set[SECRET_ENCODER] = (u_dut.u_encoder.y_r !== '0) || (u_dut.u_encoder.cand_r !== '0) ||
+    set[SECRET_CODEWORD] = (u_dut.u_encoder.u_rs_enc.codeword_r !== '0) ||
+        (u_dut.u_encoder.u_binary_enc.codeword_r !== '0);
+    set[SECRET_ENCODER] = (u_dut.u_encoder.y_r !== '0) || (u_dut.u_encoder.feed_y_r !== '0) ||
+        (u_dut.u_encoder.skid_symbol_r !== '0) || (u_dut.u_encoder.skid_bit_r !== '0) ||
         (u_dut.u_encoder.lane_a_r !== '0) || (u_dut.u_encoder.lane_b_r !== '0);
     rm_values = (u_dut.u_pair.u_rm_a.feed_y_r !== '0) ||
         (u_dut.u_pair.u_rm_a.u_top_two.low_r !== '0) ||
@@ -166,12 +168,24 @@
     end
   end
 
-  // Note the first passing trial of copy A of the GMD sequencer
+  // Note the pair's trial pass flags of both levels at its level-1 done and at its
+  // GMD done, and the work RAM rows in the cycle of every GMD start
   always @(negedge clk) begin
-    if (u_dut.u_pair.u_gmd_a.state_q[u_dut.u_pair.u_gmd_a.ST_RUN] === 1'b1 &&
-        u_dut.u_pair.u_gmd_a.dec_done === 1'b1 && u_dut.u_pair.u_gmd_a.dec_pass === 1'b1 &&
-        u_dut.u_pair.u_gmd_a.pass_r === '0)
-      fault.first_trial = int'(u_dut.u_pair.u_gmd_a.trial_r);
+    fault.level_done = u_dut.u_pair.o_level_done;
+    if (u_dut.u_pair.o_level_done === 1'b1) begin
+      fault.level1_pass = u_dut.u_pair.o_trial_pass;
+      fault.level_dones++;
+    end
+    if (u_dut.u_pair.o_gmd_done === 1'b1) begin
+      fault.trial_pass = u_dut.u_pair.o_trial_pass;
+      fault.gmd_fail = u_dut.u_pair.o_gmd_fail;
+      fault.gmd_dones++;
+    end
+    if (u_dut.gmd_start === 1'b1) begin
+      for (int unsigned row = 0; row < SPEC_WRAM_ROWS; row++)
+        fault.rows_at_start[row] = u_dut.u_wram.u_ram.mem[row];
+      fault.gmd_starts++;
+    end
   end
 
   // Force one state register for one cycle, falling edge to falling edge. The
@@ -264,6 +278,13 @@
 
   // Decoder pair, window and unit status faults
 
+  // Turn the mask TOP_BIT into the highest bit of a compare stage, so the test needs
+  // no stage width
+  function automatic logic [63:0] stage_mask(logic [31:0] mask, int unsigned width);
+    if (mask == igp_top_test::TOP_BIT) return 64'h1 << (width - 1);
+    return 64'(mask);
+  endfunction
+
   // Flip bits of one pair register. A flip of a decoded word hits symbol fault.symbol,
   // the highest symbol not read yet in copy A and the lowest in copy B.
   task automatic flip_pair(int unsigned target, logic [31:0] mask);
@@ -286,11 +307,13 @@
       igp_top_test::TARGET_GMD_OUT_FIRST:
         u_dut.u_pair.gmd_out_d_r[0] = u_dut.u_pair.gmd_out_d_r[0] ^ mask;
       igp_top_test::TARGET_GMD_OUT_LAST:
-        u_dut.u_pair.gmd_out_d_r[PAIR_DELAY - 1] = u_dut.u_pair.gmd_out_d_r[PAIR_DELAY - 1] ^ mask;
+        u_dut.u_pair.gmd_out_d_r[PAIR_DELAY - 1] = u_dut.u_pair.gmd_out_d_r[PAIR_DELAY - 1] ^
+            stage_mask(mask, $bits(u_dut.u_pair.gmd_out_d_r[PAIR_DELAY - 1]));
       igp_top_test::TARGET_RM_OUT_FIRST:
         u_dut.u_pair.rm_out_d_r[0] = u_dut.u_pair.rm_out_d_r[0] ^ mask;
       igp_top_test::TARGET_RM_OUT_LAST:
-        u_dut.u_pair.rm_out_d_r[PAIR_DELAY - 1] = u_dut.u_pair.rm_out_d_r[PAIR_DELAY - 1] ^ mask;
+        u_dut.u_pair.rm_out_d_r[PAIR_DELAY - 1] = u_dut.u_pair.rm_out_d_r[PAIR_DELAY - 1] ^
+            stage_mask(mask, $bits(u_dut.u_pair.rm_out_d_r[PAIR_DELAY - 1]));
       igp_top_test::TARGET_FLAG:
         u_dut.u_pair.u_flag.state_r = u_dut.u_pair.u_flag.state_r ^ mask[1:0];
       default: $fatal(1, "unknown pair target %0d", target);
@@ -558,17 +581,17 @@
   endtask
 
   // Serve the armed fault and its follow-ups, then publish what the design sees.
-  // A feed fault moves the encoder's symbol counter one cycle after the transfer,
-  // once the counter has moved on by itself. A repeated symbol reaches the GMD
-  // sequencers during their trials, so their check on that stays off until the
-  // reset.
+  // A feed fault sets the index of the block offered after the transfer, in the
+  // encoder's feed register, to the index before it (a repeated transfer) or after it
+  // (a skipped one). A repeated block reaches the GMD sequencers during their trials,
+  // so their check on that stays off until the reset.
   always @(negedge clk) begin
-    if (symbol_pending) begin
+    if (symbol_pending && u_dut.feed_valid === 1'b1) begin
       $assertoff(0, u_dut.u_pair.u_gmd_a.a_no_symbol_in_trials);
       $assertoff(0, u_dut.u_pair.u_gmd_b.a_no_symbol_in_trials);
       trials_held = 1'b1;
-      fault.seen = u_dut.u_encoder.sym_r;
-      u_dut.u_encoder.sym_r = fault.trigger_at - 1 + fault.mask;
+      fault.seen = u_dut.u_encoder.feed_index_r;
+      u_dut.u_encoder.feed_index_r = fault.trigger_at - 1 + fault.mask;
       fault.fault_cycle = ctl.cycle;
       symbol_pending = 1'b0;
       fault.fired = 1'b1;
@@ -590,6 +613,7 @@
     fault.hlp_done = u_dut.hlp_done;
     fault.kc_done = u_dut.kc_done;
     fault.feed_transfer = (u_dut.feed_valid === 1'b1) && (u_dut.feed_ready === 1'b1);
+    if (fault.feed_transfer) fault.feed_index = u_dut.u_pair.i_feed_index;
     fault.gmd_start = u_dut.gmd_start;
     fault.cand_read = u_dut.cand_read;
     fault.datapath_clear = u_dut.datapath_clear;

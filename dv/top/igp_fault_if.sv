@@ -80,8 +80,21 @@ interface igp_fault_if (
   logic        cand_read;
   logic        datapath_clear;
   logic [1:0]  flag_state;
-  // First passing GMD trial of the last decode, -1 until the test's next decode passes
-  int          first_trial;
+  // Pair outputs of the last decode: the trial pass flags of both levels at the
+  // level-1 done and at the GMD done, the failure flag, and the dones counted.
+  // level_done follows the pair's level-1 done in every cycle, feed_index holds the
+  // index of the last feed transfer.
+  logic        level_done;
+  logic [31:0] level1_pass;
+  logic [31:0] trial_pass;
+  logic        gmd_fail;
+  int unsigned level_dones;
+  int unsigned gmd_dones;
+  logic [31:0] feed_index;
+
+  // Work RAM rows in the cycle of the last GMD start, and the starts counted
+  logic [63:0] rows_at_start[256];
+  int unsigned gmd_starts;
 
   // Idle watch of the decoder clocks, on while clock_watch is set: the decodes seen,
   // the idle stretches closed after their results and the cycles checked in them
@@ -137,7 +150,15 @@ interface igp_fault_if (
     cand_read = 1'b0;
     datapath_clear = 1'b0;
     flag_state = '0;
-    first_trial = -1;
+    level_done = 1'b0;
+    level1_pass = '0;
+    trial_pass = '0;
+    gmd_fail = 1'b0;
+    level_dones = 0;
+    gmd_dones = 0;
+    feed_index = '0;
+    gmd_starts = 0;
+    foreach (rows_at_start[row]) rows_at_start[row] = '0;
     clock_watch = 1'b0;
     clock_decodes = 0;
     clock_stretches = 0;

@@ -176,7 +176,7 @@ class igp_nvm_model;
     logic [2:0] kind;
     for (int unsigned i = first; i < log.size(); i++) begin
       beat_t beat = log[i];
-      length = (burst_index < REC_WORDS / 16) ? 16 : 8;
+      length = (burst_index < SPEC_RECORD_WORDS / 16) ? 16 : 8;
       kind = (length == 16) ? HBURST_INCR16 : HBURST_INCR8;
       if (beat.write !== write || beat.burst !== kind) bad++;
       if (beat_in_burst == 0) begin
@@ -200,7 +200,7 @@ class igp_nvm_model;
         beat_in_burst++;
       end
     end
-    igp_check::equal({what, ": bursts moved"}, burst_index, REC_WORDS / 16 + 1);
+    igp_check::equal({what, ": bursts moved"}, burst_index, SPEC_RECORD_WORDS / 16 + 1);
     igp_check::equal({what, ": ERROR responses"}, seen_errors, expected_errors);
   endfunction
 endclass

@@ -14,6 +14,7 @@
   localparam int unsigned TARGET_RM_OUT_LAST = 11;
   localparam int unsigned TARGET_FLAG = 12;
   localparam int unsigned TARGET_SYMBOL = 13;
+  localparam logic [31:0] TOP_BIT = 32'hffff_ffff;
 
   // Triggers of a pair flip: at once, at a feed transfer or at a candidate read
   localparam int unsigned TRIGGER_NOW = 0;
@@ -141,7 +142,7 @@
     clear_log();
     do_reconstruct(name);
     length = window_length(name, first);
-    igp_check::equal({name, ": window cycles"}, length, WINDOW_CYCLES);
+    igp_check::equal({name, ": window cycles"}, length, SPEC_WINDOW_CYCLES);
     lengths.push_back(length);
     do_derive({name, ".derive"});
     do_sideload({name, ".sideload"});
@@ -211,7 +212,7 @@
                            env.engine[0].last_ack_cycle - result_cycle <= ZEROIZE_CLEAR_LIMIT);
         if (window) begin
           int unsigned length = window_length(name, first);
-          igp_check::equal({name, ": window cycles"}, length, WINDOW_CYCLES);
+          igp_check::equal({name, ": window cycles"}, length, SPEC_WINDOW_CYCLES);
           lengths.push_back(length);
         end
 
@@ -250,7 +251,7 @@
   function automatic void check_pair_windows(string what, ref int unsigned lengths[$]);
     check_windows(what, lengths);
     foreach (lengths[i])
-      igp_check::equal($sformatf("%s: window %0d cycles", what, i), lengths[i], WINDOW_CYCLES);
+      igp_check::equal($sformatf("%s: window %0d cycles", what, i), lengths[i], SPEC_WINDOW_CYCLES);
   endfunction
 
   // 1 and 4. Flips of either copy inside the window, and a repeated or skipped feed
@@ -342,7 +343,7 @@
           if (ctl.cycle - start > FEED_WAIT_LIMIT) $fatal(1, "%s: feed never started", run);
         end
       end else begin
-        wait_beats(first, REC_WORDS);
+        wait_beats(first, SPEC_RECORD_WORDS);
         wait_cycle(env.nvm.last_read_cycle + gmd_offset + (i - 1) - clear_delay - write_delay);
       end
       call_cycle = ctl.cycle;
@@ -648,7 +649,7 @@
     int unsigned close;
     igp_check::equal({name, ": GMD starts"}, start_cycles.size(), 1);
     origin = start_cycles[0];
-    close = env.nvm.last_read_cycle + WINDOW_CYCLES;
+    close = env.nvm.last_read_cycle + SPEC_WINDOW_CYCLES;
     offsets_in(enc_pulses, origin, close, schedule_enc);
     offsets_in(gmd_pulses, origin, close, schedule_gmd);
     offsets_in(hlp_pulses, origin, close, schedule_hlp);
@@ -693,7 +694,7 @@
 
   // The dispatcher posts when the count reaches the end count, and the result shows
   // two cycles later
-  localparam int unsigned WINDOW_END_COUNT = WINDOW_CYCLES - 5;
+  localparam int unsigned WINDOW_END_COUNT = SPEC_WINDOW_CYCLES - 5;
 
   task test_window_count();
     int unsigned lengths[$];
@@ -708,7 +709,7 @@
     pair_checked_root("start", lengths);
     window_schedule("start", stage_end);
     gmd_offset = start_cycles[0] - env.nvm.last_read_cycle;
-    igp_check::equal("window_count: count bits", count_bits, $clog2(WINDOW_CYCLES + 1));
+    igp_check::equal("window_count: count bits", count_bits, $clog2(SPEC_WINDOW_CYCLES + 1));
     for (int unsigned i = 0; i < flips; i++) begin
       string name = $sformatf("cf%0d", i);
       int unsigned stage = exp.get_int({name, ".stage"});
@@ -737,7 +738,7 @@
     fork
       fatal_command(run, OP_RECONSTRUCT, 1'b0, CAUSE_FAULT, lengths);
       begin
-        wait_beats(first, REC_WORDS);
+        wait_beats(first, SPEC_RECORD_WORDS);
         opening = env.nvm.last_read_cycle;
         wait_cycle(opening + offset);
         request(FAULT_COUNT_FLIP);
@@ -753,7 +754,7 @@
                        fault.fault_cycle > opening && fault.fault_cycle < env.irq_rise_cycle);
     if (flipped <= WINDOW_END_COUNT)
       igp_check::equal({run, ": window cycles with the count moved"}, length,
-                       WINDOW_CYCLES + held - flipped);
+                       SPEC_WINDOW_CYCLES + held - flipped);
   endtask
 
   // 7. Every bit of both unit status registers flipped in the cycle of its handoff

@@ -4,7 +4,8 @@ class igp_puf_model;
   typedef enum int {
     PUF_CELLS,
     PUF_ZERO,
-    PUF_STUCK
+    PUF_STUCK,
+    PUF_FIXED
   } mode_e;
 
   // One power cycle at the ports. Cycle numbers are ctl.cycle as read at the edge
@@ -46,9 +47,10 @@ class igp_puf_model;
   // Cell one-probabilities, 16-bit fixed point, and the power-up draw
   logic [15:0] prob[CELLS];
   logic [63:0] prng = 64'h1;
-  logic [31:0] state[PUF_WORDS];
+  logic [31:0] state[SPEC_PUF_WORDS];
   mode_e mode = PUF_CELLS;
   logic [31:0] stuck_word = 32'h5a5a_c3c3;
+  logic [31:0] fixed[SPEC_PUF_WORDS];
 
   // Power switch behaviour, delays in ns so the edges fall anywhere in a cycle.
   // A non-zero spread adds 0 to spread ns in steps of 0.1 ns at every power-up.
@@ -92,14 +94,14 @@ class igp_puf_model;
   int unsigned quiet = QUIET_NEVER;
 
   // Reads and writes of the current power cycle
-  bit read_seen[PUF_WORDS];
-  bit written[PUF_WORDS];
-  logic [31:0] read_value[PUF_WORDS];
-  int unsigned read_cycle[PUF_WORDS];
+  bit read_seen[SPEC_PUF_WORDS];
+  bit written[SPEC_PUF_WORDS];
+  logic [31:0] read_value[SPEC_PUF_WORDS];
+  int unsigned read_cycle[SPEC_PUF_WORDS];
 
   // Powered cycles of every cell at its power-up value and at its complement
-  logic [31:0] powerup_value[PUF_WORDS];
-  int unsigned since[PUF_WORDS];
+  logic [31:0] powerup_value[SPEC_PUF_WORDS];
+  int unsigned since[SPEC_PUF_WORDS];
   int unsigned powered_edges = 0;
   int unsigned cycle_value[CELLS];
   int unsigned cycle_complement[CELLS];
@@ -135,6 +137,16 @@ class igp_puf_model;
     if (index != CELLS) $fatal(1, "%s holds %0d cells, expected %0d", path, index, CELLS);
   endfunction
 
+  // Return one readout at every power-up, one word a line, word 0 first
+  function void load_fixed(string path);
+    logic [31:0] words[$];
+    igp_read_words(path, words);
+    if (words.size() != SPEC_PUF_WORDS)
+      $fatal(1, "%s holds %0d words, expected %0d", path, words.size(), SPEC_PUF_WORDS);
+    foreach (fixed[word]) fixed[word] = words[word];
+    mode = PUF_FIXED;
+  endfunction
+
   function void seed(logic [63:0] value);
     if (value == 0) $fatal(1, "xorshift64* seed must be non-zero");
     prng = value;
@@ -153,10 +165,11 @@ class igp_puf_model;
   // Draw a fresh power-up state, one draw per cell in cell order
   function void power_up_state();
     logic [63:0] draw;
-    for (int unsigned word = 0; word < PUF_WORDS; word++) begin
+    for (int unsigned word = 0; word < SPEC_PUF_WORDS; word++) begin
       case (mode)
         PUF_ZERO: state[word] = '0;
         PUF_STUCK: state[word] = stuck_word;
+        PUF_FIXED: state[word] = fixed[word];
         default: begin
           for (int unsigned bit_index = 0; bit_index < PUF_WORD_W; bit_index++) begin
             draw = step();
@@ -247,7 +260,7 @@ class igp_puf_model;
     if (unbalanced > 0) unbalanced_readouts++;
     ack_fall_cycle = ctl.cycle;
     ever_powered = 1'b1;
-    if (next_addr == PUF_WORDS) readouts_done++;
+    if (next_addr == SPEC_PUF_WORDS) readouts_done++;
   endfunction
 
   // Add the powered cycles since the word last changed to its cells
@@ -393,12 +406,12 @@ class igp_puf_model;
     power_cycles[index].ended = 1'b1;
     record = power_cycles[index];
     if (record.aborted || !record.acknowledged) return;
-    if (record.reads != PUF_WORDS) begin
+    if (record.reads != SPEC_PUF_WORDS) begin
       igp_check::require($sformatf("PUF power cycle %0d: request fell after %0d reads", index,
                                    record.reads), 1'b0);
     end else if (age_enable) begin
-      igp_check::equal($sformatf("PUF power cycle %0d: writes", index), record.writes, PUF_WORDS);
-      if (record.writes == PUF_WORDS)
+      igp_check::equal($sformatf("PUF power cycle %0d: writes", index), record.writes, SPEC_PUF_WORDS);
+      if (record.writes == SPEC_PUF_WORDS)
         igp_check::equal($sformatf("PUF power cycle %0d: request cycles after the last write",
                                    index), cycle - record.last_write - 1,
                          held_cycles(record) + age_dwell);
@@ -436,7 +449,7 @@ class igp_puf_model;
     if (addr !== 8'(next_addr))
       igp_check::require($sformatf("PUF read of word %0d, expected word %0d", addr, next_addr),
                          1'b0);
-    if (addr < PUF_WORDS) begin
+    if (addr < SPEC_PUF_WORDS) begin
       vif.rdata <= state[addr];
       read_seen[addr] = 1'b1;
       read_value[addr] = state[addr];
@@ -460,7 +473,7 @@ class igp_puf_model;
       igp_check::require($sformatf("PUF write of word %0d with the SRAM unpowered", addr), 1'b0);
       return;
     end
-    if (addr >= PUF_WORDS) begin
+    if (addr >= SPEC_PUF_WORDS) begin
       igp_check::require($sformatf("PUF write of word %0d outside the array", addr), 1'b0);
       return;
     end

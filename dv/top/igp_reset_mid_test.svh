@@ -78,7 +78,7 @@
           MID_READ: found = vif.cs === 1'b1 && vif.we === 1'b0 && vif.addr == 8'(word);
           MID_WRITE: found = vif.cs === 1'b1 && vif.we === 1'b1 && vif.addr == 8'(word);
           default:
-          found = puf_last_write == PUF_WORDS - 1 && vif.cs === 1'b0 &&
+          found = puf_last_write == SPEC_PUF_WORDS - 1 && vif.cs === 1'b0 &&
               ctl.cycle >= puf_last_write_cycle + MID_DWELL_CYCLES;
         endcase
       end
@@ -384,14 +384,14 @@
     if (point == POINT_TRIAL && at > 1) arm_trial_note(at - 1);
     env.use_readout(run);
     push_check(run, OP_RECONSTRUCT, 3'd0, 4'd0, 4'd0, 1'b0);
-    wait_beats(first, REC_WORDS);
+    wait_beats(first, SPEC_RECORD_WORDS);
     opening = env.nvm.last_read_cycle;
 
     // Wait for the cycle whose edge the reset takes
     start = ctl.cycle;
     forever begin
       @(negedge ctl.clk);
-      if (ctl.cycle - start > WINDOW_LIMIT) $fatal(1, "%s: reset point never reached", run);
+      if (ctl.cycle - start > SPEC_WINDOW_LIMIT) $fatal(1, "%s: reset point never reached", run);
       if (point == POINT_FEED && feed_cycles.size() >= at) break;
       if (point == POINT_READ && read_cycles.size() >= at) break;
       if (point == POINT_TRIAL && ctl.cycle >= opening + trial_offset - TRIAL_BACK) break;

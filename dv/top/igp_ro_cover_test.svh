@@ -148,7 +148,7 @@
                        waited >= RO_TIMEOUT && waited <= RO_TIMEOUT + RO_TIMEOUT_SLACK);
     igp_check::equal({name, ": RO acknowledge at the result"}, env.ro.vif.pwr_ack, 1'b1);
     igp_check::equal({name, ": RO measurements"}, env.ro.measures.size(),
-                     cmd_measure + RO_GROUPS);
+                     cmd_measure + SPEC_RO_GROUPS);
     check_alert_irq(name, RECOV_POWER);
     env.ro.ack_hold = 1'b0;
     while (env.ro.vif.pwr_ack !== 1'b0) @(posedge ctl.clk);

@@ -34,7 +34,7 @@ class igp_ro_model;
     bit          aborted;
   } power_cycle_t;
 
-  localparam int unsigned OSCILLATORS = RO_GROUPS * 2 * RO_PAIRS;
+  localparam int unsigned OSCILLATORS = SPEC_RO_GROUPS * 2 * RO_PAIRS;
   localparam int unsigned GROUP_OSCILLATORS = 2 * RO_PAIRS;
   localparam int unsigned NOISE_DRAWS = 12;
   localparam int unsigned COUNT_MAX = (1 << RO_COUNT_W) - 1;
@@ -363,7 +363,7 @@ class igp_ro_model;
     if (last_pair_seen && cycle - last_pair_cycle < RUN_SPACING)
       violation($sformatf("gate rose %0d cycles after the read of pair %0d",
                           cycle - last_pair_cycle, RO_PAIRS - 1));
-    if (vif.group >= RO_GROUPS) violation($sformatf("gate of group %0d", vif.group));
+    if (vif.group >= SPEC_RO_GROUPS) violation($sformatf("gate of group %0d", vif.group));
     record.power_cycle = index;
     record.group = int'(vif.group);
     record.run_rise = cycle;
@@ -437,7 +437,7 @@ class igp_ro_model;
     end
     record = power_cycles[index];
     igp_check::equal($sformatf("%s: RO measurements", what), record.measures,
-                     RO_GROUPS * per_group);
+                     SPEC_RO_GROUPS * per_group);
     for (int unsigned m = 0; m < record.measures; m++) begin
       measure_t entry = measures[record.first_measure+m];
       if (entry.group != m / per_group) wrong++;

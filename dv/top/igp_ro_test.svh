@@ -170,6 +170,7 @@
     cmd_entropy = env.ent.delivered;
     cmd_entropy_index = ro_entropy_cycle.size();
     cmd_beats = env.nvm.log.size();
+    decode_mark();
     env.use_readout(name);
     push_check(name, opcode, 3'd0, 4'd0, 4'd0, 1'b0);
   endtask
@@ -186,6 +187,8 @@
     igp_check::equal({name, ": result status"}, result[7:0], status);
     $display("[%0d] %s: RO %s status %02h", ctl.cycle, name, enroll ? "enroll" : "reconstruct",
              result[7:0]);
+    if (!enroll) check_decode(name);
+    else check_record_extent(name, cmd_beats, status == ST_OK);
     igp_check::equal({name, ": PUF SRAM power-ups"}, env.puf.powerups, cmd_puf_powerups);
     if (exp.has({name, ".entropy_used"}))
       igp_check::equal({name, ": entropy words"}, env.ent.delivered - cmd_entropy,
@@ -225,8 +228,8 @@
                                  first_run),
                        ro_entropy_cycle[cmd_entropy_index+DRAW_WORDS-1] < first_run);
     if (!enroll) return;
-    igp_check::equal({name, ": entropy words seen at the port"}, words, DRAW_WORDS + RO_GROUPS);
-    for (int unsigned g = 0; g < RO_GROUPS && DRAW_WORDS + g < words; g++) begin
+    igp_check::equal({name, ": entropy words seen at the port"}, words, DRAW_WORDS + SPEC_RO_GROUPS);
+    for (int unsigned g = 0; g < SPEC_RO_GROUPS && DRAW_WORDS + g < words; g++) begin
       int unsigned drawn = ro_entropy_cycle[cmd_entropy_index+DRAW_WORDS+g];
       int unsigned last_read = env.ro.measures[cmd_measure+RO_MEASURES*g+RO_MEASURES-1].last_read;
       if (drawn <= last_read) early++;

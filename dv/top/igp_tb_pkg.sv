@@ -11,7 +11,23 @@ package igp_tb_pkg;
   localparam logic [1:0] HTRANS_SEQ = 2'b11;
   localparam logic [2:0] HBURST_INCR8 = 3'b101;
   localparam logic [2:0] HBURST_INCR16 = 3'b111;
-  localparam int unsigned CELLS = PUF_WORDS * PUF_WORD_W;
+
+  // Figures of the interface specification that the checks use. The window length
+  // is kept here alone, so a new measured length changes one line.
+  localparam int unsigned SPEC_WINDOW_CYCLES = 4487;
+  localparam int unsigned SPEC_WINDOW_COUNT_BITS = 13;
+  localparam int unsigned SPEC_WINDOW_LIMIT = 6000;
+  localparam int unsigned SPEC_PUF_WORDS = 94;
+  localparam int unsigned SPEC_RO_GROUPS = 94;
+  localparam int unsigned SPEC_BLOCKS = 47;
+  localparam int unsigned SPEC_LEVELS = 2;
+  localparam int unsigned SPEC_TRIALS = 5;
+  localparam int unsigned SPEC_FEED_TRANSFERS = SPEC_LEVELS * SPEC_BLOCKS;
+  localparam int unsigned SPEC_RECORD_WORDS = 296;
+  localparam int unsigned SPEC_RECORD_ROWS = SPEC_RECORD_WORDS / 2;
+  localparam int unsigned SPEC_SHARE_ROWS_END = SPEC_RECORD_ROWS + 2 * SPEC_BLOCKS;
+  localparam int unsigned SPEC_WRAM_ROWS = 256;
+  localparam int unsigned CELLS = SPEC_PUF_WORDS * PUF_WORD_W;
 
   `include "igp_tb_check.svh"
   `include "igp_tb_util.svh"

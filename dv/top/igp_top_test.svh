@@ -9,7 +9,6 @@ class igp_top_test;
   localparam int unsigned KIND_VAULT = 6;
   localparam int unsigned KIND_FLIP = 7;
   localparam int unsigned KIND_DEVICE = 8;
-  localparam int unsigned WINDOW_LIMIT = 6000;
   localparam int unsigned ZEROIZE_CLEAR_LIMIT = 64;
   localparam int unsigned FAULT_VAULT_STATE = 1;
   localparam int unsigned FAULT_DISPATCH_COPY = 2;
@@ -25,7 +24,7 @@ class igp_top_test;
 
   // Entropy words of a reconstruct, and of an enroll with its tie words
   localparam int unsigned DRAW_WORDS = MSG_WORDS + SEED_WORDS + KS_SEED_WORDS;
-  localparam int unsigned ENROLL_WORDS = DRAW_WORDS + PUF_WORDS;
+  localparam int unsigned ENROLL_WORDS = DRAW_WORDS + SPEC_PUF_WORDS;
 
   igp_env env;
   igp_apb_driver apb;
@@ -103,9 +102,13 @@ class igp_top_test;
       "derive_seed": test_derive_seed();
       "derive_leak": test_derive_leak();
       "derive_refresh": test_derive_refresh();
+      "gc_agree": test_gc_agree();
+      "decode_abort": test_decode_abort();
       default: $fatal(1, "unknown test %s", name);
     endcase
     if (fault.clock_watch === 1'b1) check_idle_clocks();
+    $display("decode checks: %0d windows, %0d fetched records and %0d trial flag sets checked",
+             windows_checked, fetches_checked, decodes_checked);
     $display("sideload: %0d acknowledges checked, %0d of them lone, longest wait %0d others",
              env.sl_acks_checked, env.sl_lone_checked, env.sl_longest_wait);
     igp_check::equal("mismatches", igp_check::errors, 0);
@@ -122,6 +125,7 @@ class igp_top_test;
   endtask
 
   task use_device(int unsigned device);
+    env.puf.mode = igp_puf_model::PUF_CELLS;
     env.puf.load_prob($sformatf("prob%0d.hex", device));
   endtask
 
@@ -178,8 +182,11 @@ class igp_top_test;
     int unsigned entropy_before = env.ent.delivered;
     int unsigned kdf_before = kdf_ends;
     logic [7:0] status = exp.get({name, ".status"});
+    decode_mark();
     env.use_readout(name);
+    if (exp.has({name, ".readout"})) use_fixed_readout(exp.get_int({name, ".readout"}));
     env.reconstruct(name, status);
+    check_decode(name);
     check_kdf_ends(name, kdf_before, status);
     if (status == ST_OK || status == ST_ERR_LOCKED)
       igp_check::equal({name, ": entropy words"}, env.ent.delivered - entropy_before,
@@ -191,9 +198,11 @@ class igp_top_test;
     int unsigned entropy_before = env.ent.delivered;
     int unsigned powerups = env.puf.powerups;
     int unsigned kdf_before = kdf_ends;
+    int unsigned first = env.nvm.log.size();
     logic [7:0] status = exp.get({name, ".status"});
     env.use_readout(name);
     env.enroll(name, status);
+    check_record_extent(name, first, status == ST_OK);
     check_kdf_ends(name, kdf_before, status);
     if (status == ST_OK || status == ST_ERR_LOCKED)
       igp_check::equal({name, ": entropy words"}, env.ent.delivered - entropy_before,
@@ -203,6 +212,95 @@ class igp_top_test;
       env.check_record(name, $sformatf("record%0d.hex", exp.get_int({name, ".record"})));
     end
   endtask
+
+  // The SRAM model returns a fixed readout of the case at every power-up
+  task use_fixed_readout(int unsigned index);
+    env.puf.load_fixed($sformatf("readout%0d.hex", index));
+  endtask
+
+  // Decode checks of every reconstruct
+
+  int unsigned mark_beats = 0;
+  int unsigned mark_gmd_dones = 0;
+  int unsigned mark_level_dones = 0;
+  int unsigned mark_starts = 0;
+  int unsigned windows_checked = 0;
+  int unsigned decodes_checked = 0;
+  int unsigned fetches_checked = 0;
+
+  // Note where a command starts, before its push
+  function void decode_mark();
+    mark_beats = env.nvm.log.size();
+    mark_gmd_dones = fault.gmd_dones;
+    mark_level_dones = fault.level_dones;
+    mark_starts = fault.gmd_starts;
+  endfunction
+
+  // A reconstruct whose window ran: its length, the record as the fetch stored it,
+  // and the trial pass flags of both levels against the model
+  task automatic check_decode(string name);
+    logic [7:0] status = exp.get({name, ".status"});
+    logic [31:0] passed;
+    int unsigned length;
+    if (status != ST_OK && status != ST_ERR_TAG && status != ST_ERR_DECODE) return;
+    length = window_length(name, mark_beats);
+    igp_check::equal({name, ": window cycles"}, length, SPEC_WINDOW_CYCLES);
+    windows_checked++;
+    check_fetch(name);
+    if (!exp.has({name, ".passed"})) return;
+    passed = exp.get({name, ".passed"});
+    igp_check::equal({name, ": level-1 dones"}, fault.level_dones - mark_level_dones, 1);
+    igp_check::equal({name, ": GMD dones"}, fault.gmd_dones - mark_gmd_dones, 1);
+    igp_check::equal({name, ": level-1 pass flags at the level-1 done"},
+                     fault.level1_pass[SPEC_TRIALS-1:0], passed[SPEC_TRIALS-1:0]);
+    igp_check::equal({name, ": pass flags of both levels at the GMD done"},
+                     fault.trial_pass[SPEC_LEVELS*SPEC_TRIALS-1:0],
+                     passed[SPEC_LEVELS*SPEC_TRIALS-1:0]);
+    igp_check::equal({name, ": GMD failure"}, fault.gmd_fail, status == ST_ERR_DECODE);
+    decodes_checked++;
+  endtask
+
+  // At the GMD start the record rows hold the record in NVM, and no row above the
+  // share rows has been written
+  task automatic check_fetch(string name);
+    int unsigned wrong = 0;
+    int unsigned above = 0;
+    igp_check::equal({name, ": GMD starts"}, fault.gmd_starts - mark_starts, 1);
+    for (int unsigned row = 0; row < SPEC_RECORD_ROWS; row++) begin
+      logic [63:0] expected = {env.nvm.read_word(env.nvm_base + 8 * row + 4),
+                               env.nvm.read_word(env.nvm_base + 8 * row)};
+      if (fault.rows_at_start[row] !== expected) begin
+        if (wrong < 4)
+          $display("%s: work RAM row %0d holds %016h, record row %016h", name, row,
+                   fault.rows_at_start[row], expected);
+        wrong++;
+      end
+    end
+    for (int unsigned row = SPEC_SHARE_ROWS_END; row < SPEC_WRAM_ROWS; row++)
+      if (fault.rows_at_start[row] !== '0) above++;
+    igp_check::equal({name, ": record rows differing from NVM at the GMD start"}, wrong, 0);
+    igp_check::equal({name, ": rows above the share rows written"}, above, 0);
+    fetches_checked++;
+  endtask
+
+  // Every NVM write of an enroll lies inside its record, and one that passes writes
+  // every word once
+  function automatic void check_record_extent(string name, int unsigned first, bit passed);
+    int unsigned outside = 0;
+    int unsigned writes = 0;
+    for (int unsigned i = first; i < env.nvm.log.size(); i++) begin
+      if (!env.nvm.log[i].write || env.nvm.log[i].error) continue;
+      writes++;
+      if (env.nvm.log[i].addr < env.nvm_base ||
+          env.nvm.log[i].addr >= env.nvm_base + 4 * SPEC_RECORD_WORDS) begin
+        if (outside == 0)
+          $display("%s: NVM write at %08h outside the record", name, env.nvm.log[i].addr);
+        outside++;
+      end
+    end
+    igp_check::equal({name, ": NVM writes outside the record"}, outside, 0);
+    if (passed) igp_check::equal({name, ": NVM writes"}, writes, SPEC_RECORD_WORDS);
+  endfunction
 
   // Check a recoverable alert, its interrupt and that ALERT_CLEAR clears it
   task check_alert_irq(string what, int unsigned cause);
@@ -333,6 +431,16 @@ class igp_top_test;
       apb.write(REG_INTR_STATE, 32'h1 << INTR_ALERT);
       run_step_flip({name, ".restore"});
     end
+
+    // A record of release 1.x fails its header before the window would close
+    load_record("old");
+    do_reconstruct("old.run");
+    igp_check::require($sformatf("old.run: result %0d cycles after the last record beat",
+                                 env.irq_rise_cycle - env.nvm.last_read_cycle),
+                       env.irq_rise_cycle - env.nvm.last_read_cycle < SPEC_WINDOW_CYCLES);
+    env.check_no_keys("old.run");
+    load_record("nvm");
+    do_reconstruct("old.after");
   endtask
 
   task run_step_flip(string name);
@@ -472,7 +580,7 @@ class igp_top_test;
 
       // Keep the engines and the register port busy inside one window
       if (i == 1) begin
-        wait_beats(first, REC_WORDS);
+        wait_beats(first, SPEC_RECORD_WORDS);
         fork
           env.engine[0].fetch_loop(3'd0);
           env.engine[2].fetch_loop(3'd5);
@@ -492,7 +600,7 @@ class igp_top_test;
         logic [11:0] addr = (i == 4) ? REG_INTR_STATE : REG_STATUS;
         logic [31:0] data;
         logic seen;
-        wait_beats(first, REC_WORDS);
+        wait_beats(first, SPEC_RECORD_WORDS);
         wait_cycle(env.nvm.last_read_cycle + lengths[0] + offset - APB_SAMPLE_DELAY);
         apb.read(addr, data);
         seen = (i == 4) ? data[INTR_RESULT] : igp_regs::res_count(data) != 0;
@@ -715,7 +823,7 @@ class igp_top_test;
     apb.read(REG_STATUS, data);
     igp_check::equal("z.running: STATUS.cmd_count", igp_regs::cmd_count(data), 4);
     igp_check::equal("z.running: STATUS.res_count", igp_regs::res_count(data), 3);
-    wait_beats(first, REC_WORDS);
+    wait_beats(first, SPEC_RECORD_WORDS);
     env.cycles(600);
 
     // Keys are gone within 64 cycles of the write
@@ -957,7 +1065,7 @@ class igp_top_test;
                             sweep_gap);
         end
         AT_WINDOW_SIXTEENTH, AT_BEFORE_RESULT: begin
-          wait_beats(first, REC_WORDS);
+          wait_beats(first, SPEC_RECORD_WORDS);
           last_beat = env.nvm.last_read_cycle;
           if (where == AT_WINDOW_SIXTEENTH) wait_cycle(last_beat + sweep_window * at / 16);
           else wait_cycle(last_beat + sweep_window - at - APB_WRITE_CYCLES);
@@ -1140,7 +1248,7 @@ class igp_top_test;
     end while (igp_regs::wipe_busy(data));
     $display("[%0d] wipe ended %0d cycles after reset", ctl.cycle, wipe_seen - start);
     igp_check::require($sformatf("wipe of %0d cycles", wipe_seen - start),
-                       wipe_seen - start >= WRAM_ROWS - 8);
+                       wipe_seen - start >= SPEC_WRAM_ROWS - 8);
 
     // Reset in the middle of the fetch
     first = env.nvm.log.size();
@@ -1346,14 +1454,21 @@ class igp_top_test;
 
   // 11. RTL and model agree on many responses
 
+  // Outcomes of one level in the agreement tally: first passing trial 0 to 4, a
+  // failed decode and a wrong one
+  localparam int unsigned OUTCOME_FAILED = SPEC_TRIALS;
+  localparam int unsigned OUTCOME_WRONG = SPEC_TRIALS + 1;
+  localparam int unsigned OUTCOMES = SPEC_TRIALS + 2;
+
   task test_agree();
     int unsigned count = exp.get_int("count");
     int unsigned tally[int unsigned];
-    int unsigned outcomes[2][GMD_TRIALS+1];
+    int unsigned outcomes[2][SPEC_LEVELS][OUTCOMES];
     int unsigned lengths[$];
     int unsigned limit;
     int unsigned device = 0;
     if ($value$plusargs("count=%d", limit) && limit < count) count = limit;
+    foreach (outcomes[d, l, o]) outcomes[d][l][o] = 0;
     start_device(0, 8, 16);
     load_record("nvm");
     for (int unsigned i = 0; i < count; i++) begin
@@ -1365,10 +1480,13 @@ class igp_top_test;
         use_device(device);
       end
       do_reconstruct(name);
-      if (exp.has({name, ".trial"})) begin
+      if (exp.has({name, ".trial1"})) begin
+        int unsigned level = exp.get_int({name, ".level"});
         lengths.push_back(window_length(name, first));
-        if (status == ST_OK) outcomes[device][exp.get_int({name, ".trial"})]++;
-        else outcomes[device][GMD_TRIALS]++;
+        outcomes[device][0][level == 1 ? OUTCOME_WRONG : exp.get_int({name, ".trial1"})]++;
+        if (level == 1) outcomes[device][1][OUTCOME_WRONG]++;
+        else if (exp.has({name, ".trial2"})) outcomes[device][1][exp.get_int({name, ".trial2"})]++;
+        else outcomes[device][1][OUTCOME_FAILED]++;
       end
       do_derive({name, ".derive"});
       do_sideload({name, ".sideload"});
@@ -1382,15 +1500,24 @@ class igp_top_test;
     foreach (tally[status]) $display("agree: status %02h in %0d responses", status, tally[status]);
     check_windows("agree", lengths);
 
-    // Outcomes as the model decoded them, each needed at least once
+    // Outcomes as the model decoded them. Level 1 must reach every trial and a wrong
+    // word, level 2 its first trial and a failure.
     for (int unsigned d = 0; d < 2; d++)
-      $display("agree: %s: passed at trial 0 to 3: %0d %0d %0d %0d, failed: %0d",
-               d == 0 ? "p_b 0.22" : "drifted", outcomes[d][0], outcomes[d][1], outcomes[d][2],
-               outcomes[d][3], outcomes[d][GMD_TRIALS]);
-    for (int unsigned t = 0; t <= GMD_TRIALS; t++)
-      igp_check::require($sformatf("agree: outcome %s reached",
-                                   t < GMD_TRIALS ? $sformatf("trial %0d", t) : "failed"),
-                         outcomes[0][t] + outcomes[1][t] > 0);
+      for (int unsigned l = 0; l < SPEC_LEVELS; l++)
+        $display("agree: %s: level %0d passed at trial 0 to 4: %0d %0d %0d %0d %0d, failed: %0d, wrong: %0d",
+                 d == 0 ? "p_b 0.22" : "drifted", l + 1, outcomes[d][l][0], outcomes[d][l][1],
+                 outcomes[d][l][2], outcomes[d][l][3], outcomes[d][l][4],
+                 outcomes[d][l][OUTCOME_FAILED], outcomes[d][l][OUTCOME_WRONG]);
+    if (count == exp.get_int("count")) begin
+      for (int unsigned t = 0; t < SPEC_TRIALS; t++)
+        igp_check::require($sformatf("agree: level-1 trial %0d reached", t),
+                           outcomes[0][0][t] + outcomes[1][0][t] > 0);
+      igp_check::require("agree: wrong level-1 word reached",
+                         outcomes[0][0][OUTCOME_WRONG] + outcomes[1][0][OUTCOME_WRONG] > 0);
+      igp_check::require("agree: level-2 trial 0 reached", outcomes[0][1][0] + outcomes[1][1][0] > 0);
+      igp_check::require("agree: level-2 failure reached",
+                         outcomes[0][1][OUTCOME_FAILED] + outcomes[1][1][OUTCOME_FAILED] > 0);
+    end
   endtask
 
   // Window of the reconstruct that fetched from log entry first: last record beat to result
@@ -1398,7 +1525,7 @@ class igp_top_test;
     int unsigned reads = 0;
     for (int unsigned i = first; i < env.nvm.log.size(); i++)
       if (!env.nvm.log[i].write && !env.nvm.log[i].error) reads++;
-    igp_check::equal({name, ": record beats before the window"}, reads, REC_WORDS);
+    igp_check::equal({name, ": record beats before the window"}, reads, SPEC_RECORD_WORDS);
     igp_check::require({name, ": result after the last record beat"},
                        env.irq_rise_cycle > env.nvm.last_read_cycle);
     return env.irq_rise_cycle - env.nvm.last_read_cycle;
@@ -1409,7 +1536,7 @@ class igp_top_test;
     int unsigned shortest;
     int unsigned longest;
     igp_check::require($sformatf("%s: package window of %0d cycles over the limit of %0d", what,
-                                 WINDOW_CYCLES, WINDOW_LIMIT), WINDOW_CYCLES <= WINDOW_LIMIT);
+                                 SPEC_WINDOW_CYCLES, SPEC_WINDOW_LIMIT), SPEC_WINDOW_CYCLES <= SPEC_WINDOW_LIMIT);
     igp_check::require($sformatf("%s: windows measured", what), lengths.size() > 0);
     if (lengths.size() == 0) return;
     shortest = lengths[0];
@@ -1421,9 +1548,9 @@ class igp_top_test;
     $display("%s: %0d windows of %0d to %0d cycles", what, lengths.size(), shortest, longest);
     igp_check::require($sformatf("%s: windows of %0d to %0d cycles differ", what, shortest,
                                  longest), shortest == longest);
-    igp_check::equal($sformatf("%s: window cycles", what), longest, WINDOW_CYCLES);
+    igp_check::equal($sformatf("%s: window cycles", what), longest, SPEC_WINDOW_CYCLES);
     igp_check::require($sformatf("%s: window of %0d cycles over the limit of %0d", what, longest,
-                                 WINDOW_LIMIT), longest <= WINDOW_LIMIT);
+                                 SPEC_WINDOW_LIMIT), longest <= SPEC_WINDOW_LIMIT);
   endfunction
 
   // 12. Commands back to back, full queue, results in order
@@ -1660,7 +1787,7 @@ class igp_top_test;
     int unsigned first = env.nvm.log.size();
     env.use_readout("aborted_recon");
     push_check("aborted_recon", OP_RECONSTRUCT, 3'd0, 4'd0, 4'd0, 1'b0);
-    wait_beats(first, REC_WORDS);
+    wait_beats(first, SPEC_RECORD_WORDS);
     env.cycles(300);
     reset_and_wipe("aborted_recon", "after_recon");
     env.configure();
@@ -1712,7 +1839,7 @@ class igp_top_test;
     igp_check::equal({name, ": cycles with a PUF, AHB or entropy request in the wipe"},
                      watch_early, 0);
     igp_check::require($sformatf("%s: wipe of %0d cycles", name, watch_wipe_end - release_cycle),
-                       watch_wipe_end - release_cycle >= WRAM_ROWS);
+                       watch_wipe_end - release_cycle >= SPEC_WRAM_ROWS);
     igp_check::require($sformatf("%s: command started %0d cycles after the wipe", name,
                                  watch_active - watch_wipe_end),
                        watch_active >= watch_wipe_end);
@@ -1720,7 +1847,7 @@ class igp_top_test;
     if (fault.wipes - wipes == 1) begin
       igp_check::equal({name, ": work RAM rows set after the wipe"}, fault.rows_after_wipe, 0);
       $display("[%0d] %s: wipe ended %0d cycles after reset, %0d of %0d rows set", ctl.cycle,
-               name, fault.wipe_end_cycle - release_cycle, fault.rows_after_wipe, WRAM_ROWS);
+               name, fault.wipe_end_cycle - release_cycle, fault.rows_after_wipe, SPEC_WRAM_ROWS);
     end
 
     // Count again once the command has started, long before its first RAM write
@@ -1784,4 +1911,7 @@ class igp_top_test;
 
   // Masked Keccak clears, keystream seed draws and derive leakage
   `include "igp_mask_test.svh"
+
+  // Generalized concatenated code: injected errors and decode step aborts
+  `include "igp_gc_test.svh"
 endclass

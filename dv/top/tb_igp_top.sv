@@ -189,7 +189,7 @@ module tb_igp_top;
   assert property (@(posedge clk) disable iff (!started)
     puf.cs && puf.we |-> puf.pwr_req && puf.pwr_ack);
   a_puf_addr_range :
-  assert property (@(posedge clk) disable iff (!started) puf.cs |-> puf.addr < 8'(PUF_WORDS));
+  assert property (@(posedge clk) disable iff (!started) puf.cs |-> puf.addr < 8'(SPEC_PUF_WORDS));
   a_puf_request_after_off :
   assert property (@(posedge clk) disable iff (!started) $rose(puf.pwr_req) |-> !puf.pwr_ack);
   a_puf_ack_with_request :
@@ -206,7 +206,7 @@ module tb_igp_top;
   a_ro_run_powered :
   assert property (@(posedge clk) disable iff (!started) ro.run |-> ro.pwr_req && ro.pwr_ack);
   a_ro_group_range :
-  assert property (@(posedge clk) disable iff (!started) ro.group < 8'(RO_GROUPS));
+  assert property (@(posedge clk) disable iff (!started) ro.group < 8'(SPEC_RO_GROUPS));
   a_ro_idle_zero :
   assert property (@(posedge clk) disable iff (!started) !ro.pwr_req |-> !ro.run && !ro.cs);
   a_ro_request_after_off :
