@@ -99,3 +99,8 @@ $(eval $(call top_test,derive_seed,600000,,+mask_watch))
 $(eval $(call top_test,derive_leak,3000000))
 # Twenty-one derives from one stored slot key and from the root, about 12,600 cycles
 $(eval $(call top_test,derive_refresh,100000))
+
+# Reconstructs from fixed readouts with errors placed in both levels, and a zeroize
+# and a one-cycle reset in each of the four decode steps
+$(eval $(call top_test,gc_agree,1500000))
+$(eval $(call top_test,decode_abort,600000))
