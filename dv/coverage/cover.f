@@ -10,6 +10,7 @@ dv/coverage/igp_cover_source.sv
 dv/coverage/igp_cover_ahb.sv
 dv/coverage/igp_cover_sideload.sv
 dv/coverage/igp_cover_gmd.sv
+dv/coverage/igp_cover_decode.sv
 dv/coverage/igp_cover_pair.sv
 dv/coverage/igp_cover_window.sv
 dv/coverage/igp_cover_mask.sv

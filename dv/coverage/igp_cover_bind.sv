@@ -155,18 +155,24 @@ bind igp_vault_sideload igp_cover_sideload u_cover_sideload (
     .i_bound_here(grant_bound_port == grant_port)
 );
 
+// The first passes and the failure come from the ports, the trial boundary from the
+// RS decoder's degree and the erasure count
 bind igp_gmd igp_cover_gmd #(
     .T     (T),
     .TRIALS(TRIALS)
 ) u_cover_gmd (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_trial_done(state_q[ST_RUN] && dec_done),
-    .i_trial_pass(dec_pass),
-    .i_first_pass(dec_pass && (pass_r == '0)),
-    .i_trial     (2'(trial_r)),
-    .i_length    (8'(u_dec.len_r)),
-    .i_erasures  (8'(erase_count_r))
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_start         (i_start),
+    .i_level_done    (o_level_done),
+    .i_done          (o_done),
+    .i_fail          (o_fail),
+    .i_trial_pass    (o_trial_pass),
+    .i_trial_done    (state_q[ST_RUN] && dec_done),
+    .i_trial_pass_now(dec_pass),
+    .i_trial         (3'(trial_r)),
+    .i_length        (8'(u_dec.len_r)),
+    .i_erasures      (8'(erase_count_r))
 );
 
 bind igp_dec_pair igp_cover_pair u_cover_pair (
@@ -220,4 +226,14 @@ bind igp_top igp_cover_keystream u_cover_keystream (
     .i_zero_step    (u_keystream.zero_step),
     .i_opcode       (u_regs.u_dispatch.cmd_r.opcode),
     .i_in_window    (lockstep_defer)
+);
+
+// Decode outcomes by the pair's done and the posted result
+bind igp_top igp_cover_decode u_cover_decode (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_gmd_done(u_pair.o_gmd_done),
+    .i_gmd_fail(u_pair.o_gmd_fail),
+    .i_res_push(u_regs.res_push),
+    .i_result  (u_regs.res_push_data)
 );
