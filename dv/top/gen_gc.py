@@ -1,9 +1,13 @@
 """Cases of the generalized concatenated code tests."""
 
+import os
+
 import numpy as np
 
 import gen_pair
-from igp_model import block, gc, gmd, rm, rs, vault
+import gen_ro
+import gen_ro_top
+from igp_model import block, gc, gmd, rm, ro, rs, vault
 
 ROOT = vault.PARENT_ROOT
 EXPORTABLE = vault.POLICY_EXPORTABLE
@@ -382,6 +386,109 @@ def case_gc_agree(case, args):
     case.set("runs", len(runs))
     for index, what in enumerate(runs):
         print(f"gen: {steps}{index}: {what}")
+    ro_injected(case)
+
+
+# RO reconstructs with errors placed by swapping the two oscillators of chosen
+# pairs, which flips their response bits. The record is enrolled offline from the
+# array at its nominal noise, so its classes are the array's own.
+RO_SEED = 611
+RO_GATE = ro.GATE_MIN
+
+
+class RoDevice:
+    def __init__(self, case):
+        self.case = case
+        gen_ro.ro_device(case, 0, RO_SEED)
+        self.f_fix, self.sigma = case.ro_devices[0]
+        case.vault.ro_config = gen_ro_top.ro_config(ro.SIGMA_NOISE_MHZ)
+        gen_ro_top.ro_enroll_offline(case, "ro.nvm", gate=RO_GATE)
+
+    def swapped(self, bits):
+        """Frequencies with the oscillators of every pair whose bit is set swapped."""
+        f_fix = np.array(self.f_fix, copy=True)
+        for i, flip in enumerate(bits):
+            if flip:
+                a = ro.oscillator(i // 32, i % 32, 0)
+                b = ro.oscillator(i // 32, i % 32, 1)
+                f_fix[a], f_fix[b] = f_fix[b], f_fix[a]
+        return f_fix
+
+
+def ro_search(case, device, what, recipe, wanted):
+    """Find a pair swap pattern whose RO reconstruct gives the wanted outcome."""
+    rng = np.random.default_rng([0x6C50, len(what)])
+    seed = case.seed64()
+    words = case.pool[case.pool_next:case.pool_next + block.MSG_WORDS]
+    words = words + [0] * (block.DRAW_WORDS - block.MSG_WORDS)
+    truth_device = type("Truth", (), {"codeword": case.codeword})
+    for attempt in range(ATTEMPTS // 4):
+        flips = [0] * CODE.bits
+        recipe(rng, flips)
+        f_fix = device.swapped(flips)
+        counts, _ = ro.reconstruct_counts(f_fix, device.sigma, seed, gate=RO_GATE)
+        result = block.reconstruct_ro(counts, case.record, words,
+                                      config=case.vault.ro_config)
+        if result["status"] == "ERR_HEALTH":
+            continue
+        outcome = level_outcome(result, truth_device)
+        if wanted(outcome, result):
+            print(f"gen: RO {what}: found after {attempt + 1} patterns: {describe(outcome)}")
+            return f_fix, seed, outcome
+    raise ValueError(f"RO {what}: no pattern found")
+
+
+def ro_targets():
+    return [
+        ("level 1, trial 2", level1_errors(6), wanted_pass(1, 2)),
+        ("level 2, trial 1", level2_errors(5), wanted_pass(2, 1)),
+        ("level 1 decodes a wrong word, tag fails", level1_errors(11),
+         lambda o, r: o["status"] == "ERR_TAG" and o["level"] == 1),
+        ("level 2 fails every trial", level2_errors(9, kept=12),
+         lambda o, r: o["status"] == "ERR_DECODE" and not o["wrong1"]),
+    ]
+
+
+def ro_injected(case):
+    device = RoDevice(case)
+    record_index = case.records - 1
+    case.codeword = case.enrolled_codeword
+    runs = 0
+    for what, recipe, wanted in ro_targets():
+        name = f"gr{runs}"
+        f_fix, seed, outcome = ro_search(case, device, what, recipe, wanted)
+        index = runs + 1
+        ro.write_hex(f_fix, os.path.join(case.out, f"ro{index}.hex"))
+        case.ro_devices[index] = (f_fix, device.sigma)
+        case.set(f"rodev{index}.sigma", device.sigma)
+        case.set(f"{name}.rodevice", index)
+        case.set(f"{name}.record", record_index)
+        case.ro_index = index
+        result = ro_reconstruct_seeded(case, name, seed)
+        seen = level_outcome(result, type("Truth", (), {"codeword": case.codeword}))
+        assert seen == outcome, (name, seen, outcome)
+        case.set(f"{name}.level", outcome["level"])
+        port = runs % vault.PORTS
+        case.derive(port, ROOT, EXPORTABLE | port, name=f"{name}.derive")
+        case.sideload(port, port, name=f"{name}.sideload")
+        runs += 1
+    case.set("ro_runs", runs)
+    case.set("ro_gate", RO_GATE)
+
+
+def ro_reconstruct_seeded(case, name, seed):
+    """An RO reconstruct of the selected device with a seed chosen before it."""
+    f_fix, sigma = case.ro_devices[case.ro_index]
+    case.set(f"{name}.seed", seed)
+    case.set(f"{name}.gate", RO_GATE)
+    words = case.take_entropy(name, block.DRAW_WORDS)
+    counts, _ = ro.reconstruct_counts(f_fix, sigma, seed, gate=RO_GATE)
+    result = case.vault.reconstruct_ro(counts, case.record, words)
+    case.set(f"{name}.status", result["code"])
+    case.set(f"{name}.vault", case.vault.vault_status())
+    trials = case.decode_fields(name, result)
+    print(f"gen: {name}: RO reconstruct {result['status']}, first passing trials {trials}")
+    return result
 
 
 # Zeroize and one-cycle reset in each decode step: the level-1 pass, the level-1

@@ -59,6 +59,7 @@ def ro_enroll_offline(case, name, gate=AGREE_GATE):
     assert result["status"] == "OK", result["status"]
     assert result["record"][0] == record.HEADER_RO
     case.record = list(result["record"])
+    case.enrolled_codeword = result["codeword"]
     case.set(f"{name}.record", case.write_record(case.record))
     print(f"gen: {name}: offline RO enroll, record {case.values[f'{name}.record']}")
 

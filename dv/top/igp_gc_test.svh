@@ -38,9 +38,11 @@
       apb.write(REG_ALERT_CLEAR, 32'hf);
     end
 
+    gc_ro_runs(levels);
+
     // Every outcome of both levels, as the model gives it
-    $display("gc_agree: %0d responses, %0d pass, %0d fail at level 1 and %0d at level 2", runs,
-             levels[0], levels[1], levels[2]);
+    $display("gc_agree: %0d SRAM and %0d RO responses, %0d pass, %0d fail at level 1 and %0d at level 2",
+             runs, exp.get_int("ro_runs"), levels[0], levels[1], levels[2]);
     $display("gc_agree: first passes at level-1 trials 0 to 4: %0d %0d %0d %0d %0d", first1[0],
              first1[1], first1[2], first1[3], first1[4]);
     $display("gc_agree: first passes at level-2 trials 0 to 4: %0d %0d %0d %0d %0d", first2[0],
@@ -51,6 +53,29 @@
     for (int unsigned t = 0; t < SPEC_TRIALS; t++) begin
       igp_check::require($sformatf("gc_agree: first pass at level-1 trial %0d", t), first1[t] > 0);
       igp_check::require($sformatf("gc_agree: first pass at level-2 trial %0d", t), first2[t] > 0);
+    end
+  endtask
+
+  // RO reconstructs with swapped pairs against an RO record enrolled offline
+  task automatic gc_ro_runs(ref int unsigned levels[3]);
+    int unsigned runs = exp.get_int("ro_runs");
+    env.command_limit = RO_COMMAND_LIMIT;
+    fork
+      watch_ro();
+    join_none
+    env.select_source(1'b1, exp.get_int("ro_gate"));
+    for (int unsigned i = 0; i < runs; i++) begin
+      string name = $sformatf("gr%0d", i);
+      int unsigned level = exp.get_int({name, ".level"});
+      if (i == 0) env.load_record($sformatf("record%0d.hex", exp.get_int({name, ".record"})));
+      use_ro_device(exp.get_int({name, ".rodevice"}));
+      ro_command(name, OP_RECONSTRUCT);
+      do_derive({name, ".derive"});
+      do_sideload({name, ".sideload"});
+      levels[level]++;
+      $display("[%0d] %s: RO status %02h, level %0d, pass flags %03h", ctl.cycle, name,
+               exp.get({name, ".status"}), level, exp.get({name, ".passed"}));
+      apb.write(REG_ALERT_CLEAR, 32'hf);
     end
   endtask
 
