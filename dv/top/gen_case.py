@@ -3,6 +3,7 @@
 
 import argparse
 import os
+import re
 import sys
 
 import numpy as np
@@ -786,6 +787,20 @@ ENTROPY_WORDS.update(gen_ro_top.ENTROPY_WORDS)
 ENTROPY_WORDS.update(gen_mask.ENTROPY_WORDS)
 
 
+SPEC = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "doc",
+                    "interface.rst")
+
+
+def spec_window():
+    """Return the window length that the interface specification gives."""
+    with open(SPEC) as handle:
+        text = " ".join(handle.read().split())
+    found = re.findall(r"The closing cycle is always ([\d,]+) cycles after the opening cycle", text)
+    if len(found) != 1:
+        raise ValueError(f"{SPEC}: {len(found)} window sentences found")
+    return int(found[0].replace(",", ""))
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--test", required=True, choices=sorted(CASES))
@@ -798,7 +813,8 @@ def main():
     os.makedirs(args.out, exist_ok=True)
     words = max(ENTROPY_WORDS.get(args.test, 4096), 10 * (args.count + args.drift) + 1024)
     case = Case(args.out, args.seed, words)
-    print(f"gen: test {args.test} seed {args.seed}")
+    case.set("spec.window_cycles", spec_window())
+    print(f"gen: test {args.test} seed {args.seed}, window of {spec_window()} cycles")
     CASES[args.test](case, args)
     case.write()
 

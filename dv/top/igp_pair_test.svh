@@ -142,7 +142,7 @@
     clear_log();
     do_reconstruct(name);
     length = window_length(name, first);
-    igp_check::equal({name, ": window cycles"}, length, SPEC_WINDOW_CYCLES);
+    igp_check::equal({name, ": window cycles"}, length, igp_spec::window_cycles);
     lengths.push_back(length);
     do_derive({name, ".derive"});
     do_sideload({name, ".sideload"});
@@ -212,7 +212,7 @@
                            env.engine[0].last_ack_cycle - result_cycle <= ZEROIZE_CLEAR_LIMIT);
         if (window) begin
           int unsigned length = window_length(name, first);
-          igp_check::equal({name, ": window cycles"}, length, SPEC_WINDOW_CYCLES);
+          igp_check::equal({name, ": window cycles"}, length, igp_spec::window_cycles);
           lengths.push_back(length);
         end
 
@@ -251,7 +251,7 @@
   function automatic void check_pair_windows(string what, ref int unsigned lengths[$]);
     check_windows(what, lengths);
     foreach (lengths[i])
-      igp_check::equal($sformatf("%s: window %0d cycles", what, i), lengths[i], SPEC_WINDOW_CYCLES);
+      igp_check::equal($sformatf("%s: window %0d cycles", what, i), lengths[i], igp_spec::window_cycles);
   endfunction
 
   // 1 and 4. Flips of either copy inside the window, and a repeated or skipped feed
@@ -649,7 +649,7 @@
     int unsigned close;
     igp_check::equal({name, ": GMD starts"}, start_cycles.size(), 1);
     origin = start_cycles[0];
-    close = env.nvm.last_read_cycle + SPEC_WINDOW_CYCLES;
+    close = env.nvm.last_read_cycle + igp_spec::window_cycles;
     offsets_in(enc_pulses, origin, close, schedule_enc);
     offsets_in(gmd_pulses, origin, close, schedule_gmd);
     offsets_in(hlp_pulses, origin, close, schedule_hlp);
@@ -694,7 +694,9 @@
 
   // The dispatcher posts when the count reaches the end count, and the result shows
   // two cycles later
-  localparam int unsigned WINDOW_END_COUNT = SPEC_WINDOW_CYCLES - 5;
+  function automatic int unsigned window_end_count();
+    return igp_spec::window_cycles - 5;
+  endfunction
 
   task test_window_count();
     int unsigned lengths[$];
@@ -709,7 +711,7 @@
     pair_checked_root("start", lengths);
     window_schedule("start", stage_end);
     gmd_offset = start_cycles[0] - env.nvm.last_read_cycle;
-    igp_check::equal("window_count: count bits", count_bits, $clog2(SPEC_WINDOW_CYCLES + 1));
+    igp_check::equal("window_count: count bits", count_bits, SPEC_WINDOW_COUNT_BITS);
     for (int unsigned i = 0; i < flips; i++) begin
       string name = $sformatf("cf%0d", i);
       int unsigned stage = exp.get_int({name, ".stage"});
@@ -752,9 +754,9 @@
     igp_check::require($sformatf("%s: flip in cycle %0d, result in cycle %0d", run,
                                  fault.fault_cycle, env.irq_rise_cycle),
                        fault.fault_cycle > opening && fault.fault_cycle < env.irq_rise_cycle);
-    if (flipped <= WINDOW_END_COUNT)
+    if (flipped <= window_end_count())
       igp_check::equal({run, ": window cycles with the count moved"}, length,
-                       SPEC_WINDOW_CYCLES + held - flipped);
+                       igp_spec::window_cycles + held - flipped);
   endtask
 
   // 7. Every bit of both unit status registers flipped in the cycle of its handoff

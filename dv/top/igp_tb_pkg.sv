@@ -13,8 +13,8 @@ package igp_tb_pkg;
   localparam logic [2:0] HBURST_INCR16 = 3'b111;
 
   // Figures of the interface specification that the checks use. The window length
-  // is kept here alone, so a new measured length changes one line.
-  localparam int unsigned SPEC_WINDOW_CYCLES = 4487;
+  // is read from the specification's own sentence by the case generator, so it has
+  // one source, and igp_spec holds it once the test has loaded its expected values.
   localparam int unsigned SPEC_WINDOW_COUNT_BITS = 13;
   localparam int unsigned SPEC_WINDOW_LIMIT = 6000;
   localparam int unsigned SPEC_PUF_WORDS = 94;
@@ -28,6 +28,10 @@ package igp_tb_pkg;
   localparam int unsigned SPEC_SHARE_ROWS_END = SPEC_RECORD_ROWS + 2 * SPEC_BLOCKS;
   localparam int unsigned SPEC_WRAM_ROWS = 256;
   localparam int unsigned CELLS = SPEC_PUF_WORDS * PUF_WORD_W;
+
+  class igp_spec;
+    static int unsigned window_cycles = 0;
+  endclass
 
   `include "igp_tb_check.svh"
   `include "igp_tb_util.svh"

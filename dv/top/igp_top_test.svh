@@ -55,6 +55,8 @@ class igp_top_test;
     if (!$value$plusargs("expect=%s", expect_file)) expect_file = "expect.txt";
     if (!$value$plusargs("entropy=%s", entropy_file)) entropy_file = "entropy.hex";
     exp.load(expect_file);
+    igp_spec::window_cycles = exp.get_int("spec.window_cycles");
+    $display("window of the specification: %0d cycles", igp_spec::window_cycles);
     env.ent.load(entropy_file);
     $display("[%0d] test %s starts", ctl.cycle, name);
     env.reset();
@@ -244,7 +246,7 @@ class igp_top_test;
     int unsigned length;
     if (status != ST_OK && status != ST_ERR_TAG && status != ST_ERR_DECODE) return;
     length = window_length(name, mark_beats);
-    igp_check::equal({name, ": window cycles"}, length, SPEC_WINDOW_CYCLES);
+    igp_check::equal({name, ": window cycles"}, length, igp_spec::window_cycles);
     windows_checked++;
     check_fetch(name);
     if (!exp.has({name, ".passed"})) return;
@@ -437,7 +439,7 @@ class igp_top_test;
     do_reconstruct("old.run");
     igp_check::require($sformatf("old.run: result %0d cycles after the last record beat",
                                  env.irq_rise_cycle - env.nvm.last_read_cycle),
-                       env.irq_rise_cycle - env.nvm.last_read_cycle < SPEC_WINDOW_CYCLES);
+                       env.irq_rise_cycle - env.nvm.last_read_cycle < igp_spec::window_cycles);
     env.check_no_keys("old.run");
     load_record("nvm");
     do_reconstruct("old.after");
@@ -1536,7 +1538,7 @@ class igp_top_test;
     int unsigned shortest;
     int unsigned longest;
     igp_check::require($sformatf("%s: package window of %0d cycles over the limit of %0d", what,
-                                 SPEC_WINDOW_CYCLES, SPEC_WINDOW_LIMIT), SPEC_WINDOW_CYCLES <= SPEC_WINDOW_LIMIT);
+                                 igp_spec::window_cycles, SPEC_WINDOW_LIMIT), igp_spec::window_cycles <= SPEC_WINDOW_LIMIT);
     igp_check::require($sformatf("%s: windows measured", what), lengths.size() > 0);
     if (lengths.size() == 0) return;
     shortest = lengths[0];
@@ -1548,7 +1550,7 @@ class igp_top_test;
     $display("%s: %0d windows of %0d to %0d cycles", what, lengths.size(), shortest, longest);
     igp_check::require($sformatf("%s: windows of %0d to %0d cycles differ", what, shortest,
                                  longest), shortest == longest);
-    igp_check::equal($sformatf("%s: window cycles", what), longest, SPEC_WINDOW_CYCLES);
+    igp_check::equal($sformatf("%s: window cycles", what), longest, igp_spec::window_cycles);
     igp_check::require($sformatf("%s: window of %0d cycles over the limit of %0d", what, longest,
                                  SPEC_WINDOW_LIMIT), longest <= SPEC_WINDOW_LIMIT);
   endfunction
