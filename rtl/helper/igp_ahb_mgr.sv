@@ -64,7 +64,7 @@ module igp_ahb_mgr
   localparam logic [2:0] HSIZE_WORD = 3'b010;
   localparam logic [3:0] HPROT_DATA_PRIV = 4'b0011;
 
-  // 33 bursts of 16 words, then one of 8
+  // 18 bursts of 16 words, then one of 8
   localparam int unsigned BEAT_W = WORD_INDEX_W - BURST_INDEX_W;
   localparam int unsigned LONG_BEATS = 1 << BEAT_W;
   localparam int unsigned BURSTS = (REC_WORDS + LONG_BEATS - 1) / LONG_BEATS;
@@ -347,6 +347,17 @@ module igp_ahb_mgr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_htrans == HTRANS_NONSEQ) && !drain_r |-> (o_haddr == {i_base + 26'(burst_r), 6'b0}) &&
       (retry_r <= i_retry_limit));
+
+  // Every address phase falls inside the record's words. A clear may change the base
+  // under a draining burst, so the word index is checked as well.
+  localparam int unsigned RECORD_BYTES = 4 * REC_WORDS;
+
+  a_record_address :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_htrans != HTRANS_IDLE) && !drain_r |-> ((o_haddr - {i_base, 6'b0}) < RECORD_BYTES));
+  a_record_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_htrans != HTRANS_IDLE) |-> ({burst_r, beat_r} < WORD_INDEX_W'(REC_WORDS)));
 
   // Beats accepted during a clear carry zero write data
   a_drain_zero :

@@ -536,7 +536,7 @@ module igp_helper
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
       mgr_rd_valid && mgr_rd_word[0] |-> write_free);
 
-  // Writes stay in the record, reads in rows 0 to 267
+  // Reads and writes stay in the record rows, writes of the header and tag in rows 0 to 3
   a_ram_rows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_ram_req |-> (o_ram_addr <= LAST_REC_ROW));
