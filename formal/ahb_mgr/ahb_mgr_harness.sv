@@ -196,6 +196,11 @@ module ahb_mgr_harness
   a_no_busy :
   assert property (@(posedge i_clk) !checking || (htrans != 2'b01));
 
+  // Every address phase falls inside the record's words
+  a_record_address :
+  assert property (@(posedge i_clk) !checking || !htrans[1] ||
+      ((haddr - {base_r, 6'b0}) < 4 * REC_WORDS));
+
   // A burst is restarted at most the retry limit of times, and then the transfer fails
   a_retry_bound :
   assert property (@(posedge i_clk) !checking || (htrans != HTRANS_NONSEQ) ||

@@ -20,6 +20,9 @@ module helper_hwdata_harness
 );
 
   localparam logic [WRAM_ADDR_W-1:0] LAST_REC_ROW = WRAM_ADDR_W'(REC_ROWS - 1);
+  localparam int unsigned WORD_INDEX_W = $clog2(REC_WORDS);
+  localparam int unsigned BURST_INDEX_W = WORD_INDEX_W - 4;
+  localparam int unsigned BURSTS = (REC_WORDS + 15) / 16;
 
   // Bus and work RAM outputs of both copies
   logic ram_req_a;
@@ -146,10 +149,22 @@ module helper_hwdata_harness
   assert property (@(posedge i_clk) !checking || ((ram_req_a == ram_req_b) &&
       (ram_we_a == ram_we_b) && (ram_addr_a == ram_addr_b)));
 
-  // Reads stay in the record rows
-  a_read_rows :
-  assert property (@(posedge i_clk) !checking || !ram_req_a || ram_we_a ||
-      (ram_addr_a <= LAST_REC_ROW));
+  // Reads and writes stay in the record rows
+  a_record_rows :
+  assert property (@(posedge i_clk) !checking || !ram_req_a || (ram_addr_a <= LAST_REC_ROW));
+
+  // Induction strengthening: the word of an open burst, a fetched word and a pending row
+  // write lie in the record. Between bursts the beat count may still be that of a long one.
+  logic burst_open;
+  assign burst_open = (u_copy_a.u_ahb_mgr.fsm_r & 5'b11100) != '0;
+
+  a_fetch_rows :
+  assert property (@(posedge i_clk) !checking || (
+      (u_copy_a.u_ahb_mgr.burst_r <= BURST_INDEX_W'(BURSTS - 1)) &&
+      (!burst_open ||
+      ({u_copy_a.u_ahb_mgr.burst_r, u_copy_a.u_ahb_mgr.beat_r} < WORD_INDEX_W'(REC_WORDS))) &&
+      (u_copy_a.u_ahb_mgr.data_word_r < WORD_INDEX_W'(REC_WORDS)) &&
+      (!u_copy_a.wreq_r || (u_copy_a.waddr_r <= LAST_REC_ROW))));
 
   // Induction strengthening: the read-ahead stays below its last row
   a_reader_rows :

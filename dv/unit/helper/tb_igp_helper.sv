@@ -4,12 +4,24 @@ module tb_igp_helper;
   import igp_pkg::*;
 
   localparam logic [31:0] BASE = 32'h2000_04c0;
-  localparam int unsigned BURSTS = 34;
+  localparam int unsigned LONG_BEATS = 16;
+  localparam int unsigned BURSTS = (REC_WORDS + LONG_BEATS - 1) / LONG_BEATS;
+  localparam int unsigned SHORT_BEATS = REC_WORDS - (BURSTS - 1) * LONG_BEATS;
   localparam int unsigned WATCHDOG_CYCLES = 400000;
+
+  // SHA3-256 as the Keccak unit runs it
   localparam int unsigned RATE_LANES = 17;
-  localparam int unsigned PERMUTE_CYCLES = 25;
-  localparam int unsigned FEED_PERIOD = 56;
-  localparam int unsigned FEED_READS = 10;
+  localparam int unsigned DIGEST_BLOCKS = (REC_ROWS + RATE_LANES) / RATE_LANES;
+  localparam int unsigned PERMUTE_CYCLES = 144;
+
+  // Level-1 feed of a window: twelve reads after the start, then the five reads of one
+  // block every 24 cycles
+  localparam int unsigned FEED_PREFIX = 12;
+  localparam int unsigned FEED_FIRST = 32;
+  localparam int unsigned FEED_PERIOD = 24;
+  localparam int unsigned FEED_READS = 5;
+  localparam int unsigned FEED_BURSTS = 45;
+
   localparam logic [1:0] IDLE = 2'b00;
   localparam logic [1:0] BUSY = 2'b01;
   localparam logic [1:0] NONSEQ = 2'b10;
@@ -102,12 +114,23 @@ module tb_igp_helper;
   logic [31:0] rec_a[REC_WORDS];
   logic [31:0] rec_b[REC_WORDS];
   logic [31:0] rec_c[REC_WORDS];
+  logic [31:0] rec_p[REC_WORDS];
   logic [31:0] rec_ro[REC_WORDS];
   logic [31:0] store_a[REC_WORDS];
-  logic [WRAM_DATA_W-1:0] digest_a[REC_ROWS];
-  logic [WRAM_DATA_W-1:0] digest_c[REC_ROWS];
-  logic [WRAM_DATA_W-1:0] digest_ro[REC_ROWS];
+  logic [WRAM_DATA_W-1:0] lanes_a[REC_ROWS];
+  logic [WRAM_DATA_W-1:0] lanes_c[REC_ROWS];
+  logic [WRAM_DATA_W-1:0] lanes_p[REC_ROWS];
+  logic [WRAM_DATA_W-1:0] lanes_ro[REC_ROWS];
+  logic [KEY_W-1:0] digests[5];
+  logic [31:0] foreign_headers[3];
   logic [TAG_W-1:0] tags[3];
+
+  // Digest index of each record, and of the empty message
+  localparam int unsigned DIGEST_A = 0;
+  localparam int unsigned DIGEST_C = 1;
+  localparam int unsigned DIGEST_P = 2;
+  localparam int unsigned DIGEST_RO = 3;
+  localparam int unsigned DIGEST_EMPTY = 4;
 
   // Tag bits in row 0 (high half), rows 1 to 3, and the last tag bit
   localparam int unsigned TAG_FLIP_BITS[6] = '{0, 31, 32, 100, 160, TAG_W - 1};
@@ -123,7 +146,6 @@ module tb_igp_helper;
   int unsigned monitor_checks = 0;
   int unsigned monitor_errors = 0;
   int unsigned cycle = 0;
-  int unsigned op_cycle = 0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -132,9 +154,80 @@ module tb_igp_helper;
     end
   end
 
+  // Cycles since the last start, 1 in the cycle after it
+  int unsigned op_time = 0;
+
+  always @(posedge clk) begin
+    op_time <= (start && !clear) ? 1 : op_time + 1;
+  end
+
+  // Keccak-f[1600] and SHA3-256 padding, to reduce the lane stream to its digest
+  typedef logic [24:0][63:0] sponge_t;
+
+  localparam logic [63:0] ROUND_CONSTANT[24] = '{
+      64'h0000000000000001, 64'h0000000000008082, 64'h800000000000808a, 64'h8000000080008000,
+      64'h000000000000808b, 64'h0000000080000001, 64'h8000000080008081, 64'h8000000000008009,
+      64'h000000000000008a, 64'h0000000000000088, 64'h0000000080008009, 64'h000000008000000a,
+      64'h000000008000808b, 64'h800000000000008b, 64'h8000000000008089, 64'h8000000000008003,
+      64'h8000000000008002, 64'h8000000000000080, 64'h000000000000800a, 64'h800000008000000a,
+      64'h8000000080008081, 64'h8000000000008080, 64'h0000000080000001, 64'h8000000080008008
+  };
+
+  // Rotation of lane x + 5y
+  localparam int unsigned ROTATION[25] = '{
+      0, 1, 62, 28, 27,
+      36, 44, 6, 55, 20,
+      3, 10, 43, 25, 39,
+      41, 45, 15, 21, 8,
+      18, 2, 61, 56, 14
+  };
+
+  function automatic logic [63:0] rotate(logic [63:0] value, int unsigned amount);
+    return (amount == 0) ? value : ((value << amount) | (value >> (64 - amount)));
+  endfunction
+
+  function automatic sponge_t keccak_f(sponge_t state);
+    sponge_t moved;
+    logic [4:0][63:0] column;
+    for (int round = 0; round < 24; round++) begin
+      // Theta
+      for (int x = 0; x < 5; x++) begin
+        column[x] = state[x] ^ state[x+5] ^ state[x+10] ^ state[x+15] ^ state[x+20];
+      end
+      for (int lane_index = 0; lane_index < 25; lane_index++) begin
+        state[lane_index] ^= column[(lane_index+4)%5] ^ rotate(column[(lane_index+1)%5], 1);
+      end
+
+      // Rho and pi
+      for (int x = 0; x < 5; x++) begin
+        for (int y = 0; y < 5; y++) begin
+          moved[y+5*((2*x+3*y)%5)] = rotate(state[x+5*y], ROTATION[x+5*y]);
+        end
+      end
+
+      // Chi and iota
+      for (int x = 0; x < 5; x++) begin
+        for (int y = 0; y < 5; y++) begin
+          state[x+5*y] = moved[x+5*y] ^ (~moved[(x+1)%5+5*y] & moved[(x+2)%5+5*y]);
+        end
+      end
+      state[0] ^= ROUND_CONSTANT[round];
+    end
+    return state;
+  endfunction
+
+  // Pad after a message of whole lanes, the last block holding the given number of them
+  function automatic logic [KEY_W-1:0] sha3_finish(sponge_t state, int unsigned lanes_in_block);
+    state[lanes_in_block] ^= 64'h06;
+    state[RATE_LANES-1] ^= 64'h80 << 56;
+    state = keccak_f(state);
+    return {state[3], state[2], state[1], state[0]};
+  endfunction
+
   // Work RAM with grants held back like the encoder feed would
   timing_e grant_mode = ALWAYS;
   logic grant_allow;
+  logic feed_busy;
   int unsigned ram_writes = 0;
   logic random_grant = 1'b1;
 
@@ -143,9 +236,13 @@ module tb_igp_helper;
   end
 
   always_comb begin
+    feed_busy = (op_time >= 1) && (op_time <= FEED_PREFIX);
+    if ((op_time >= FEED_FIRST) && (op_time < FEED_FIRST + FEED_BURSTS * FEED_PERIOD)) begin
+      feed_busy = ((op_time - FEED_FIRST) % FEED_PERIOD) < FEED_READS;
+    end
     unique case (grant_mode)
       RANDOM:  grant_allow = random_grant;
-      TIMED:   grant_allow = ((cycle - op_cycle) % FEED_PERIOD) >= FEED_READS;
+      TIMED:   grant_allow = !feed_busy;
       default: grant_allow = 1'b1;
     endcase
   end
@@ -155,6 +252,11 @@ module tb_igp_helper;
   always @(posedge clk) begin
     ram_rdata <= 'x;
     if (rst_n && ram_gnt) begin
+      monitor_checks <= monitor_checks + 1;
+      if (int'(ram_addr) >= REC_ROWS) begin
+        $error("work RAM access at row %0d outside the record", ram_addr);
+        monitor_errors <= monitor_errors + 1;
+      end
       if (ram_we) begin
         ram[ram_addr] <= (ram[ram_addr] & ~ram_wmask) | (ram_wdata & ram_wmask);
         ram_writes <= ram_writes + 1;
@@ -164,12 +266,18 @@ module tb_igp_helper;
     end
   end
 
-  // Keccak side of the digest
+  // Keccak side of the digest: the lanes checked one by one and absorbed
   timing_e lane_mode = ALWAYS;
   int unsigned lane_count = 0;
   int unsigned rate_count = 0;
   int unsigned permute_timer = 0;
+  int unsigned blocks_absorbed = 0;
+  int unsigned first_lane_time = 0;
+  int unsigned last_lane_time = 0;
   logic random_lane = 1'b1;
+  sponge_t sponge = '0;
+  logic [KEY_W-1:0] digest_seen = '0;
+  logic digest_valid = 1'b0;
 
   always @(posedge clk) begin
     random_lane <= ($urandom_range(3) != 0);
@@ -178,17 +286,19 @@ module tb_igp_helper;
   assign lane_ready = (lane_mode == RANDOM) ? random_lane : (permute_timer == 0);
 
   always @(posedge clk) begin
+    sponge_t absorbed;
     if (permute_timer != 0) begin
       permute_timer <= permute_timer - 1;
     end
-    if (rst_n && lane_valid && lane_ready) begin
-      if (lane_mode == TIMED) begin
-        if (rate_count == RATE_LANES - 1) begin
-          rate_count <= 0;
-          permute_timer <= PERMUTE_CYCLES;
-        end else begin
-          rate_count <= rate_count + 1;
-        end
+    if (start && !clear) begin
+      lane_count <= 0;
+      rate_count <= 0;
+      blocks_absorbed <= 0;
+      sponge <= '0;
+      digest_valid <= 1'b0;
+    end else if (rst_n && lane_valid && lane_ready) begin
+      if (lane_count == 0) begin
+        first_lane_time <= op_time;
       end
       if (lane_count >= REC_ROWS) begin
         $error("lane %0d beyond the record", lane_count);
@@ -203,6 +313,25 @@ module tb_igp_helper;
       end
       monitor_checks <= monitor_checks + 1;
       lane_count <= lane_count + 1;
+
+      // Absorb, permute after a full block, pad and squeeze after the last lane
+      absorbed = sponge;
+      absorbed[rate_count] ^= lane;
+      if (rate_count == RATE_LANES - 1) begin
+        absorbed = keccak_f(absorbed);
+        blocks_absorbed <= blocks_absorbed + 1;
+        rate_count <= 0;
+        permute_timer <= (lane_mode == TIMED) ? PERMUTE_CYCLES : 0;
+      end else begin
+        rate_count <= rate_count + 1;
+      end
+      if (lane_last) begin
+        last_lane_time <= op_time;
+        digest_seen <= sha3_finish(absorbed, (rate_count == RATE_LANES - 1) ? 0 : rate_count + 1);
+        blocks_absorbed <= blocks_absorbed + 1 + ((rate_count == RATE_LANES - 1) ? 1 : 0);
+        digest_valid <= 1'b1;
+      end
+      sponge <= absorbed;
     end
   end
 
@@ -296,9 +425,19 @@ module tb_igp_helper;
   logic burst_errored = 1'b0;
   int unsigned nonseq_count = 0;
 
+  // Bursts completed since the last start, by type, and the next one expected
+  int unsigned long_bursts_done = 0;
+  int unsigned short_bursts_done = 0;
+  int unsigned next_burst_done = 0;
+
   always @(posedge clk) begin
     int unsigned beats;
     prev_rst_n <= rst_n;
+    if (start && !clear) begin
+      long_bursts_done  <= 0;
+      short_bursts_done <= 0;
+      next_burst_done   <= 0;
+    end
     if (!rst_n) begin
       if (!prev_rst_n && (htrans != IDLE)) begin
         $error("bus not IDLE in reset");
@@ -358,7 +497,7 @@ module tb_igp_helper;
           monitor_errors <= monitor_errors + 1;
         end
         last_burst <= burst_of(haddr);
-        burst_length <= (burst_of(haddr) == BURSTS - 1) ? 8 : 16;
+        burst_length <= (burst_of(haddr) == BURSTS - 1) ? SHORT_BEATS : LONG_BEATS;
         burst_open <= 1'b1;
         burst_errored <= 1'b0;
         beats = 0;
@@ -386,6 +525,20 @@ module tb_igp_helper;
         if (!burst_errored && !hresp && burst_beats != burst_length) begin
           $error("burst %0d ended after %0d of %0d beats", last_burst, burst_beats, burst_length);
           monitor_errors <= monitor_errors + 1;
+        end
+
+        // Count a complete burst, which must be the next one of the record
+        if (!burst_errored && !hresp && !store_drain) begin
+          if (last_burst != int'(next_burst_done)) begin
+            $error("burst %0d completed, expected burst %0d", last_burst, next_burst_done);
+            monitor_errors <= monitor_errors + 1;
+          end
+          next_burst_done <= next_burst_done + 1;
+          if (burst_length == LONG_BEATS) begin
+            long_bursts_done <= long_bursts_done + 1;
+          end else begin
+            short_bursts_done <= short_bursts_done + 1;
+          end
         end
         burst_open <= 1'b0;
       end
@@ -496,30 +649,44 @@ module tb_igp_helper;
   endtask
 
   task automatic start_op(helper_op_e which);
-    lane_count = 0;
-    rate_count = 0;
-    op_cycle   = cycle;
     op <= which;
     start <= 1'b1;
     @(posedge clk);
     start <= 1'b0;
   endtask
 
-  task automatic finish_op(output unit_status_e result, output int unsigned cycles,
-                           input int unsigned begin_cycle);
+  // Cycles counts from the start cycle to the done cycle
+  task automatic finish_op(output unit_status_e result, output int unsigned cycles);
     while (!done) begin
       @(posedge clk);
     end
     result = status;
-    cycles = cycle - begin_cycle;
+    cycles = op_time;
     @(posedge clk);
   endtask
 
   task automatic run_op(helper_op_e which, output unit_status_e result, output int unsigned cycles);
-    int unsigned begin_cycle;
     start_op(which);
-    begin_cycle = cycle;
-    finish_op(result, cycles, begin_cycle);
+    finish_op(result, cycles);
+  endtask
+
+  // Every burst of the record completed once, in order: 18 INCR16 and one INCR8
+  task automatic check_bursts(string what);
+    check($sformatf("%s: %0d INCR16 and %0d INCR8 bursts", what, long_bursts_done,
+                    short_bursts_done),
+          (long_bursts_done == BURSTS - 1) && (short_bursts_done == 1) &&
+          (next_burst_done == BURSTS));
+  endtask
+
+  // A digest run gives every lane, in nine blocks, and the model's digest
+  task automatic run_digest(string what, int unsigned digest_index, output int unsigned cycles);
+    unit_status_e digest_status;
+    run_op(HLP_DIGEST, digest_status, cycles);
+    check($sformatf("%s: status", what), digest_status == UNIT_OK);
+    check($sformatf("%s: %0d lanes in %0d blocks", what, lane_count, blocks_absorbed),
+          (lane_count == REC_ROWS) && (blocks_absorbed == DIGEST_BLOCKS));
+    check($sformatf("%s: digest %h, expected %h", what, digest_seen, digests[digest_index]),
+          digest_valid && (digest_seen === digests[digest_index]));
   endtask
 
   task automatic set_errors(int unsigned burst, int unsigned count);
@@ -575,8 +742,10 @@ module tb_igp_helper;
   unit_status_e result;
   int unsigned  cycles;
   int unsigned  timed_cycles;
+  int unsigned  timed_window_cycles;
+  int unsigned  timed_first_lane;
+  int unsigned  timed_last_lane;
   int unsigned  match_cycles;
-  int unsigned  begin_cycle;
   int unsigned  writes_at_clear;
   int unsigned  bursts_at_clear;
   int unsigned  alerts_before;
@@ -585,11 +754,15 @@ module tb_igp_helper;
     $readmemh("rec_a.hex", rec_a);
     $readmemh("rec_b.hex", rec_b);
     $readmemh("rec_c.hex", rec_c);
+    $readmemh("rec_p.hex", rec_p);
     $readmemh("rec_ro.hex", rec_ro);
     $readmemh("store_a.hex", store_a);
-    $readmemh("digest_a.hex", digest_a);
-    $readmemh("digest_c.hex", digest_c);
-    $readmemh("digest_ro.hex", digest_ro);
+    $readmemh("lanes_a.hex", lanes_a);
+    $readmemh("lanes_c.hex", lanes_c);
+    $readmemh("lanes_p.hex", lanes_p);
+    $readmemh("lanes_ro.hex", lanes_ro);
+    $readmemh("digests.hex", digests);
+    $readmemh("headers.hex", foreign_headers);
     $readmemh("tags.hex", tags);
     $readmemh("ram_init.hex", ram_init);
     ram = ram_init;
@@ -599,6 +772,10 @@ module tb_igp_helper;
     cfg = '0;
     cfg.nvm_base = BASE[31:6];
     cfg.bus_retry = 4'd3;
+
+    // The reference permutation against the model's digest of the empty message
+    $display("reference SHA3-256 of the empty message");
+    check("reference SHA3-256", sha3_finish('0, 0) === digests[DIGEST_EMPTY]);
     do_reset();
 
     // Fetch with wait states
@@ -608,32 +785,65 @@ module tb_igp_helper;
     check("fetch status", result == UNIT_OK);
     check_ram_record("fetched record", rec_a);
     check_row_writes("each row written once", 1);
+    check_bursts("fetch");
     $display("  %0d cycles", cycles);
 
     // Digest while the feed takes RAM cycles and the Keccak unit stalls
     $display("digest with random grants and lane stalls");
-    lane_expect = digest_a;
+    lane_expect = lanes_a;
     grant_mode  = RANDOM;
     lane_mode   = RANDOM;
-    run_op(HLP_DIGEST, result, cycles);
-    check("digest lanes", lane_count == REC_ROWS);
-    check("digest status", result == UNIT_OK);
+    run_digest("digest A, random timing", DIGEST_A, cycles);
 
-    // Fixed feed and Keccak timing give one digest length for any record
-    $display("digest timing against the record contents");
+    // The level-1 feed and the Keccak unit's timing give one digest length for any record
+    $display("digest in window timing against the record contents");
     grant_mode = TIMED;
     lane_mode  = TIMED;
-    run_op(HLP_DIGEST, result, timed_cycles);
-    check("digest lanes", lane_count == REC_ROWS);
+    run_digest("digest A", DIGEST_A, timed_cycles);
+    timed_window_cycles = timed_cycles;
+    timed_first_lane = first_lane_time;
+    timed_last_lane  = last_lane_time;
+    $display("  first lane S + %0d, last lane S + %0d, done S + %0d", first_lane_time,
+             last_lane_time, timed_cycles);
     load_ram(rec_c);
-    lane_expect = digest_c;
-    run_op(HLP_DIGEST, result, cycles);
-    check("digest lanes of record C", lane_count == REC_ROWS);
-    check("digest length depends on data", cycles == timed_cycles);
+    lane_expect = lanes_c;
+    run_digest("digest C", DIGEST_C, cycles);
+    check("digest of record C in the same time", (cycles == timed_cycles) &&
+          (first_lane_time == timed_first_lane) && (last_lane_time == timed_last_lane));
     $display("  %0d and %0d cycles", timed_cycles, cycles);
+
+    // Outside a window every read is granted
+    $display("digest in enroll timing");
+    grant_mode = ALWAYS;
+    run_digest("digest C, every read granted", DIGEST_C, cycles);
+    $display("  first lane S + %0d, last lane S + %0d, done S + %0d", first_lane_time,
+             last_lane_time, cycles);
+    timed_cycles = cycles;
+    load_ram(rec_a);
+    lane_expect = lanes_a;
+    run_digest("digest A, every read granted", DIGEST_A, cycles);
+    check("digest of record A in the same time", cycles == timed_cycles);
+    lane_mode = ALWAYS;
+
+    // A pad word that is not zero is fetched as it is and reaches the digest
+    $display("fetch and digest of record P, with a pad word set");
+    nvm = rec_p;
+    run_op(HLP_FETCH, result, cycles);
+    check("fetch status of record P", result == UNIT_OK);
+    check_ram_record("fetched record P", rec_p);
+    check("pad row of record P", ram[REC_ROWS-1] !== '0);
+    lane_expect = lanes_p;
+    grant_mode  = TIMED;
+    lane_mode   = TIMED;
+    run_digest("digest P", DIGEST_P, cycles);
+    check("digest of record P in window timing", (cycles == timed_window_cycles) &&
+          (first_lane_time == timed_first_lane) && (last_lane_time == timed_last_lane));
+    check("digest of record P differs from record A", digests[DIGEST_P] !== digests[DIGEST_A]);
     grant_mode = ALWAYS;
     lane_mode  = ALWAYS;
+    nvm = rec_a;
     load_ram(rec_a);
+    lane_expect = lanes_a;
 
     // Tag check, matching and with one bit off, in equal time
     $display("tag check");
@@ -708,13 +918,14 @@ module tb_igp_helper;
     for (int row = 0; row < REC_ROWS; row++) ram[row] = '0;
     set_errors(0, 3);
     set_errors(7, 1);
-    set_errors(20, 2);
+    set_errors(14, 2);
     set_errors(BURSTS - 1, 3);
     run_op(HLP_FETCH, result, cycles);
     check("fetch status with retries", result == UNIT_OK);
     check("no alert within the limit", recov_count == 0);
     check_ram_record("record after retries", rec_a);
     check_row_writes("every row written, at most once per attempt", 4);
+    check_bursts("fetch with retries");
 
     // One more ERROR than the limit
     $display("fetch with ERROR responses over the limit");
@@ -742,6 +953,17 @@ module tb_igp_helper;
     run_op(HLP_FETCH, result, cycles);
     check("header error status", result == UNIT_HEADER);
     check("no alert for the header", recov_count == 2);
+
+    // Headers of another code or length, a release 1.x record's first
+    foreach (foreign_headers[index]) begin
+      $display("fetch with header %h", foreign_headers[index]);
+      nvm = rec_a;
+      nvm[0] = foreign_headers[index];
+      run_op(HLP_FETCH, result, cycles);
+      check($sformatf("header %h refused", foreign_headers[index]), result == UNIT_HEADER);
+      check_bursts("fetch with a foreign header");
+    end
+    check("no alert for the foreign headers", recov_count == 2);
     nvm = rec_a;
 
     // The header must be that of the selected source
@@ -754,6 +976,9 @@ module tb_igp_helper;
     run_op(HLP_FETCH, result, cycles);
     check("RO record with the RO source selected", result == UNIT_OK);
     check_ram_record("fetched RO record", rec_ro);
+    lane_expect = lanes_ro;
+    run_digest("digest of the RO record", DIGEST_RO, cycles);
+    lane_expect = lanes_a;
     nvm = rec_b;
     run_op(HLP_FETCH, result, cycles);
     check("bad header with the RO source selected", result == UNIT_HEADER);
@@ -774,7 +999,7 @@ module tb_igp_helper;
     cfg.ro_source = 1'b0;
     check("RO header status", result == UNIT_OK);
     for (int row = 0; row < 4; row++) begin
-      check($sformatf("RO header row %0d", row), ram[row] === digest_ro[row]);
+      check($sformatf("RO header row %0d", row), ram[row] === lanes_ro[row]);
     end
 
     // Enroll path: header, tag, store with retries
@@ -784,7 +1009,7 @@ module tb_igp_helper;
     ram[2] = '1;
     run_op(HLP_HEADER, result, cycles);
     for (int row = 0; row < 4; row++) begin
-      check($sformatf("header row %0d", row), ram[row] === digest_a[row]);
+      check($sformatf("header row %0d", row), ram[row] === lanes_a[row]);
     end
     tag <= tags[2];
     run_op(HLP_TAG_WRITE, result, cycles);
@@ -798,8 +1023,10 @@ module tb_igp_helper;
     wait_max = 3;
     run_op(HLP_STORE, result, cycles);
     check("store status", result == UNIT_OK);
+    check_bursts("store with retries");
     begin
-      int unsigned bad = 0;
+      int unsigned bad;
+      bad = 0;
       for (int w = 0; w < REC_WORDS; w++) begin
         if (nvm[w] !== store_a[w]) bad++;
       end
@@ -874,6 +1101,7 @@ module tb_igp_helper;
     run_op(HLP_FETCH, result, cycles);
     check("fetch after clear", result == UNIT_OK);
     check_ram_record("record after clear", rec_a);
+    check_bursts("fetch after clear");
 
     // Reset in the middle of a burst
     $display("reset during a burst");
@@ -888,6 +1116,7 @@ module tb_igp_helper;
     check("fetch after reset", result == UNIT_OK);
     check_ram_record("record after reset", rec_a);
     check_row_writes("each row written once after reset", 1);
+    check_bursts("fetch after reset");
 
     checks += monitor_checks;
     errors += monitor_errors;
