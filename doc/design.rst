@@ -242,7 +242,7 @@ Reconstruct:
 
 1. Vault root clear, encoder ``ENC_DRAW`` (mask codeword c_m), mask seed.
 2. PUF sequencer in store mode: shares A and B into rows 268 to 443.
-3. Helper ``HLP_FETCH``: the record into rows 0 to 267, header checked.
+3. Helper ``HLP_FETCH``: the record into rows 0 to 147, header checked.
 4. Timed window, stage 1: GMD start, encoder ``ENC_FEED`` (the 47 blocks for level 1,
    then again for level 2 once the pair reports the level-1 done), and helper
    ``HLP_DIGEST`` with Keccak ``KM_DIGEST``. The feed has priority on the work RAM,
@@ -906,6 +906,163 @@ Registers
      - Offset rows and decoded blocks of the rebuild that wait for the lane register
    * - ``lane_a_r``, ``lane_b_r``
      - Refreshed lane shares
+
+Helper-data manager
+-------------------
+
+``igp_helper`` moves the helper record between the NVM and rows 0 to 147 of the work
+RAM, writes its header and tag, streams it to the Keccak unit and compares its tag.
+The AHB-Lite bursts run in ``igp_ahb_mgr`` and the record rows are read ahead into a
+buffer of four rows in ``igp_rec_reader``. Row i holds record words 2i (bits 31:0)
+and 2i + 1 (bits 63:32).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Operation
+     - Action
+   * - ``HLP_HEADER``
+     - Writes the header word of the selected source into bits 31:0 of row 0 and
+       zeros into the tag bytes (bits 63:32 of row 0, rows 1 to 3)
+   * - ``HLP_FETCH``
+     - Reads the record from the NVM into rows 0 to 147 and checks the header word
+   * - ``HLP_DIGEST``
+     - Streams rows 0 to 147 to the Keccak unit with the tag bytes zero
+   * - ``HLP_TAG_WRITE``
+     - Writes the 28 tag bytes of ``i_tag`` into rows 0 to 3
+   * - ``HLP_TAG_CHECK``
+     - Compares rows 0 to 3 with ``i_tag`` and sets the tag code
+   * - ``HLP_STORE``
+     - Writes rows 0 to 147 to the NVM
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Port
+     - Width
+     - Function
+   * - ``i_start``, ``i_op``, ``o_busy``, ``o_done``, ``o_status``
+     - 1, 3, 1, 1, 4
+     - Start and done of an operation, with its unit status
+   * - ``i_cfg``
+     - ``config_t``
+     - ``nvm_base``, ``bus_retry`` and ``ro_source``. The other fields are not used
+   * - ``i_tag``, ``o_tag_code``
+     - 224, 2
+     - Tag from the Keccak unit, and the result of the tag check
+   * - ``o_ram_req``, ``o_ram_we``, ``o_ram_addr``, ``o_ram_wdata``,
+       ``o_ram_wmask``, ``i_ram_gnt``, ``i_ram_rdata``
+     - 1, 1, 8, 64, 64, 1, 64
+     - Work RAM client
+   * - ``o_lane_valid``, ``o_lane``, ``o_lane_last``, ``i_lane_ready``
+     - 1, 64, 1, 1
+     - Digest lanes, lane A only
+   * - ``o_haddr`` to ``o_hwdata``, ``i_hrdata``, ``i_hready``, ``i_hresp``
+     - AHB-Lite
+     - Manager port
+   * - ``o_recov_bus``, ``o_fsm_err``
+     - 1, 1
+     - Bus alert with the done of a failed transfer, and the state check
+
+Bursts
+~~~~~~
+
+The 296 words move in 19 bursts in address order. Bursts 0 to 17 are INCR16 and
+burst 18 is INCR8 (words 288 to 295). Burst k opens with NONSEQ at ``NVM_BASE`` +
+64k, and ``o_htrans`` is IDLE for at least one cycle between bursts. A fetch keeps
+the low word of each row and writes the row when its high word arrives, one write
+every second beat. A store opens a burst only when the read-ahead buffer is full,
+because a burst cannot pause without BUSY and the buffer refills two words per work
+RAM read while the bus takes one per beat.
+
+In the second cycle of an ERROR response the manager drives IDLE, and it then
+restarts the same burst from its first address. A store also rewinds the read-ahead
+to row 8k of burst k. A burst is restarted at most ``BUS_RETRY.limit`` times, and
+one more ERROR ends the operation with ``UNIT_BUS`` and ``o_recov_bus``. A clear lets
+a burst in flight finish its beats, with read data dropped and write data zero, and
+starts no further burst.
+
+Header check
+~~~~~~~~~~~~
+
+The fetch keeps word 0 and, after the last beat, compares all 32 bits with the
+header word of the source selected by ``RO_CTRL.source`` (0x01280201 for the PUF
+SRAM, 0x01281201 for the RO array). Any other version, code, source or length
+gives ``UNIT_HEADER``, so a release 1.x record (0x02180101) fails before the window
+opens. A bus failure takes precedence over the header. The enroll writes the same
+word with ``HLP_HEADER``.
+
+Digest stream
+~~~~~~~~~~~~~
+
+``HLP_DIGEST`` sends the 148 rows in order as lanes, with the tag bytes forced to
+zero and every other bit as stored, the pad rows 145 to 147 included. Row 147
+carries ``o_lane_last``. The Keccak unit takes 17 lanes per SHA3-256 block, so the
+record fills eight blocks and 12 lanes of the ninth, to which it adds the padding.
+Any bit of the pad rows that is not zero therefore changes the digest and the tag.
+
+The reader is the lowest work RAM client. In the timed window it shares the RAM with
+the encoder's feed and reads only in the cycles that the feed leaves free. It holds
+up to four rows, and it asks for a row while a row is left and the buffer, counting
+the read in flight, has room. When and how often it is granted, and when the Keccak
+unit takes a lane, decide the timing of the stream. The record's contents never do.
+
+Cycle counts
+~~~~~~~~~~~~
+
+Take S as the cycle of the start, which is window count 1 in a reconstruct. In the
+window the encoder's level-1 feed reads the work RAM in cycles S + 1 to S + 12 and
+then in five consecutive cycles of every 24 from S + 32. In a working block the
+level-2 feed starts after the level-1 done, when the digest has already ended. The
+Keccak unit permutes for 144 cycles after the 17th lane of each block and after the
+last lane. The figures are those of the unit testbench, whose window timing gives
+the same cycles as the top level.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Event
+     - Reconstruct window
+     - Enroll
+   * - First lane taken
+     - S + 15
+     - S + 3
+   * - Last lane (row 147) taken
+     - S + 1,333
+     - S + 1,302
+   * - Helper done
+     - S + 1,334
+     - S + 1,303
+
+In a reconstruct the Keccak unit reports the digest done at S + 1,479, at window
+count 1,480, which is 1,483 cycles after the window opens with the record's last
+beat. A tag check takes 7 cycles from its start to its done.
+
+Assertions
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Check
+   * - ``a_ram_rows``, ``a_header_rows``
+     - Every work RAM access is in rows 0 to 147, header and tag writes in rows 0 to 3
+   * - ``a_record_address``, ``a_record_word``
+     - Every NVM address phase lies in the 296 words from ``NVM_BASE``
+   * - ``a_burst_address``, ``a_seq_increment``, ``a_no_page_cross``, ``a_no_busy``
+     - Burst starts, word steps, no 1 KB crossing and no BUSY
+   * - ``a_ram_hold``, ``a_lane_stable``
+     - Work RAM requests and digest lanes hold until taken
+   * - ``a_store_data``, ``a_row_write_free``
+     - A store beat always has buffered data, a fetched row never waits for the
+       write register
+   * - ``a_source_stable``
+     - ``RO_CTRL.source`` holds while an operation runs
 
 Decoder pair
 ------------
