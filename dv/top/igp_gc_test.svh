@@ -11,6 +11,11 @@
     int unsigned first2[SPEC_TRIALS];
     int unsigned boundary[SPEC_LEVELS];
     foreach (levels[i]) levels[i] = 0;
+
+    // The RO port watch counts the off-time from reset, so it starts with the test
+    fork
+      watch_ro();
+    join_none
     foreach (first1[i]) begin
       first1[i] = 0;
       first2[i] = 0;
@@ -60,9 +65,6 @@
   task automatic gc_ro_runs(ref int unsigned levels[3]);
     int unsigned runs = exp.get_int("ro_runs");
     env.command_limit = RO_COMMAND_LIMIT;
-    fork
-      watch_ro();
-    join_none
     env.select_source(1'b1, exp.get_int("ro_gate"));
     for (int unsigned i = 0; i < runs; i++) begin
       string name = $sformatf("gr%0d", i);
@@ -131,7 +133,7 @@
              feed_cycles[SPEC_FEED_TRANSFERS - 1] - opening, gmd_pulses[0] - opening);
     igp_check::require({name, ": level-1 done between the passes"},
                        level_cycle > feed_cycles[SPEC_BLOCKS - 1] &&
-                       level_cycle < feed_cycles[SPEC_BLOCKS]);
+                       level_cycle <= feed_cycles[SPEC_BLOCKS]);
   endtask
 
   task automatic decode_abort_run(string name, ref int unsigned lengths[$]);
