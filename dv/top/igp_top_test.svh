@@ -286,13 +286,13 @@ class igp_top_test;
   endtask
 
   // Every NVM write of an enroll lies inside its record, and one that passes writes
-  // every word once
+  // every word. A burst restarted after an ERROR writes its first beats again.
   function automatic void check_record_extent(string name, int unsigned first, bit passed);
     int unsigned outside = 0;
-    int unsigned writes = 0;
+    bit written[logic [31:0]];
     for (int unsigned i = first; i < env.nvm.log.size(); i++) begin
       if (!env.nvm.log[i].write || env.nvm.log[i].error) continue;
-      writes++;
+      written[env.nvm.log[i].addr] = 1'b1;
       if (env.nvm.log[i].addr < env.nvm_base ||
           env.nvm.log[i].addr >= env.nvm_base + 4 * SPEC_RECORD_WORDS) begin
         if (outside == 0)
@@ -301,7 +301,7 @@ class igp_top_test;
       end
     end
     igp_check::equal({name, ": NVM writes outside the record"}, outside, 0);
-    if (passed) igp_check::equal({name, ": NVM writes"}, writes, SPEC_RECORD_WORDS);
+    if (passed) igp_check::equal({name, ": NVM words written"}, written.num(), SPEC_RECORD_WORDS);
   endfunction
 
   // Check a recoverable alert, its interrupt and that ALERT_CLEAR clears it
