@@ -452,6 +452,12 @@
         $asserton(0, u_dut.u_wram.g_client_check[3].a_req_held);
       end
       if (count_checks_held) $asserton(0, u_dut.u_regs.u_dispatch.u_seq.a_window_left_at_end);
+      if (level_checks_held) begin
+        $asserton(0, u_dut.u_pair);
+        $asserton(0, u_dut.u_encoder);
+        $asserton(1, u_dut);
+      end
+      level_checks_held = 1'b0;
       checks_held = 1'b0;
       trials_held = 1'b0;
       done_checks_held = 1'b0;
@@ -580,6 +586,19 @@
     done_checks_held = 1'b1;
   endtask
 
+  // A block index moved across the pass boundary, or within level 2, gives the RM
+  // decoders a block of the wrong level, which assertions of the pair, the encoder
+  // and the top level flag. Their names are not published, so every assertion in
+  // those scopes stays off until the test turns them on after the reset.
+  bit level_checks_held = 1'b0;
+
+  task automatic hold_level_checks();
+    $assertoff(0, u_dut.u_pair);
+    $assertoff(0, u_dut.u_encoder);
+    $assertoff(1, u_dut);
+    level_checks_held = 1'b1;
+  endtask
+
   // Serve the armed fault and its follow-ups, then publish what the design sees.
   // A feed fault sets the index of the block offered after the transfer, in the
   // encoder's feed register, to the index before it (a repeated transfer) or after it
@@ -590,6 +609,7 @@
       $assertoff(0, u_dut.u_pair.u_gmd_a.a_no_symbol_in_trials);
       $assertoff(0, u_dut.u_pair.u_gmd_b.a_no_symbol_in_trials);
       trials_held = 1'b1;
+      if (fault.trigger_at >= RS_N - 1) hold_level_checks();
       fault.seen = u_dut.u_encoder.feed_index_r;
       u_dut.u_encoder.feed_index_r = fault.trigger_at - 1 + fault.mask;
       fault.fault_cycle = ctl.cycle;
