@@ -22,8 +22,8 @@
   localparam int unsigned ZEROIZE_WORD = 2;
   localparam int unsigned RESET_WORD = 60;
   localparam int unsigned ENROLL_RESET_READOUT = 3;
-  localparam int unsigned ENROLL_RESET_WORD = 120;
-  localparam int unsigned PUSH_RESET_WORD = 100;
+  localparam int unsigned ENROLL_RESET_WORD = 70;
+  localparam int unsigned PUSH_RESET_WORD = 50;
   localparam int unsigned RESET_HOLD = 4;
 
   // Take the ready cycle of the ZEROIZE write as cycle 0. The PUF request, cs and we

@@ -6,10 +6,10 @@
   localparam int unsigned MID_DWELL_CYCLES = 1000;
   localparam int unsigned MID_READ_WORD = 60;
   localparam int unsigned MID_WRITE_READOUT = 2;
-  localparam int unsigned MID_WRITE_WORD = 100;
+  localparam int unsigned MID_WRITE_WORD = 50;
   localparam int unsigned MID_GATE_MEASURE = 70;
   localparam int unsigned MID_GATE_CYCLES = 300;
-  localparam int unsigned MID_READ_MEASURE = 130;
+  localparam int unsigned MID_READ_MEASURE = 80;
   localparam int unsigned MID_READ_PAIR = 9;
   localparam int unsigned MID_WAIT_LIMIT = 400000;
 
@@ -419,7 +419,10 @@
       end
       POINT_READ: begin
         what = $sformatf("after candidate read %0d", events);
-        igp_check::equal({run, ": candidate reads"}, read_cycles.size(), at);
+        // Reads may come in back-to-back cycles, so the edge can end the next one
+        igp_check::require($sformatf("%s: %0d candidate reads at the reset, %0d or %0d expected",
+                                     run, read_cycles.size(), at, at + 1),
+                           read_cycles.size() == at || read_cycles.size() == at + 1);
         igp_check::require({run, ": candidate reads after the GMD done"},
                            gmd_pulses.size() == 1 && gmd_pulses[0] < read_cycles[0]);
       end
