@@ -258,8 +258,9 @@ Features
        ``o_cand_read`` pulses once per symbol, in symbol order and only in the
        rebuild. The testbench drives noise on ``i_cand_symbol`` in every cycle
        without a read, so a symbol taken without its read corrupts a lane.
-       ``top_pair_fault``: the encoder's symbol counter set back after transfer 12
-       (a repeated transfer) and forward after transfer 25 (a skipped one)
+       ``top_pair_fault``: the index of the offered block set in the encoder's feed
+       register to that of the block before it (a repeated transfer) or after it (a
+       skipped one), inside each pass and across the pass boundary
      - ``a_feed_index_stable``, ``a_cand_read_rebuild``, ``a_index_checked`` of
        the feed checks, and ``a_clear_after_reads`` in ``igp_top``
      -
@@ -276,8 +277,11 @@ Features
      - ``top_reconstruct``: enroll, reconstruct and a derive for every port and
        through a non-exportable parent, each key fetched by its engine and equal to
        the model's. ``top_agree``: 500 responses at mean p_b 0.22 and 250 drifted
-       ones (mean p_b 0.36) give the model's status, vault state and derived key for
-       each, with one window length for every response. ``model``: SHA3-256,
+       ones (mean p_b 0.30) give the model's status, pass flags of both levels,
+       vault state and derived key for each, with the specification's window for
+       every response. ``top_gc_agree``: errors placed in the SRAM and RO models
+       reach every trial of both levels, a wrong level-1 word and a level-2
+       failure, each as the model predicts. ``model``: SHA3-256,
        SHAKE256 and HMAC-SHA3-256 against ``hashlib`` and ``cryptography``
      - ``a_key_dest_root``, ``a_key_dest_slot``, ``a_key_quiet``,
        ``a_key_with_done``
@@ -588,15 +592,30 @@ Corner cases of the requirements
    * - Case
      - Tests
      - Cover points
-   * - Exactly 2 tau + delta = 12 at a trial boundary
-     - ``gmd`` decodes, for each of the four trials, words with 2 tau + delta = 12
-       where none, half or all of the erased symbols are also in error, and checks
-       the word and the pass flags against the model
+   * - Exactly 2 tau + delta = 8 at a trial boundary, at each level
+     - ``gmd`` decodes such words at every trial of both levels. ``top_gc_agree``
+       passes first at each trial of each level with 2 tau + delta = 8 at the
+       passing trial, with erased symbols that are all wrong and, at trials 3 and
+       4, with two right ones among them
      - ``gmd_limit_cg``
+   * - A block whose index is wrong, corrected at level 1, with the other sign at
+       the wrong index
+     - ``top_gc_agree``, where the sign at the received index would move the
+       level-2 first pass
+     - ``gmd_level2_cg``
+   * - Every level-2 trial without a binary codeword
+     - ``top_gc_agree``: trial 0 fails its syndromes and trials 1 to 4 give
+       non-binary codewords. A trial 0 with a non-binary codeword cannot occur,
+       as ``dv/top/KNOWN_FAILURES.rst`` shows
+     - ``gmd_level2_cg``, ``decode_cg``
+   * - A feed transfer repeated or skipped across the pass boundary
+     - ``top_pair_fault``: ``ERR_FAULT`` with the lockstep cause at the window's end
+     -
    * - A single flipped helper-data bit
-     - ``top_flip`` flips one offset, class, tag or header bit and expects
+     - ``top_flip`` flips one offset, class, tag, header or pad bit and expects
        ``ERR_TAG`` or ``ERR_HEADER``, no root key, a refused derive and no key on
-       any port. ``helper`` checks a tag with one bit off in the same time as a
+       any port, and a record of release 1.x gives ``ERR_HEADER`` before the window
+       would close. ``helper`` checks a tag with one bit off in the same time as a
        matching one
      - ``status_cg``
    * - An all-zero or stuck SRAM
@@ -622,99 +641,71 @@ Window and agreement
 ~~~~~~~~~~~~~~~~~~~~
 
 Both SRAM tests run with ``AGE_CTRL`` at its reset value, so every readout writes
-the complement back before the window opens. Note that ``top_agree`` holds the
-RTL to the model's status, vault and key only, and tallies the model's passing
-trial, while ``top_ro_agree`` also reads the first passing trial of copy A of the
-GMD sequencer through a peek in the fault hooks. It compares that trial with the
-model's for every response with a decode, the failing ones included, whose wrong
-candidate comes from trial 3 in both.
+the complement back before the window opens. Every reconstruct of every top-level
+test that reaches its window is held to the model's pass flags of both levels,
+read at the decoder pair's ports, and to the window length of the specification,
+which the case generator reads from the specification's sentence.
 
 The noisy RO devices are enrolled at lambda 0.0378 (noise sigma 0.028 MHz) with
 the reset thresholds (T1 to T3 of 123, 301 and 684) and the reset class 0 limit of
-563, and every reconstruct of them runs at lambda 1.70 (noise sigma 1.258 MHz) and
+300, and every reconstruct of them runs at lambda 1.10 (noise sigma 0.814 MHz) and
 gate exponent 10. The level was chosen with ``dv/top/sweep_ro_noise.py``, which
 enrolls devices at the nominal noise in the model and reconstructs each at a list
-of levels. Eight devices (seeds 501 to 508) with 25 reconstructs each gave the
+of levels. Six devices (seeds 501 to 506) with 20 reconstructs each gave the
 figures below, and you can repeat the sweep with::
 
-    python3 dv/top/sweep_ro_noise.py --lambdas 1.5,1.55,1.6,1.65,1.7,1.75 \
-        --seeds 501,502,503,504,505,506,507,508 --responses 25
+    python3 dv/top/sweep_ro_noise.py --lambdas 1.1,1.2,1.3,1.4,1.5 \
+        --seeds 501,502,503,504,505,506 --responses 20
 
 .. list-table:: Model sweep of the reconstruct noise
    :header-rows: 1
    :widths: 20 30 50
 
    * - Lambda
-     - Failed (``ERR_TAG``)
-     - First pass at trial 0, 1, 2, 3
+     - Failed (``ERR_DECODE`` or ``ERR_TAG``)
+     - First pass at level-1 trial 0, 1, 2, 3, 4
+   * - 1.10
+     - 20.8%
+     - 73, 13, 7, 2, 0
+   * - 1.20
+     - 64.2%
+     - 32, 4, 7, 0, 0
+   * - 1.30
+     - 95.0%
+     - 6, 0, 0, 0, 0
+   * - 1.40
+     - 99.2%
+     - 1, 0, 0, 0, 0
    * - 1.50
-     - 0.5%
-     - 193, 5, 1, 0
-   * - 1.55
-     - 1.5%
-     - 186, 8, 2, 1
-   * - 1.60
-     - 6.0%
-     - 170, 17, 1, 0
-   * - 1.65
-     - 12.0%
-     - 148, 18, 9, 1
-   * - 1.70
-     - 22.0%
-     - 122, 23, 7, 4
-   * - 1.75
-     - 37.5%
-     - 77, 28, 17, 3
+     - 100%
+     - 0, 0, 0, 0, 0
 
-A coarser sweep of six devices with 20 reconstructs each gave no failure up to
-lambda 1.4, 50% at 1.8 and 99% at 2.1, and no health test failed at any level.
-Lambda 1.70 lies in the middle of the band of 5% to 30% failures and reaches every
-trial, so it is fixed as ``NOISY_LAMBDA`` in ``dv/top/gen_ro_top.py``.
-
-The RO agreement run holds 100 noisy, 500 stressed (lambda 0.8273) and 100 nominal
-(lambda 0.0378) responses from 38 devices. ``top_ro_agree`` runs 28 of them in CI:
-one device of each kind, reconstructed ten, ten and eight times. The generator
-requires the noisy CI device to fail at least one tag and to pass after trial 0 at
-least once, and the test requires the same of the RTL. ``make ro-agree`` runs the
-other 672 in Verilator, about 235 million cycles or two and a half hours of one core.
+The two-level code fails at a lower noise than the RS(44,32) code of release 1.x,
+which failed 22% of these responses at lambda 1.70, so the level moved to 1.10. The
+CI device is seed 502, which at 1.10 passes at level-1 trials 1 and 3 and fails four
+decodes in its eight responses. The stressed device's class 0 limit is 602 bits,
+20% of 3,008.
 
 .. list-table::
    :header-rows: 1
    :widths: 26 74
 
    * - Test
-     - Result
-   * - ``make run-top_window``
-     - 4,487 cycles for every window, the package's ``WINDOW_CYCLES``
+     - Result in the simulator on the release 2.0 RTL
+   * - ``make run-top_reconstruct``, ``make run-top_window``
+     - Every check passes but the window length: 3,468 cycles in every
+       reconstruct against 4,487 in the specification (``dv/top/KNOWN_FAILURES.rst``)
+   * - ``make run-top_gc_agree``
+     - All 25 reconstructs agree with the model in status, pass flags of both
+       levels, vault and key: 18 pass, 3 decode a wrong level-1 word and end
+       ``ERR_TAG`` and 4 fail level 2 with ``ERR_DECODE``. First passes at level-1
+       trials 0 to 4 in 9, 1, 1, 3 and 2 of them and at level-2 trials 0 to 4 in 9,
+       1, 2, 2 and 2. Every window is 3,468 cycles
    * - ``make run-top_agree``
-     - All 750 reconstructs agree with the model, and every window is 4,487 cycles.
-       598 end with ``OK`` and 152 with ``ERR_TAG``. The 500 responses at mean
-       p_b 0.22 all pass at GMD trial 0, and the drifted responses pass at GMD
-       trials 0 to 3 in 52, 28, 12 and 6 cases, as in release 1.3
-   * - ``make run-top_ro_agree``
-     - All 28 responses agree with the model, and every window is 4,487 cycles. The
-       noisy device passes at trials 0 to 3 in 3, 1, 1 and 0 cases and fails its tag
-       in 3
-   * - ``make ro-agree``, noisy devices
-     - All 92 responses agree with the model. They pass at trials 0 to 3 in 63, 3,
-       9 and 1 cases, and 16 fail their tag. With the CI part the 100 noisy
-       responses pass at trials 0 to 3 in 66, 4, 10 and 1 cases, and 19 fail
-   * - ``make ro-agree``, stressed and nominal devices
-     - All 580 responses agree with the model and pass at trial 0, 490 of the
-       stressed devices and 90 of the nominal ones
-   * - ``make ro-agree``, whole run
-     - 672 responses of 35 devices, 118,272 compare words with none different,
-       672 first passing trials compared, every window 4,487 cycles, 39,727
-       checks. On RTL revision ``80e697a`` the run took 156 min on one core beside
-       other jobs, 152 min of it in simulation. An earlier run took 150 min
-
-Every outcome of the RO runs is the same as in release 1.3, only the window is
-longer. The ``top_window``, ``top_agree`` and ``top_ro_agree`` rows were measured on
-the final release 1.4 RTL, and the Verilator run of ``top_agree`` took 277 s. ``make
-ro-agree`` ran to the end on RTL revision ``80e697a``, which differs from the final
-RTL ``7d21b02`` only in the antecedents of 24 assertions, with every assertion on. An
-earlier whole run, on a build of this release not kept in the history, gave the same
-figures.
+     - In the model, 608 of the 750 responses pass, 72 decode a wrong level-1
+       word and 70 fail level 2. The 500 at p_b 0.22 pass at trial 0 of both levels,
+       and the drifted ones pass first at level-1 trials 0 to 4 in 86, 11, 23, 38
+       and 20 responses
 
 Leakage tests
 ~~~~~~~~~~~~~
