@@ -50,7 +50,7 @@ module igp_dec_pair
   localparam int unsigned CLS_W = CLASS_W * POINTS;
   localparam int unsigned PASS_W = GC_LEVELS * TRIALS;
   localparam int unsigned LAST = DELAY - 1;
-  localparam int unsigned RM_OUT_W = 3 + M + MARGIN_BITS;
+  localparam int unsigned RM_OUT_W = 4 + M + MARGIN_BITS;
   localparam int unsigned GMD_OUT_W = 4 + PASS_W + FIELD_W + 1;
   localparam logic [FEED_INDEX_BITS-1:0] LEVEL2_FIRST = FEED_INDEX_BITS'(N);
   localparam logic [FEED_INDEX_BITS-1:0] LEVEL1_LAST = FEED_INDEX_BITS'(N - 1);
@@ -381,17 +381,22 @@ module igp_dec_pair
       .o_error     (index_error_b)
   );
 
-  // Mark copy A's last level-1 transfer with a pulse on the ungated clock
-  logic pass_done_r;
-  logic pass_done_nxt;
+  // Mark each copy's last level-1 transfer with a pulse, which the compare covers
+  logic pass_a_r;
+  logic pass_a_nxt;
+  logic pass_b_r;
+  logic pass_b_nxt;
 
-  assign pass_done_nxt = accept_a && (i_feed_index == LEVEL1_LAST) && !i_clear;
+  assign pass_a_nxt = accept_a && (i_feed_index == LEVEL1_LAST) && !i_clear;
+  assign pass_b_nxt = accept_b && (feed_index_d_r[LAST] == LEVEL1_LAST) && !i_clear;
 
-  always_ff @(posedge i_flag_clk) begin
+  always_ff @(posedge i_rm_clk) begin
     if (!i_rst_n) begin
-      pass_done_r <= 1'b0;
+      pass_a_r <= 1'b0;
+      pass_b_r <= 1'b0;
     end else begin
-      pass_done_r <= pass_done_nxt;
+      pass_a_r <= pass_a_nxt;
+      pass_b_r <= pass_b_nxt;
     end
   end
 
@@ -401,8 +406,8 @@ module igp_dec_pair
   logic [GMD_OUT_W-1:0] gmd_out_a;
   logic [GMD_OUT_W-1:0] gmd_out_b;
 
-  assign rm_out_a  = {feed_ready_a, rm_busy_a, sym_valid_a, sym_a, margin_a};
-  assign rm_out_b  = {feed_ready_b, rm_busy_b, sym_valid_b, sym_b, margin_b};
+  assign rm_out_a  = {feed_ready_a, rm_busy_a, sym_valid_a, pass_a_r, sym_a, margin_a};
+  assign rm_out_b  = {feed_ready_b, rm_busy_b, sym_valid_b, pass_b_r, sym_b, margin_b};
   assign gmd_out_a = {
     gmd_busy_a, level_done_a, gmd_done_a, gmd_fail_a, trial_pass_a, cand_symbol_a, cand_bit_a
   };
@@ -454,8 +459,8 @@ module igp_dec_pair
   logic [DELAY-1:0] gmd_busy_d_nxt;
 
   always_comb begin
-    rm_busy_d_nxt[0]  = rm_busy_a;
-    gmd_busy_d_nxt[0] = gmd_busy_a || gmd_done_a;
+    rm_busy_d_nxt[0]  = rm_busy_a || pass_a_r;
+    gmd_busy_d_nxt[0] = gmd_busy_a || level_done_a || gmd_done_a;
     for (int unsigned stage = 1; stage < DELAY; stage++) begin
       rm_busy_d_nxt[stage]  = rm_busy_d_r[stage-1];
       gmd_busy_d_nxt[stage] = gmd_busy_d_r[stage-1];
@@ -511,15 +516,16 @@ module igp_dec_pair
   assign o_lockstep_err = (flag_q != CODE_GOOD);
 
   // Request the clocks
-  assign o_rm_clk_req = rm_busy_a || rm_busy_b || (|rm_busy_d_r) || (|feed_valid_d_r);
-  assign o_gmd_clk_req = gmd_busy_a || gmd_busy_b || (|gmd_busy_d_r) || gmd_done_a ||
-      sym_valid_a || sym_valid_b || (|start_d_r) || (|cand_read_d_r);
+  assign o_rm_clk_req = rm_busy_a || rm_busy_b || pass_a_r || pass_b_r || (|rm_busy_d_r) ||
+      (|feed_valid_d_r);
+  assign o_gmd_clk_req = gmd_busy_a || gmd_busy_b || (|gmd_busy_d_r) || level_done_a ||
+      gmd_done_a || sym_valid_a || sym_valid_b || (|start_d_r) || (|cand_read_d_r);
 
   // Drive the block from copy A
   assign o_feed_ready = feed_ready_a;
   assign o_rm_busy = rm_busy_a;
   assign o_gmd_busy = gmd_busy_a;
-  assign o_pass_done = pass_done_r;
+  assign o_pass_done = pass_a_r;
   assign o_level_done = level_done_a;
   assign o_gmd_done = gmd_done_a;
   assign o_gmd_fail = gmd_fail_a;
@@ -552,12 +558,10 @@ module igp_dec_pair
   assert property (@(posedge i_rm_clk) disable iff (!i_rst_n)
       !i_clear || ((feed_valid_d_nxt == '0) && (feed_y_d_nxt == '0) && (feed_cls_d_nxt == '0) &&
       (feed_index_d_nxt == '0) && (rm_out_d_nxt == {DELAY{RM_OUT_CLEAR}}) &&
-      (rm_busy_d_nxt == '0) && !level_a_nxt && !level_b_nxt));
+      (rm_busy_d_nxt == '0) && !level_a_nxt && !level_b_nxt && !pass_a_nxt && !pass_b_nxt));
 
-  // The pass pulse marks an accepted transfer of the last level-1 index
-  a_pass_done_on_last :
-  assert property (@(posedge i_flag_clk) disable iff (!i_rst_n)
-      !pass_done_nxt || (accept_a && (i_feed_index == LEVEL1_LAST)));
+  a_rm_req_pass :
+  assert property (@(posedge i_flag_clk) disable iff (!i_rst_n) !(pass_a_r || pass_b_r) || o_rm_clk_req);
 
   a_gmd_clear :
   assert property (@(posedge i_gmd_clk) disable iff (!i_rst_n)
@@ -585,7 +589,8 @@ module igp_dec_pair
 
   // A done of copy A outside its schedule is compared without waiting for a wake term
   a_gmd_req_done :
-  assert property (@(posedge i_flag_clk) disable iff (!i_rst_n) !gmd_done_a || o_gmd_clk_req);
+  assert property (@(posedge i_flag_clk) disable iff (!i_rst_n)
+      !(level_done_a || gmd_done_a) || o_gmd_clk_req);
 
 `ifndef SYNTHESIS
   // Count the edges of each side since the last clear, up to DELAY
