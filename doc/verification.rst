@@ -702,10 +702,13 @@ decodes in its eight responses. The stressed device's class 0 limit is 602 bits,
        trials 0 to 4 in 9, 1, 1, 3 and 2 of them and at level-2 trials 0 to 4 in 9,
        1, 2, 2 and 2. Every window is 3,468 cycles
    * - ``make run-top_agree``
-     - In the model, 608 of the 750 responses pass, 72 decode a wrong level-1
-       word and 70 fail level 2. The 500 at p_b 0.22 pass at trial 0 of both levels,
-       and the drifted ones pass first at level-1 trials 0 to 4 in 86, 11, 23, 38
-       and 20 responses
+     - Run in Verilator with the error limit raised past the window checks: all
+       750 reconstructs agree with the model in status, pass flags of both levels,
+       fetched record, vault and key. 608 pass, 72 end ``ERR_TAG`` and 70
+       ``ERR_DECODE``, all 142 after a wrong level-1 word. The 500 at p_b 0.22 pass
+       at trial 0 of both levels, and the drifted ones with a right level-1 word
+       pass first at level-1 trials 0 to 4 in 85, 8, 9, 5 and 1 cases. Every window
+       is 3,468 cycles, and the run took 153 s
 
 Leakage tests
 ~~~~~~~~~~~~~

@@ -1486,9 +1486,9 @@ class igp_top_test;
         int unsigned level = exp.get_int({name, ".level"});
         lengths.push_back(window_length(name, first));
         outcomes[device][0][level == 1 ? OUTCOME_WRONG : exp.get_int({name, ".trial1"})]++;
-        if (level == 1) outcomes[device][1][OUTCOME_WRONG]++;
-        else if (exp.has({name, ".trial2"})) outcomes[device][1][exp.get_int({name, ".trial2"})]++;
-        else outcomes[device][1][OUTCOME_FAILED]++;
+        if (status == ST_ERR_DECODE) outcomes[device][1][OUTCOME_FAILED]++;
+        else if (status != ST_OK) outcomes[device][1][OUTCOME_WRONG]++;
+        else outcomes[device][1][exp.get_int({name, ".trial2"})]++;
       end
       do_derive({name, ".derive"});
       do_sideload({name, ".sideload"});
