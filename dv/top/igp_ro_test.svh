@@ -15,13 +15,13 @@
   // Abort points: measurement, cycles into its gate or pair read
   localparam int unsigned ZG_MEASURE = 40;
   localparam int unsigned ZG_GATE_CYCLES = 500;
-  localparam int unsigned ZR_MEASURE = 100;
+  localparam int unsigned ZR_MEASURE = 70;
   localparam int unsigned ZR_PAIR = 17;
   localparam int unsigned ZE_MEASURE = 3 * RO_MEASURES + 5;
   localparam int unsigned ZE_GATE_CYCLES = 200;
-  localparam int unsigned RG_MEASURE = 120;
+  localparam int unsigned RG_MEASURE = 60;
   localparam int unsigned RG_GATE_CYCLES = 1000;
-  localparam int unsigned RR_MEASURE = 150;
+  localparam int unsigned RR_MEASURE = 85;
   localparam int unsigned RR_PAIR = 31;
   localparam int unsigned RO_RESET_HOLD = 4;
   localparam logic [31:0] RO_STATUS_RESET = 32'h0000_0400;
