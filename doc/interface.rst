@@ -922,15 +922,17 @@ A reconstruct reads the SRAM, fetches the record and checks the header before it
 timed window opens. The window opens with the last data beat of the record on the
 AHB port (the cycle in which ``i_hready`` completes it) and closes with the cycle in
 which ``RESULT`` first shows the result and ``INTR_STATE.result`` is set. The closing
-cycle is always 4,487 cycles after the opening cycle, and this length depends on no response bit, record bit, error pattern, outcome or
-fault. ``OK``, ``ERR_DECODE``, ``ERR_TAG`` and ``ERR_FAULT`` close the window at the
-same cycle. Sideload requests and APB accesses do not change it. An RO reconstruct
-has the same window as an SRAM one.
+cycle is always 3,468 cycles after the opening cycle, and this length depends on no
+response bit, record bit, error pattern, outcome or fault. ``OK``, ``ERR_DECODE``,
+``ERR_TAG`` and ``ERR_FAULT`` close the window at the same cycle. Sideload requests
+and APB accesses do not change it. An RO reconstruct has the same window as an SRAM
+one.
 
 The block counts the cycles of the window from its opening and closes it by that
-count. Inside the window the decode and digest, the KDF, the HMAC and the tag check
-each end at a fixed count. The outcome of the tag check stands only when every one
-of them ended at its own count. If one ends early, late or not at all, the window
+count. Inside the window the level-1 pass, the level-1 GMD trials with the digest
+beside them, the level-2 pass, the level-2 GMD trials, the KDF, the HMAC and the tag
+check each end at a fixed count. The outcome of the tag check stands only when every
+one of them ended at its own count. If one ends early, late or not at all, the window
 still closes at its fixed length, the root key and the datapath are cleared and the
 result is ``ERR_FAULT``. A fault inside the window never leaves the block waiting,
 and a fault outside the window count never changes the window's length.
@@ -938,12 +940,12 @@ and a fault outside the window count never changes the window's length.
 The window count itself is a register. An upset of one of its bits moves the count,
 and with it the window's end, by the value of that bit, and the result is always
 ``ERR_FAULT`` because no later stage then ends at its own count. The count is 1 in
-the first cycle of the decode and reaches its end count, 4,482, two cycles before
+the first cycle of the decode and reaches its end count, 3,463, two cycles before
 ``RESULT`` shows the result. Let the count be c when bit b flips. If that bit was 1, the
-window is 4,487 + 2^b cycles long. If it was 0, the window is
-4,487 - min(2^b, 4,482 - c) cycles long, and a count pushed past the end count
-posts the result two cycles after the upset. The count has 13 bits, so the window
-is between 391 and 8,583 cycles long under one such upset.
+window is 3,468 + 2^b cycles long. If it was 0, the window is
+3,468 - min(2^b, 3,463 - c) cycles long, and a count pushed past the end count
+posts the result two cycles after the upset. The count has 12 bits, so the window
+is between 1,420 and 5,516 cycles long under one such upset.
 
 The result is ``ERR_FAULT`` also when a unit status outside its defined set was seen
 inside the window, when one of the window's decision codes (see Decoder pair) holds
@@ -1028,12 +1030,12 @@ work RAM's read data register is zeroed one cycle after the rows.
      - Read data register
    * - RECONSTRUCT
      - 3
-     - 179 (rows 148 to 241)
-     - 180
+     - 97 (rows 148 to 241)
+     - 98
    * - ENROLL
      - 6 at the latest
-     - 250 at the latest (rows 21 to 255)
-     - 251 at the latest
+     - 114 at the latest (rows 148 to 255)
+     - 115 at the latest
 
 In a reconstruct the wipe runs at a fixed point inside the timed window, which
 keeps one length. The block starts it once, at the first of two events: the
