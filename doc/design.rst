@@ -198,7 +198,8 @@ decode of the state raises the state mismatch, as a differing state copy does.
    * - ``need``
      - The done pulses that end the step
    * - ``ends_on_done``
-     - Low in stage 4 of the window and outside the steps, where no done ends a step
+     - Low in the tag check step (``S_R_CHECK``) and outside the steps, where no done
+       ends a step
    * - ``puf_fail_posts``
      - A failed readout posts (``S_E_READ``, ``S_R_READ``)
    * - ``hlp_fail_posts``
@@ -211,25 +212,25 @@ Enroll:
 
 1. Encoder ``ENC_DRAW``: nine message words, both levels encoded, codeword c kept
    in the encoder.
-2. Mask generator seed (two words).
+2. Mask generator seed (two words), then keystream generator seed (six words).
 3. Sixteen readouts. For each, the enrollment engine is started in accumulate
    mode (``i_first`` on the first readout) and the PUF sequencer in stream mode.
    Both must finish. A power or health failure ends the command.
 4. Keccak ``KM_KDF`` with the enrollment engine as client, key destination none,
-   and the enrollment engine in majority mode. The engine reads each symbol's count
-   rows, draws the tie words, forms r and the classes, reads RM(c_j) from the
-   encoder, writes the six record rows and streams r to the Keccak unit. K_tag stays
-   in the Keccak unit. When the engine is done, the response clear and the wipe of
-   rows 268 to 511 follow.
+   and the enrollment engine in majority mode. For block b the engine reads the five
+   count rows, draws the two tie words, forms r and the classes, reads
+   RM(a_b, s_b) from the encoder, writes the three record rows and streams one lane
+   of r to the Keccak unit. K_tag stays in the Keccak unit. When the engine is done,
+   the response clear and the wipe of rows 148 to 255 follow.
 5. Helper ``HLP_HEADER``, then ``HLP_DIGEST`` with Keccak ``KM_DIGEST``.
 6. Keccak ``KM_HMAC``, then helper ``HLP_TAG_WRITE`` and ``HLP_STORE``.
 
 An RO enroll replaces steps 3 and 4. One readout runs with the enrollment engine in
 its RO accumulate pass (``i_first`` set, ``i_ro`` from ``RO_CTRL.source``). The
-engine writes each majority word unmasked into its half of the symbol's offset row,
+engine writes each majority word unmasked into its half of the block's offset row,
 with the work RAM's bit mask, and its 64 class bits into the class row. The RO front
 end has drawn the tie words during the readout. The majority pass in RO mode then
-reads the two offset rows of each symbol, writes back the word XOR RM(c_j) and
+reads the offset row of each block, writes back the row XOR RM(a_b, s_b) and
 streams r to the Keccak unit, with no tie word and no class row. The count rows are
 not used. The majority pass control sits in ``igp_enroll_majority`` for both
 sources.
@@ -240,25 +241,37 @@ The helper manager writes and expects the header of the source selected by
 
 Reconstruct:
 
-1. Vault root clear, encoder ``ENC_DRAW`` (mask codeword c_m), mask seed.
-2. PUF sequencer in store mode: shares A and B into rows 268 to 443.
+1. Vault root clear, encoder ``ENC_DRAW`` (mask codeword c_m), mask seed, keystream
+   seed.
+2. PUF sequencer in store mode: shares A and B into rows 148 to 241.
 3. Helper ``HLP_FETCH``: the record into rows 0 to 147, header checked.
-4. Timed window, stage 1: GMD start, encoder ``ENC_FEED`` (the 47 blocks for level 1,
-   then again for level 2 once the pair reports the level-1 done), and helper
-   ``HLP_DIGEST`` with Keccak ``KM_DIGEST``. The feed has priority on the work RAM,
-   and the digest reads in the cycles the feed leaves free. The stage ends when the
-   encoder, GMD, helper and Keccak unit have all finished.
-5. Stage 2: Keccak ``KM_KDF`` with the encoder as client and key destination root,
-   encoder ``ENC_REBUILD``. The encoder re-encodes both decoded words and sends
-   RM(decoded) XOR h as lane A and RM(c_m) as lane B. The vault holds K_root as
-   pending. When the encoder is done, the response clear and the wipe of rows 268
-   to 443 follow.
-6. Stage 3: Keccak ``KM_HMAC``, then helper ``HLP_TAG_CHECK``.
-7. Stage 4: promote the root on a pass and a match, otherwise clear it, and post
-   ``OK``, ``ERR_DECODE`` or ``ERR_TAG``.
+4. Timed window, level-1 pass (``S_R_PASS1``): GMD start, encoder ``ENC_FEED`` and
+   helper ``HLP_DIGEST`` with Keccak ``KM_DIGEST``, all in one cycle. The encoder
+   feeds the 47 level-1 blocks. The feed has priority on the work RAM, and the digest
+   reads in the cycles the feed leaves free. The step ends on the pair's pass pulse,
+   one cycle after feed index 46 moves.
+5. Level-1 GMD (``S_R_GMD1``): the RM decoder finishes block 46 and the GMD sequencer
+   runs its five level-1 trials. The digest's nine blocks end here. The step ends when
+   the pair's level-1 done, the helper's done and the Keccak done have all come.
+6. Level-2 pass (``S_R_PASS2``): the encoder has seen the level-1 done and feeds the
+   47 level-2 blocks by itself, five cycles apart. The step ends on the encoder's done.
+7. Level-2 GMD (``S_R_GMD2``): the last correlation and the five level-2 trials. The
+   step ends on the GMD done, which also records a failure for ``ERR_DECODE``.
+8. KDF (``S_R_KDF``): Keccak ``KM_KDF`` with the encoder as client and key
+   destination root, encoder ``ENC_REBUILD``. The encoder re-encodes both decoded
+   words and sends RM(decoded) XOR h as lane A and RM(c_m) as lane B, 47 lanes that
+   with the root label fill three SHAKE256 blocks, so the padding takes a fourth. The
+   vault holds K_root as pending. When the encoder is done, the response clear and
+   the wipe of rows 148 to 241 follow.
+9. HMAC (``S_R_HMAC``): Keccak ``KM_HMAC``, four permutations.
+10. Tag check (``S_R_CHECK``): helper ``HLP_TAG_CHECK``, then at the end count promote
+    the root on a pass and a match, otherwise clear it, and post ``OK``,
+    ``ERR_DECODE`` or ``ERR_TAG``.
 
-Every stage takes a fixed number of cycles whatever the data, so the window is
-constant.
+The decode steps start no unit, since the encoder and the GMD sequencer move from one
+level to the next on their own. The steps exist so that the window check can place
+each level's end at its own count. Every step takes a fixed number of cycles whatever
+the data, so the window is constant.
 
 Derive: the dispatcher checks the request against the vault (``o_derive_check``),
 then starts Keccak ``KM_DERIVE`` with the vault as client and key destination slot,
@@ -270,44 +283,63 @@ Window check
 
 The dispatcher counts the cycles of the window in ``igp_window_check`` (instance
 ``u_regs.u_dispatch.u_seq.u_window``). The count is 0 in the cycle in which the
-dispatcher leaves ``S_R_FETCH`` for ``S_R_DECODE`` and 1 in the first cycle of stage 1.
-That cycle comes three cycles after the record's last beat on the AHB port, and
-``RESULT`` shows the result two cycles after the end count (one cycle in ``S_POST``,
-one in the result queue). The end count is therefore ``WINDOW_CYCLES`` - 5.
+dispatcher leaves ``S_R_FETCH`` for ``S_R_PASS1`` and 1 in the first cycle of the
+level-1 pass. That cycle comes three cycles after the record's last beat on the AHB
+port, and ``RESULT`` shows the result two cycles after the end count (one cycle in
+``S_POST``, one in the result queue). The end count is therefore ``WINDOW_CYCLES`` - 5.
 
 Each stage ends at a fixed count in a working block. The counts are derived from
-``WINDOW_CYCLES`` backwards, by the stage lengths that the working units take.
+``WINDOW_CYCLES`` (3,468) backwards, by the stage lengths that the working units take,
+which are localparams of ``igp_window_check``. The lengths were measured in a
+simulation of the whole block, and the first stage takes what is left, so a change of
+any unit's timing needs a new measurement and a new ``WINDOW_CYCLES``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 25 20 25
+   :widths: 28 32 18 22
 
    * - Stage
      - Ends when
      - End count
      - Length from the previous end
-   * - 1, decode and digest
-     - GMD done, the last of four
-     - 2,890
-     - 2,890
-   * - 2, KDF and rebuild
+   * - Level-1 pass (``S_R_PASS1``)
+     - Pass pulse, one cycle after feed index 46 moves
+     - 1,113
+     - 1,113
+   * - Level-1 GMD (``S_R_GMD1``)
+     - Level-1 done, the last of it and the digest's helper and Keccak dones (1,335
+       and 1,480)
+     - 1,561
+     - 448
+   * - Level-2 pass (``S_R_PASS2``)
+     - Encoder done, one cycle after feed index 93 moves
+     - 1,793
+     - 232
+   * - Level-2 GMD (``S_R_GMD2``)
+     - GMD done
+     - 2,200
+     - 407
+   * - KDF and rebuild (``S_R_KDF``)
+     - Keccak done, the rebuild's done at 2,539 before it
+     - 2,832
+     - 632
+   * - HMAC (``S_R_HMAC``)
      - Keccak done
-     - 3,851
-     - 961
-   * - 3, HMAC
-     - Keccak done
-     - 4,474
+     - 3,455
      - 623
-   * - 4, tag check
+   * - Tag check (``S_R_CHECK``)
      - Helper done
-     - 4,482 (end count)
+     - 3,463 (end count)
      - 8
+
+The rebuild's scheduled end, 293 cycles before the KDF's end, is the count at which
+the response clear comes if the encoder's done has not come first (see Response wipe).
 
 A stage ends in the cycle in which its last done arrives. If that count is not the
 stage's own, the schedule code is set to ``CODE_BAD``. A stage that ends early or late
-moves the later stages with it, so they end off their counts as well. Stage 4 never
-posts by itself: the dispatcher posts in the cycle in which the count reaches the end
-count, from whatever window state it is in. The schedule code is also set bad in that
+moves the later stages with it, so they end off their counts as well. The tag check
+never posts by itself: the dispatcher posts in the cycle in which the count reaches the
+end count, from whatever window state it is in. The schedule code is also set bad in that
 cycle unless the helper's tag check done arrives in it. A unit whose done never comes
 therefore holds its stage until the end count, and the clear of the clean step that
 follows the post returns it to idle.
@@ -326,7 +358,7 @@ At the end count the result is decided as follows, in this order:
        lockstep error or the keystream check flag is high
      - ``ERR_FAULT``
      - Cleared
-   * - A GMD failure was recorded
+   * - The GMD done reported a failure, so no level-2 trial passed
      - ``ERR_DECODE``
      - Cleared
    * - The tag code is ``CODE_BAD``
@@ -359,8 +391,8 @@ none in the same cycle, so a Keccak unit that is still in the KDF loads no key.
    * - ``u_helper.tag_equal_r``, ``u_helper.tag_differ_r``
      - The two tag compares, accumulated row by row
 
-``o_lockstep_defer`` is high while the dispatcher is in ``S_R_DECODE``, ``S_R_KDF``,
-``S_R_HMAC`` or ``S_R_CHECK``. It is low in the cycle that leaves ``S_R_FETCH`` and in
+``o_lockstep_defer`` is high while the dispatcher is in any of the seven window states,
+``S_R_PASS1`` to ``S_R_CHECK``. It is low in the cycle that leaves ``S_R_FETCH`` and in
 ``S_POST``. A lockstep error that is still high in ``S_POST`` sets
 ``ALERT_CAUSE.lockstep`` one cycle after the post, together with
 ``ALERT_CAUSE.fault``. The keystream check flag is deferred in the same way and sets
@@ -444,17 +476,20 @@ Response wipe
 -------------
 
 The response is wiped as soon as the KDF has absorbed it. The Keccak unit takes
-the last of the 88 response lanes from the KDF client, and the client reports done
+the last of the 47 response lanes from the KDF client, and the client reports done
 one cycle (encoder) or at most four cycles (enrollment engine, which first finishes
 its last record rows) later. On that done the dispatcher pulses a response clear
 and requests a ranged wipe. The clear reaches ``i_clear`` of the PUF sequencer, the
 enrollment engine, the encoder and the decoder pair, which clears both copies of the
 RM decoder and the GMD sequencer (each passing it on to its RS decoder) and its
 delay and compare registers. All of them are idle by then, so the clear abandons no
-work. The ranged wipe covers the share rows 268 to 443 after a reconstruct and the
-count rows 268 to 511 after an enroll. It holds the work RAM port for 177 or 245
-cycles. In a reconstruct it is over long before the HMAC ends, so the tag check never
-meets it, and an enroll's header and digest wait for it before the record is stored.
+work. The ranged wipe covers the share rows 148 to 241 after a reconstruct and the
+count rows 148 to 255 after an enroll. The count rows below row 148 hold record rows
+by then, because the enrollment engine writes the record in place. The wipe holds the
+work RAM port for 95 or 109 cycles, one write per row and the read that zeroes the
+read data register. In a reconstruct it is over long before the HMAC ends, so the tag
+check never meets it, and an enroll's header and digest wait for it before the record
+is stored.
 
 Both Keccak state shares, the cross terms, the key and message shares, the keystream
 generator and the vault keep their contents, because the rest of the KDF, the HMAC
@@ -506,13 +541,17 @@ is listed here, with its name below ``igp_top``.
    * - RM decoder, copy A and copy B
      - ``u_pair.u_rm_a.feed_y_r``, ``u_pair.u_rm_a.ping_r``,
        ``u_pair.u_rm_a.pong_r``, ``u_pair.u_rm_a.u_top_two.low_r``,
-       ``u_pair.u_rm_a.u_top_two.high_r``, ``u_pair.u_rm_a.u_top_two.sym_r``, and
-       the same registers of ``u_pair.u_rm_b``
-     - Masked word of a symbol, transform values, decided symbol
+       ``u_pair.u_rm_a.u_top_two.high_r``, ``u_pair.u_rm_a.u_top_two.sym_r``,
+       ``u_pair.u_rm_a.feed_sym_r``, ``u_pair.u_rm_a.partial_r``,
+       ``u_pair.u_rm_a.acc_r``, ``u_pair.u_rm_a.corr_bit_r``,
+       ``u_pair.u_rm_a.corr_mag_r``, and the same registers of ``u_pair.u_rm_b``
+     - Masked word of a block, transform values, level-1 index, the decoded level-1
+       symbol of a level-2 block, its correlation, level-2 bit and reliability
    * - GMD sequencer, copy A and copy B
      - ``u_pair.u_gmd_a.rx_r``, ``u_pair.u_gmd_a.cand_r``,
-       ``u_pair.u_gmd_a.chosen_r``, and the same registers of ``u_pair.u_gmd_b``
-     - Received word, trial candidate, decoded word
+       ``u_pair.u_gmd_a.chosen_r``, ``u_pair.u_gmd_a.chosen_bit_r``, and the same
+       registers of ``u_pair.u_gmd_b``
+     - Received word, trial candidate, decoded words of both levels
    * - RS decoder, copy A and copy B
      - ``u_pair.u_gmd_a.u_syndrome.syndrome_r``, ``u_pair.u_gmd_a.u_dec.queue_r``,
        ``u_pair.u_gmd_a.u_dec.window_r``, ``u_pair.u_gmd_a.u_dec.lambda_r``,
@@ -522,19 +561,19 @@ is listed here, with its name below ``igp_top``.
      - Syndromes and key equation terms, which carry the error pattern
    * - Decoder pair
      - ``u_pair.feed_y_d_r``, ``u_pair.rm_out_d_r``, ``u_pair.gmd_out_d_r``
-     - Masked words on their way to copy B, and the symbols, margins and decoded
-       symbols of copy A on their way to the comparator
+     - Masked words on their way to copy B, and the symbols, margins, reliabilities
+       and decoded blocks of copy A on their way to the comparator
    * - Work RAM
      - ``u_wram.u_ram.rdata_r``
      - Read data register, the last row read
    * - Work RAM
-     - ``u_wram.u_ram.mem``, rows 268 to 443
+     - ``u_wram.u_ram.mem``, rows 148 to 241
      - Shares A and B during a reconstruct
    * - Work RAM
-     - ``u_wram.u_ram.mem``, rows 268 to 511
+     - ``u_wram.u_ram.mem``, rows 148 to 255
      - One-counts above the record during an enroll
    * - Work RAM
-     - ``u_wram.u_ram.mem``, rows 4 + 6j and 5 + 6j
+     - ``u_wram.u_ram.mem``, row 4 + 3b of block b
      - r of an RO enroll, from its readout until its majority pass turns each row
        into the offset
 
@@ -559,12 +598,12 @@ rows of the ranged wipe.
      - Work RAM read data register
    * - RECONSTRUCT
      - 3
-     - 268 to 443 from 179
-     - 180
+     - 148 to 241 from 97
+     - 98
    * - ENROLL
      - 6 at the latest
-     - 268 to 511 from 250 at the latest
-     - 251 at the latest
+     - 148 to 255 from 114 at the latest
+     - 115 at the latest
 
 PUF sequencer
 -------------
@@ -1074,6 +1113,15 @@ that the block uses. Copy B takes every input through ``PAIR_DELAY`` (2) stages 
 delay registers and runs the same work two cycles later. Its outputs go only to
 the comparator.
 
+Each copy forms the two level-2 inputs of its RM decoder itself. The level is set at
+every accepted transfer from the transfer's feed index (1 from index 47 on) and is
+held in ``level_a_r`` or ``level_b_r`` until the next one. The encoder already shows
+index 47 while block 46 is still in the RM decoder, so the level cannot be taken from
+the index alone. The level-1 symbol of a level-2 block is the copy's own decoded
+level-1 symbol of that block, which the GMD read port gives at ``i_cand_index``. The
+encoder holds the offered block's number there during the feed. Copy B reads its own
+GMD copy at its delayed index, so the two copies never share a decoded symbol.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 10 66
@@ -1093,20 +1141,29 @@ the comparator.
    * - ``i_feed_valid``, ``i_feed_y``, ``i_feed_cls``, ``i_feed_index``,
        ``o_feed_ready``
      - in, out
-     - RM feed with its symbol index
+     - RM feed of both passes, with its 7-bit feed index, 47 x pass + block
    * - ``i_gmd_start``
      - in
-     - Start of a received word
-   * - ``i_cand_index``, ``o_cand_symbol``
+     - Start of a decode
+   * - ``i_cand_index``, ``o_cand_symbol``, ``o_cand_bit``
      - in, out
-     - Read port of copy A's decoded word
+     - Read port of copy A's decoded level-1 symbol and level-2 bit of a block
    * - ``i_cand_read``
      - in
-     - The encoder takes ``o_cand_symbol`` in this cycle
-   * - ``o_rm_busy``, ``o_gmd_busy``, ``o_gmd_done``, ``o_gmd_fail``,
-       ``o_trial_pass``
+     - The encoder takes ``o_cand_symbol`` and ``o_cand_bit`` in this cycle
+   * - ``o_rm_busy``, ``o_gmd_busy``
      - out
-     - Copy A's busy flags, done, failure and trial pass flags
+     - Copy A's busy flags
+   * - ``o_pass_done``
+     - out
+     - One-cycle pulse, the cycle after copy A accepts feed index 46
+   * - ``o_level_done``
+     - out
+     - Copy A's level-1 done, one cycle between the levels
+   * - ``o_gmd_done``, ``o_gmd_fail``, ``o_trial_pass``
+     - out
+     - Copy A's done, failure (no level-2 trial passed) and the pass flags of the five
+       trials of each level, level 1 in the low bits
    * - ``o_rm_clk_req``, ``o_gmd_clk_req``
      - out
      - Keep the RM or GMD clock running
@@ -1125,22 +1182,26 @@ the comparator.
      - Content
    * - ``feed_valid_d_r``, ``feed_y_d_r``, ``feed_cls_d_r``, ``feed_index_d_r``
      - Delayed feed of copy B, RM clock
+   * - ``level_a_r``, ``level_b_r``
+     - Level of each copy's last accepted block, RM clock
+   * - ``pass_a_r``, ``pass_b_r``
+     - Each copy's pass pulse, RM clock. ``pass_a_r`` drives ``o_pass_done``
    * - ``start_d_r``, ``cand_index_d_r``
      - Delayed GMD start and candidate index of copy B, GMD clock
    * - ``cand_read_d_r``
      - Candidate reads of the last two cycles, which hold the GMD clock on
    * - ``rm_out_d_r``
-     - Copy A's feed ready, RM busy, symbol valid, symbol and margin, delayed
-       two cycles on the RM clock
+     - Copy A's feed ready, RM busy, symbol valid, pass pulse, symbol and margin,
+       delayed two cycles on the RM clock
    * - ``gmd_out_d_r``
-     - Copy A's GMD busy, done, failure, trial pass flags and candidate symbol,
-       delayed two cycles on the GMD clock
+     - Copy A's GMD busy, level-1 done, done, failure, trial pass flags, candidate
+       symbol and candidate bit, delayed two cycles on the GMD clock
    * - ``u_check_a.count_r``, ``u_check_a.error_r`` (and ``u_check_b``)
      - Feed transfers accepted since the clear, and an index that differed
    * - ``rm_busy_d_r``, ``gmd_busy_d_r``
-     - Copy A's RM busy flag, and its GMD busy or done flag, of the last two cycles,
-       on the RM and GMD clocks, which hold each gate open until the compare has
-       taken copy A's last busy or done cycle
+     - Copy A's RM busy flag or pass pulse, and its GMD busy, level-1 done or done,
+       of the last two cycles, on the RM and GMD clocks, which hold each gate open until
+       the compare has taken copy A's last such cycle
    * - ``u_flag.state_r``
      - Lockstep flag, two complementary bits on the ungated clock
 
@@ -1150,7 +1211,8 @@ are stopped, and it needs no clock of its own. The flag takes ``CODE_BAD`` in th
 cycle after any difference, after a feed index error of either copy, or whenever
 it holds any value other than ``CODE_GOOD``, and only reset returns it to
 ``CODE_GOOD``. ``o_lockstep_err`` is therefore high from the cycle after the first
-cycle with a difference.
+cycle with a difference. Every output of both levels and both passes goes through the
+compare, the level-2 bit and reliability in the symbol and margin fields.
 
 Clear and reset reach both copies, every delay register and every compare
 register in the same cycle. The compare registers take the outputs of a cleared
@@ -1174,24 +1236,28 @@ copies, so the copies are always built alike.
    * - ``M``, ``BUTTERFLIES``, ``VALUE_W``, ``MARGIN_BITS``
      - ``RM_M``, 8, ``FHT_VALUE_W``, ``MARGIN_W``
      - RM order and datapath of ``igp_rm_dec``. ``MARGIN_BITS`` is also the
-       margin width of ``igp_gmd``
+       reliability width of ``igp_gmd``
    * - ``FIELD_W``, ``POLY``, ``N``, ``T``, ``TRIALS``, ``ERASE_STEP``
      - ``GF_M``, ``GF_POLY``, ``RS_N``, ``RS_T``, ``GMD_TRIALS``,
        ``GMD_ERASE_STEP``
-     - Field width and code of ``igp_gmd`` (its ``M`` is ``FIELD_W``)
+     - Field width and code of ``igp_gmd`` (its ``M`` is ``FIELD_W``). ``N`` is also
+       the number of blocks of a pass
    * - ``INDEX_W``
      - ``SYM_INDEX_W``
-     - Width of the feed index, the candidate index and the feed counts
+     - Width of the candidate index, the block number
+   * - ``FEED_INDEX_BITS``
+     - ``FEED_INDEX_W``
+     - Width of the feed index and the feed counts, which hold 0 to 2 ``N`` - 1
    * - ``DELAY``
      - ``PAIR_DELAY``
      - Number of delay stages of copy B and of the compare
 
 For the small build of the proofs you set ``M=4``, ``VALUE_W=8``,
 ``MARGIN_BITS=7``, ``FIELD_W=4``, ``POLY=19``, ``N=12``, ``T=2``, ``TRIALS=3``,
-``ERASE_STEP=2`` and ``INDEX_W=4``. The RM symbol then has 5 bits and the field 4,
-so each GMD copy takes the low ``FIELD_W`` bits of its RM symbol, while the
-compare still covers the whole symbol. Elaboration fails if ``FIELD_W`` is wider
-than the RM symbol or ``DELAY`` is zero.
+``ERASE_STEP=2``, ``INDEX_W=4`` and ``FEED_INDEX_BITS=5``. A GMD copy takes the low
+``FIELD_W`` bits of its RM symbol, and the RM decoder takes the decoded symbol
+zero-extended to ``M`` bits. Elaboration fails if ``FIELD_W`` is wider than ``M``,
+if ``FEED_INDEX_BITS`` cannot count both passes or if ``DELAY`` is zero.
 
 Compared outputs
 ~~~~~~~~~~~~~~~~
@@ -1207,50 +1273,56 @@ a field, the most significant field comes first:
      - Fields
      - Value after clear or reset
    * - ``rm_out_d_r``
-     - feed ready, RM busy, symbol valid, symbol (``M`` + 1 bits), margin
+     - feed ready, RM busy, symbol valid, pass pulse, symbol (``M`` bits), margin
        (``MARGIN_BITS``)
      - Feed ready set, every other bit zero
    * - ``gmd_out_d_r``
-     - GMD busy, done, fail, trial pass flags (``TRIALS``), candidate symbol
-       (``FIELD_W``)
+     - GMD busy, level-1 done, done, fail, trial pass flags (2 x ``TRIALS``),
+       candidate symbol (``FIELD_W``), candidate bit
      - All zero
 
 Stage 0 takes copy A's outputs and the last stage is compared with copy B. The
 stages are packed with stage 0 in the low bits, so bit 0 of the whole register is
-in stage 0 and its top bit in the last stage. Copy
-B's candidate symbol is its read of its own decoded word at ``cand_index_d_r``,
-so the compare of a read lands in the second cycle after the read.
+in stage 0 and its top bit in the last stage. Copy B's candidate symbol and bit are
+its read of its own decoded words at ``cand_index_d_r``, so the compare of a read
+lands in the second cycle after the read. During the level-2 pass the index follows
+the feed, and the same compare covers the symbols that the RM decoders take.
 
 Clock requests
 ~~~~~~~~~~~~~~
 
-``o_rm_clk_req`` is high while either RM copy is busy, while ``rm_busy_d_r``
-shows that copy A was busy in one of the last two cycles, and while
-``feed_valid_d_r`` holds a valid. ``o_gmd_clk_req`` is high while either GMD copy
-is busy, while ``gmd_busy_d_r`` shows that copy A was busy or done in one of the
-last two cycles, while copy A's done is high, while the symbol valid of either RM copy is
-high, while ``start_d_r``
+``o_rm_clk_req`` is high while either RM copy is busy, while either pass pulse is
+high, while ``rm_busy_d_r`` shows that copy A was busy or pulsed in one of the last
+two cycles, and while ``feed_valid_d_r`` holds a valid. ``o_gmd_clk_req`` is high
+while either GMD copy is busy, while ``gmd_busy_d_r`` shows that copy A was busy,
+level-1 done or done in one of the last two cycles, while copy A's level-1 done or
+done is high, while the symbol valid of either RM copy is high, while ``start_d_r``
 holds a start and while ``cand_read_d_r`` holds a read. Each request depends on
 control flags only, so no decoded data reaches a clock enable.
 
 The busy history adds no clock cycle to a working pair, because copy B is still
-busy in those cycles. It matters when an upset makes copy A busy alone while the
-gate is shut (a set ``u_top_two.sym_valid_r`` or a GMD state flipped to done, for
-example). Copy A's outputs of that cycle then still reach the last compare stage,
-and the flag reads ``CODE_BAD`` in the third cycle after the upset. An upset of a copy B output register or
-of the last compare stage while the gate is shut sets the flag in the next cycle.
-An upset of compare stage 0, like one of any other register, is seen when that
-side's clock next runs (at the next decode) or wiped by a clear.
+busy in those cycles. It matters when an upset makes copy A busy or pulsed alone while
+the gate is shut (a set ``u_top_two.sym_valid_r``, a set ``pass_a_r`` or a GMD state
+flipped to level-1 done or done, for example). Copy A's outputs of that cycle then
+still reach the last compare stage, and the flag reads ``CODE_BAD`` in the third cycle
+after the upset. An upset of a copy B output register or of the last compare stage
+while the gate is shut sets the flag in the next cycle. An upset of compare stage 0,
+like one of any other register, is seen when that side's clock next runs (at the next
+decode) or wiped by a clear.
 
 The pair requests each clock only for its own side. A GMD done or a candidate
-read leaves the RM side idle, so ``o_rm_clk_req`` stays low for them.
+read leaves the RM side idle, so ``o_rm_clk_req`` stays low for them. Copy B's RM
+decoder reads its GMD copy's decoded word at ``cand_index_d_r``, which moves on the
+GMD clock. That clock runs through the level-2 pass because both GMD copies wait for
+level-2 symbols, and ``igp_top`` asserts it at every level-2 transfer.
 
 The top level adds the feed valid and the clear as wake terms of the RM gate, and
 the start, the candidate read and the clear as wake terms of the GMD gate.
 Concurrent assertions in ``igp_top`` check that the RM clock runs at every feed
-transfer and the GMD clock at every GMD done and candidate read, each in the cycle
-of the use and the two cycles after, and that no response clear comes in the two
-cycles after a candidate read, which would drop the compare of that read.
+transfer and the GMD clock at every level-1 done, GMD done, candidate read and
+level-2 transfer, each in the cycle of the use and the two cycles after, that no
+response clear comes in the two cycles after a candidate read, which would drop the
+compare of that read, and that no level-2 block moves before the level-1 done.
 
 Feed index check
 ~~~~~~~~~~~~~~~~
@@ -1259,7 +1331,8 @@ Feed index check
 that copy B accepts from its delay registers. A transfer whose index is not the
 count sets ``error_r`` at the next RM clock edge, and the flag reads ``CODE_BAD``
 one cycle later, so in the second cycle after the transfer. The count is
-``INDEX_W`` bits wide and is only cleared by the clear and by reset.
+``FEED_INDEX_BITS`` (7) bits wide and runs on across the pass boundary, so the first
+level-2 transfer must carry index 47. Only the clear and reset return it to zero.
 
 Synthesis
 ~~~~~~~~~
