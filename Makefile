@@ -10,6 +10,7 @@ SLANG ?= slang
 include tools/tools.mk
 include tools/synth.mk
 include tools/pnr.mk
+include syn/share_check.mk
 
 TESTS :=
 PYTESTS :=

@@ -1,0 +1,17 @@
+# Gated share nets in the synthesized, layout and routed netlists, outside CI
+
+PDK_ROOT ?= /opt/pdk
+SHARE_OUT = $(BUILD)/share_check
+SHARE_JOBS ?= 3
+SHARE_PDK = $(PDK_ROOT)/ihp-sg13g2/libs.ref
+SHARE_LIBS = $(SHARE_PDK)/sg13g2_sram/lib/RM_IHPSG13_1P_512x64_c2_bm_bist_slow_1p08V_125C.lib \
+             $(SHARE_PDK)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+
+# The netlists of make synth, make pnr-synth and make pnr, as LABEL=PATH
+SHARE_NETLISTS = synth=$(SYN_OUT)/igp_top/slow/netlist.v pnr-synth=$(PNR_SYN)/igp_top.v routed=$(EQ_ROUTED)
+
+.PHONY: share-check
+
+share-check:
+	@$(PYTHON) syn/share_check.py --flist rtl/igp_sg13g2.f $(addprefix --lib ,$(SHARE_LIBS)) \
+	  $(addprefix --netlist ,$(SHARE_NETLISTS)) --work $(SHARE_OUT) --jobs $(SHARE_JOBS)
