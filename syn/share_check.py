@@ -607,8 +607,8 @@ PROOFS = [
     ("cut", 1, "model", 1, "cut", None, "gate", "the cut nets are free"),
     ("xor", 1, "prove", 1, None, "on_any", "on", "with the gate on, each register input is the XOR "
      "of its two nets under one common term"),
-    ("hold", 1, "prove", 1, None, "off_any", "off", "with the gate off, each register input is 0, "
-     "that XOR or its own value"),
+    ("hold", 1, "prove", 1, None, "off_any", "off", "with the gate off, a register input is 1 "
+     "only where its XOR or its own value is"),
     ("reset", 1, "prove", 0, None, "e", "d", "in reset every register input is 0"),
     ("taken", 1, "model", 1, "taken", None, "gate", "the register can take the XOR of every bit"),
 ]
