@@ -1046,19 +1046,20 @@ the flag alone, off the chi and lane paths.
 goes to the alert controller, which sets ``ALERT_CAUSE.keystream`` at the next edge
 unless ``i_lockstep_defer`` holds it back, and through ``igp_regs`` to the window
 check. Outside a timed window the flag rises in the cycle after the faulty cycle, and
-``ALERT_CAUSE.keystream``, ``o_alert_fatal`` and the zeroize flag in the second
-cycle, so the zeroize ends a running enroll or derive before its post. The one
+``ALERT_CAUSE.keystream``, ``o_alert_fatal`` and the zeroize flag in the second cycle
+after it, so the zeroize ends a running enroll or derive before its post. The one
 exception is the end of a derive. Its Keccak unit's last busy cycle carries the key
 pulse, the slot write and the vault's done, and the derive posts in the next cycle. A
-fault in that last cycle therefore finds the result posted and the slot written before
-the zeroize clears it. A fault in the cycle before stops the post, but the slot is
+fault in that last cycle therefore finds the result posted and the slot written, and a
+sideload acknowledge in the cycle of the post can still carry the new key, before the
+zeroize clears the vault. A fault in the cycle before stops the post, but the slot is
 written at the end of the last busy cycle and held for one cycle, in which the
 zeroize refuses every sideload acknowledge. Neither step's bits mask anything: chi
 takes random bits only in permutation steps 1 to 4, and no lane is taken after the
 last block. Inside a window the flag waits for the post at the end count, which posts
 ``ERR_FAULT`` and clears the root key, and the cause follows one cycle after the post.
-The Keccak unit is never busy in the cycles that open a window, so no fault seen
-outside a window reaches the window check before its alert.
+A reconstruct runs the Keccak unit only inside its window, so its faults always take
+this path.
 
 The stream bits and the seeded flag are on the Keccak unit's gated clock, the flag on
 the ungated clock. When the gate closes, ``i_step`` is low and the check is quiet. The
