@@ -1301,6 +1301,14 @@ lockstep error:
   starts), ``ALERT_CAUSE.keystream`` and ``o_alert_fatal`` are set at the latest in
   the fourth cycle after the faulty cycle, and a zeroize starts as for any fatal
   alert. The running command ends without a result, and no key or slot is loaded.
+  A derive is the one exception, at its end: the slot is written and the result is
+  posted in the Keccak unit's last busy cycle and the cycle after it, and neither
+  cycle uses a generator bit. A fault first seen in the last busy cycle lets the
+  derive post its result and load its slot, and a sideload acknowledge in the post
+  cycle can still carry the new key. A fault first seen in the cycle before posts
+  no result, and the slot holds the new key for one cycle, in which the zeroize
+  already refuses every acknowledge. The zeroize clears the slot in either case,
+  and the key is correct, because the masks of every earlier cycle were checked.
 * Inside a timed window the fault is held back until the window's end. The window
   runs to its fixed length, clears the root key and posts ``ERR_FAULT``.
   ``ALERT_CAUSE.keystream``, ``ALERT_CAUSE.fault`` and ``o_alert_fatal`` are then
