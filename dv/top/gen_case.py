@@ -15,6 +15,7 @@ from igp_model.health import health  # noqa: E402
 
 import gen_age  # noqa: E402
 import gen_age_abort  # noqa: E402
+import gen_keystream  # noqa: E402
 import gen_mask  # noqa: E402
 import gen_pair  # noqa: E402
 import gen_reset_mid  # noqa: E402
@@ -741,6 +742,7 @@ CASES.update(gen_ro_top.CASES)
 CASES.update(gen_ro_cover.CASES)
 CASES.update(gen_reset_mid.CASES)
 CASES.update(gen_mask.CASES)
+CASES.update(gen_keystream.CASES)
 ENTROPY_WORDS.update(gen_ro_top.ENTROPY_WORDS)
 ENTROPY_WORDS.update(gen_mask.ENTROPY_WORDS)
 

@@ -5,9 +5,10 @@
   // decoder pair's registers, the window's decision codes, count and done nets, the
   // encoder's symbol counter, the wipe flag, the work RAM array, the registers that
   // hold the response, the Keccak unit's mode and lane handshake, the share registers
-  // of the masked Keccak path, the keystream state, the vault's lane ports and the
-  // clock gate enables of the decoder pair. The fault tests force or peek through it, and the
-  // response wipe peeks are published for every test.
+  // of the masked Keccak path, the keystream state and seeded flag, the vault's lane
+  // ports and the clock gate enables of the decoder pair. The fault tests force,
+  // deposit or peek through it, and the response wipe peeks are published for every
+  // test.
   igp_fault_if fault (.clk(clk));
 
   localparam int unsigned DISPATCH_CHECK_HOLD = 8;
@@ -401,6 +402,38 @@
   int unsigned done_late = 0;
   bit codes_forced = 1'b0;
 
+  // Deposit a zero keystream state, drop the seeded flag, or both, as the bits of
+  // target say. A deposit that changes the generator trips the top level's keystream
+  // assertions by design, so they stay off from the cycle before it until the test
+  // turns them on after the reset. $assertoff does not stop an attempt already under
+  // way, which is why the hold comes a cycle early. A cleared generator holds none off.
+  bit stream_busy_pending = 1'b0;
+  bit stream_checks_held = 1'b0;
+  bit stream_now_pending = 1'b0;
+  int unsigned stream_now_cycle = 0;
+
+  task automatic hold_stream_checks();
+    if (u_dut.u_keystream.state_r === '0 && u_dut.u_keystream.seeded_r === '0) return;
+    $assertoff(0, u_dut.a_busy_steps);
+    $assertoff(0, u_dut.a_lane_while_stepping);
+    $assertoff(0, u_dut.a_kc_start_seeded);
+    $assertoff(0, u_dut.a_keystream_frozen);
+    stream_checks_held = 1'b1;
+  endtask
+
+  task automatic deposit_stream(int unsigned target);
+    fault.deposit_live = (u_dut.u_keystream.state_r !== '0);
+    fault.deposit_seeded = (u_dut.u_keystream.seeded_r !== '0);
+    fault.deposit_busy = (u_dut.u_keccak.o_busy === 1'b1);
+    fault.deposit_mode = u_dut.u_keccak.mode_r;
+    if (target & igp_top_test::STREAM_ZERO) u_dut.u_keystream.state_r = '0;
+    if (target & igp_top_test::STREAM_UNSEEDED) u_dut.u_keystream.seeded_r = '0;
+    fault.fault_cycle = ctl.cycle;
+    fault.first_busy = 0;
+    stream_busy_pending = 1'b1;
+    fault.fired = 1'b1;
+  endtask
+
   // Arm a fault, flip at once, or disarm and release every force. A flipped status
   // register keeps its code until reset, so the dispatcher's assertions stay off
   // until the test turns them on after the reset.
@@ -429,10 +462,24 @@
         $asserton(0, u_dut.u_wram.g_client_check[3].a_req_held);
       end
       if (count_checks_held) $asserton(0, u_dut.u_regs.u_dispatch.u_seq.a_window_left_at_end);
+      if (stream_checks_held) begin
+        $asserton(0, u_dut.a_busy_steps);
+        $asserton(0, u_dut.a_lane_while_stepping);
+        $asserton(0, u_dut.a_kc_start_seeded);
+        $asserton(0, u_dut.a_keystream_frozen);
+      end
       checks_held = 1'b0;
       trials_held = 1'b0;
       done_checks_held = 1'b0;
       count_checks_held = 1'b0;
+      stream_checks_held = 1'b0;
+      return;
+    end
+    if (action == igp_top_test::FAULT_STREAM_NOW) begin
+      fault.fired = 1'b0;
+      hold_stream_checks();
+      stream_now_pending = 1'b1;
+      stream_now_cycle = ctl.cycle;
       return;
     end
     if (action == igp_top_test::FAULT_COUNT_FLIP) begin
@@ -445,6 +492,7 @@
     window_open = 1'b0;
     symbols_read = '0;
     fault.fired = 1'b0;
+    if (action == igp_top_test::FAULT_STREAM_ARM && fault.trigger_at <= 1) hold_stream_checks();
     if (action == igp_top_test::FAULT_PAIR_FLIP &&
         fault.trigger == igp_top_test::TRIGGER_NOW) begin
       flip_pair(fault.target, fault.mask);
@@ -542,6 +590,17 @@
           end
         end
       end
+      // Keystream deposits count the Keccak unit's busy cycles from the arming
+      igp_top_test::FAULT_STREAM_ARM: begin
+        if (u_dut.u_keccak.o_busy === 1'b1) begin
+          trigger_count++;
+          if (trigger_count + 1 == fault.trigger_at) hold_stream_checks();
+          if (trigger_count == fault.trigger_at) begin
+            deposit_stream(fault.target);
+            fault.armed = 1'b0;
+          end
+        end
+      end
       default: $fatal(1, "unknown armed fault %0d", armed_action);
     endcase
   endtask
@@ -584,6 +643,14 @@
       done_late = 0;
     end
     if (fault.armed) serve_armed();
+    if (stream_now_pending && ctl.cycle > stream_now_cycle) begin
+      deposit_stream(fault.target);
+      stream_now_pending = 1'b0;
+    end
+    if (stream_busy_pending && u_dut.u_keccak.o_busy === 1'b1) begin
+      fault.first_busy = ctl.cycle;
+      stream_busy_pending = 1'b0;
+    end
 
     fault.enc_done = u_dut.enc_done;
     fault.gmd_done = u_dut.gmd_done;

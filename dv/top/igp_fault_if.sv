@@ -49,6 +49,14 @@ interface igp_fault_if (
   logic [8*288-1:0] seed_state;
   int unsigned seed_dones;
 
+  // Keystream deposit: the generator state live, the seeded flag set, the Keccak unit
+  // busy and its mode in the deposit cycle, and the first busy cycle from it on
+  logic        deposit_live;
+  logic        deposit_seeded;
+  logic        deposit_busy;
+  logic [1:0]  deposit_mode;
+  int unsigned first_busy;
+
   // PUF raw capture register, which holds each readout word for one cycle
   logic [31:0] raw_word;
 
@@ -116,6 +124,11 @@ interface igp_fault_if (
     keccak_busy = 1'b0;
     seed_state = '0;
     seed_dones = 0;
+    deposit_live = 1'b0;
+    deposit_seeded = 1'b0;
+    deposit_busy = 1'b0;
+    deposit_mode = '0;
+    first_busy = 0;
     raw_word = '0;
     fatal_allowed = 1'b0;
     target = 0;

@@ -39,7 +39,7 @@
   localparam int unsigned FAULT_CHECKS_ON = 45;
 
   localparam logic [31:0] CAUSE_LOCKSTEP = 32'h1 << (16 + FATAL_LOCKSTEP);
-  localparam logic [31:0] CAUSE_FATAL_ALL = 32'h000f_0000;
+  localparam logic [31:0] CAUSE_FATAL_ALL = 32'h001f_0000;
 
   // The lockstep error of a frozen pair raises the fatal alert by the third cycle
   // after the first cycle with a difference

@@ -103,6 +103,8 @@ class igp_top_test;
       "derive_seed": test_derive_seed();
       "derive_leak": test_derive_leak();
       "derive_refresh": test_derive_refresh();
+      "keystream": test_keystream();
+      "keystream_end": test_keystream_end();
       default: $fatal(1, "unknown test %s", name);
     endcase
     if (fault.clock_watch === 1'b1) check_idle_clocks();
@@ -1784,4 +1786,7 @@ class igp_top_test;
 
   // Masked Keccak clears, keystream seed draws and derive leakage
   `include "igp_mask_test.svh"
+
+  // Keystream check
+  `include "igp_keystream_test.svh"
 endclass

@@ -99,3 +99,21 @@ $(eval $(call top_test,derive_seed,600000,,+mask_watch))
 $(eval $(call top_test,derive_leak,3000000))
 # Twenty-one derives from one stored slot key and from the root, about 12,600 cycles
 $(eval $(call top_test,derive_refresh,100000))
+
+# Keystream check: a zero generator state and a dropped seeded flag in an enroll, a
+# reconstruct window, a derive and a reconstruct readout, and both in an idle block,
+# in about 260,000 cycles
+$(eval $(call top_test,keystream,600000))
+
+# The same deposits in the last two busy cycles of a derive, about 95,500 cycles. The
+# design posts a derive whose last busy cycle is faulty, so the run stays outside
+# make test as a top-level known failure.
+top_keystream_end_TOP    := tb_igp_top
+top_keystream_end_FLIST  := $(TOP_FLIST)
+top_keystream_end_GEN    := $(PYTHON) dv/top/gen_case.py --test keystream_end --seed 1 --out $(BUILD)/top_keystream_end
+top_keystream_end_ARGS   := +test=keystream_end $(TOP_FILES) +watchdog=200000
+top_keystream_end_SEED   := 1
+top_keystream_end_VSHARE := top
+
+.PHONY: keystream-end
+keystream-end: run-top_keystream_end
