@@ -21,7 +21,9 @@ Three runs are too long for CI and have make targets of their own, outside ``mak
 test``. ``make pair-campaign`` flips every flip-flop bit of the decoder pair, ``make
 ro-agree`` runs the RO agreement responses that ``top_ro_agree`` leaves out, and
 ``make keccak-leak`` runs the Keccak leakage test with ten times the runs of
-``keccak_leak``. All three run in Verilator only.
+``keccak_leak``. All three run in Verilator only. ``make keystream-end`` runs
+``top_keystream_end`` in both simulators outside ``make test``, because it fails on
+the release 1.4 RTL (see Top-level known failures).
 
 CI (``.ci/run``) runs ``make lint``, ``make elab``, ``make test`` with the coverage
 points in its Verilator builds, ``make coverage`` over those runs, ``make formal``
@@ -320,6 +322,20 @@ Features
        in ``igp_top`` ``a_keystream_frozen``, ``a_keystream_cleared`` and
        ``a_idle_unseeded``
      - ``key_cone``
+   * - Keystream check
+     - ``top_keystream``: a zero generator state and a dropped seeded flag, each
+       written in a busy Keccak cycle of an enroll, a reconstruct window and a
+       derive. Outside the window the cause and the fatal alert come by the fourth
+       cycle, with ``keystream`` the only fatal cause, and the command ends without
+       a result. In the window the result is ``ERR_FAULT`` at ``WINDOW_CYCLES``
+       with the ``fault`` and ``keystream`` causes. Each fault empties the vault and
+       refuses commands until reset, and a reconstruct after the reset loads the
+       model's root. The same writes in a reconstruct readout stay quiet until the
+       first busy cycle inside the window, and in an idle block they raise nothing.
+       ``top_keystream_end``: the same writes in the last two busy cycles of a
+       derive, a known failure
+     - ``a_busy_steps`` and ``a_kc_start_seeded`` in ``igp_top``
+     -
    * - Lane refresh
      - ``encoder``: both lane registers carry the model's shares under the refresh
        word the testbench drives, fresh for every lane. ``enroll`` and
