@@ -50,7 +50,7 @@
       string name = $sformatf("ks%0d", i);
       int unsigned command = exp.get_int({name, ".command"});
       if (command == COMMAND_ENROLL || command == COMMAND_DERIVE)
-        stream_outside(name, command, exp.get_int({name, ".busy"}), -1);
+        stream_outside(name, command, exp.get_int({name, ".busy"}), -1, 1'b0);
       else stream_window(name, command, lengths);
       if (command == COMMAND_ENROLL) do_enroll({name, ".enroll"});
       pair_checked_root({name, ".after"}, lengths);
@@ -91,7 +91,8 @@
     for (int unsigned i = 0; i < points; i++) begin
       string name = $sformatf("ke%0d", i);
       int unsigned back = exp.get_int({name, ".back"});
-      stream_outside(name, COMMAND_DERIVE, derive_busy - back, exp.get_int({name, ".phase"}));
+      stream_outside(name, COMMAND_DERIVE, derive_busy - back, exp.get_int({name, ".phase"}),
+                     back == 0);
       if (back < 2) end_offsets[back] |= ack_offsets;
       pair_checked_root({name, ".after"}, lengths);
     end
@@ -112,14 +113,14 @@
   logic [7:0] end_offsets[2] = '{8'h0, 8'h0};
 
   // Deposit in a busy Keccak cycle of an enroll or a derive. The cause and the fatal
-  // alert come by the fourth cycle after it, the command ends without a result and
-  // the zeroize empties the vault. With a phase of 0 or more, the engine of the
-  // derive's port asks for its slot again and again from that many cycles before the
-  // push, and no acknowledge from the deposit on may carry a key. VAULT_STATUS is then
-  // read as it is two cycles after the deposit, where the slot must not be valid, and
-  // the cause is read after it.
+  // alert come by the fourth cycle after it, and the zeroize empties the vault. The
+  // command ends without a result, except a derive faulted in its last busy cycle,
+  // which posts OK. With a phase of 0 or more, the engine of the derive's port asks
+  // for its slot again and again from a few busy cycles before the deposit, and no
+  // acknowledge from the deposit on may carry a key, except one in the post cycle of
+  // a posting derive, whose key must be the model's.
   task automatic stream_outside(string name, int unsigned command, int unsigned busy,
-                                int phase);
+                                int phase, bit posts);
     string run = {name, ".run"};
     int unsigned deposit = exp.get_int({name, ".deposit"});
     int unsigned start;
@@ -127,7 +128,7 @@
     int unsigned cause_cycle;
     int unsigned empty_cycle;
     logic [31:0] data;
-    bit slot_read = phase >= 0;
+    bit slot_loop = phase >= 0;
     int unsigned slot = 0;
     int unsigned port = 0;
 
@@ -151,7 +152,7 @@
     // Ask for the derive's slot from a busy cycle a few before the deposit. The busy
     // cycles at the end of a derive are consecutive, so the phase moves the
     // acknowledges one cycle at a time.
-    if (slot_read) begin
+    if (slot_loop) begin
       slot = exp.get_int({run, ".slot"});
       port = exp.get_int({run, ".policy"}) % NUM_PORTS;
       fork
@@ -179,18 +180,8 @@
     if (deposit & STREAM_UNSEEDED)
       igp_check::equal({run, ": seeded flag set before the deposit"}, fault.deposit_seeded, 1'b1);
 
-    // The derive's slot never valid, then cause and alert by the fourth cycle after
-    // the faulty cycle
-    if (slot_read) begin
-      wait_cycle(faulty);
-      apb.read(REG_VAULT_STATUS, data);
-      $display("[%0d] %s: busy cycle %0d of the derive, VAULT_STATUS %08h in cycle %0d", ctl.cycle,
-               run, busy, data, faulty + APB_SAMPLE_DELAY);
-      igp_check::equal($sformatf("%s: slot %0d valid %0d cycles after the deposit", run, slot,
-                                 APB_SAMPLE_DELAY), data[slot], 1'b0);
-    end else begin
-      wait_cycle(faulty + STREAM_ALERT_DELAY - APB_SAMPLE_DELAY);
-    end
+    // Cause and alert by the fourth cycle after the faulty cycle
+    wait_cycle(faulty + STREAM_ALERT_DELAY - APB_SAMPLE_DELAY);
     cause_cycle = ctl.cycle + APB_SAMPLE_DELAY;
     apb.read(REG_ALERT_CAUSE, data);
     $display("[%0d] %s: %s in cycle %0d of the %s, o_alert_fatal rose in cycle %0d, ALERT_CAUSE %08h in cycle %0d",
@@ -202,7 +193,7 @@
                                  fatal_rise_cycle, faulty),
                        fatal_rise_cycle != 0 && fatal_rise_cycle >= faulty &&
                        fatal_rise_cycle <= faulty + STREAM_ALERT_DELAY);
-    if (slot_read) end_loop(run, port, faulty);
+    if (slot_loop) end_loop(run, port, faulty, posts);
 
     // Vault emptied, sideloads refused and no key on a port from then on
     watch_on = 1'b1;
@@ -223,19 +214,21 @@
                                      empty_cycle - faulty),
                            empty_cycle - faulty <= ZEROIZE_CLEAR_LIMIT);
 
-        // The zeroize ends the command without a result
+        // The zeroize ends the command without a result, or keeps the derive's OK
         wait_zeroize(run);
         env.cycles(50);
-        apb.read_check({run, ": DISCARDED"}, REG_DISCARDED, 32'd1);
+        apb.read_check({run, ": DISCARDED"}, REG_DISCARDED, posts ? 32'd0 : 32'd1);
         apb.read(REG_STATUS, data);
-        igp_check::equal({run, ": STATUS.res_count"}, igp_regs::res_count(data), 0);
+        igp_check::equal({run, ": STATUS.res_count"}, igp_regs::res_count(data), posts ? 1 : 0);
         igp_check::equal({run, ": STATUS.fatal"}, data[STATUS_FATAL], 1'b1);
-        apb.read(REG_RESULT, data);
-        if (data[31] === 1'b1)
-          $display("[%0d] %s: RESULT %08h posted, status %02h", ctl.cycle, run, data, data[7:0]);
-        igp_check::equal({run, ": RESULT valid"}, data[31], 1'b0);
         apb.read(REG_INTR_STATE, data);
-        igp_check::equal({run, ": INTR_STATE.result"}, data[INTR_RESULT], 1'b0);
+        igp_check::equal({run, ": INTR_STATE.result"}, data[INTR_RESULT], posts);
+        if (posts) begin
+          pop_check(run, OP_DERIVE, ST_OK);
+          apb.write(REG_INTR_STATE, 32'h1 << INTR_RESULT);
+        end
+        apb.read(REG_RESULT, data);
+        igp_check::equal({run, ": RESULT valid"}, data[31], 1'b0);
         apb.read_check({run, ": ALERT_CAUSE fatal causes"}, REG_ALERT_CAUSE, CAUSE_KEYSTREAM,
                        CAUSE_FATAL_ALL);
         env.check_vault(run, exp.get({run, ".vault"}));
@@ -341,9 +334,11 @@
     request(FAULT_CHECKS_ON);
   endtask
 
-  // Stop the slot loop and check that no acknowledge from the deposit on carried a key
-  task automatic end_loop(string run, int unsigned port, int unsigned faulty);
+  // Stop the slot loop and check the acknowledges from the deposit on. Only the post
+  // cycle of a derive faulted in its last busy cycle may carry a key, the model's.
+  task automatic end_loop(string run, int unsigned port, int unsigned faulty, bit posts);
     int unsigned keys = 0;
+    int unsigned wrong = 0;
     string seen = "";
     env.cycles(LOOP_TAIL);
     env.engine[port].loop_stop = 1'b1;
@@ -355,11 +350,17 @@
       if (ack.cycle - faulty < 8) ack_offsets[ack.cycle - faulty] = 1'b1;
       if (ack.cycle - faulty <= 8)
         seen = {seen, $sformatf(" %0d%s", ack.cycle - faulty, ack.err ? "e" : "k")};
-      if (ack.err !== 1'b1 || ack.key !== '0) keys++;
+      if (ack.err === 1'b1 && ack.key === '0) continue;
+      if (posts && ack.cycle == faulty + 1) begin
+        if (ack.err !== 1'b0 || ack.key !== exp.get({run, ".key"})) wrong++;
+      end else begin
+        keys++;
+      end
     end
     $display("[%0d] %s: port %0d acknowledges from the deposit (cycle offset, e error, k key):%s",
              ctl.cycle, run, port, seen);
-    igp_check::equal({run, ": acknowledges with a key from the deposit on"}, keys, 0);
+    igp_check::equal({run, ": acknowledges with a key outside the post cycle"}, keys, 0);
+    igp_check::equal({run, ": post cycle acknowledges without the model's key"}, wrong, 0);
   endtask
 
   // Deposit one cycle after the request

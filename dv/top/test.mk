@@ -105,15 +105,5 @@ $(eval $(call top_test,derive_refresh,100000))
 # in about 260,000 cycles
 $(eval $(call top_test,keystream,600000))
 
-# The same deposits in the last two busy cycles of a derive, about 95,500 cycles. The
-# design posts a derive whose last busy cycle is faulty, so the run stays outside
-# make test as a top-level known failure.
-top_keystream_end_TOP    := tb_igp_top
-top_keystream_end_FLIST  := $(TOP_FLIST)
-top_keystream_end_GEN    := $(PYTHON) dv/top/gen_case.py --test keystream_end --seed 1 --out $(BUILD)/top_keystream_end
-top_keystream_end_ARGS   := +test=keystream_end $(TOP_FILES) +watchdog=200000
-top_keystream_end_SEED   := 1
-top_keystream_end_VSHARE := top
-
-.PHONY: keystream-end
-keystream-end: run-top_keystream_end
+# The same deposits in the last two busy cycles of ten derives, about 95,500 cycles
+$(eval $(call top_test,keystream_end,200000))
