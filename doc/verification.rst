@@ -21,9 +21,7 @@ Three runs are too long for CI and have make targets of their own, outside ``mak
 test``. ``make pair-campaign`` flips every flip-flop bit of the decoder pair, ``make
 ro-agree`` runs the RO agreement responses that ``top_ro_agree`` leaves out, and
 ``make keccak-leak`` runs the Keccak leakage test with ten times the runs of
-``keccak_leak``. All three run in Verilator only. ``make keystream-end`` runs
-``top_keystream_end`` in both simulators outside ``make test``, because it fails on
-the release 1.4 RTL (see Top-level known failures).
+``keccak_leak``. All three run in Verilator only.
 
 CI (``.ci/run``) runs ``make lint``, ``make elab``, ``make test`` with the coverage
 points in its Verilator builds, ``make coverage`` over those runs, ``make formal``
@@ -333,7 +331,9 @@ Features
        model's root. The same writes in a reconstruct readout stay quiet until the
        first busy cycle inside the window, and in an idle block they raise nothing.
        ``top_keystream_end``: the same writes in the last two busy cycles of a
-       derive, a known failure
+       derive. A fault in the last one posts ``OK`` and lets only the post cycle's
+       acknowledge carry the model's key, and one in the cycle before posts nothing
+       and lets no key out
      - ``a_busy_steps`` and ``a_kc_start_seeded`` in ``igp_top``
      -
    * - Lane refresh
