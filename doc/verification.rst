@@ -324,6 +324,22 @@ Features
        in ``igp_top`` ``a_keystream_frozen``, ``a_keystream_cleared`` and
        ``a_idle_unseeded``
      - ``key_cone``
+   * - Keystream check
+     - ``top_keystream``: a zero generator state and a dropped seeded flag, each
+       written in a busy Keccak cycle of an enroll, a reconstruct window and a
+       derive. Outside the window the cause and the fatal alert come by the fourth
+       cycle, with ``keystream`` the only fatal cause, and the command ends without
+       a result. In the window the result is ``ERR_FAULT`` at ``WINDOW_CYCLES``
+       with the ``fault`` and ``keystream`` causes. Each fault empties the vault and
+       refuses commands until reset, and a reconstruct after the reset loads the
+       model's root. The same writes in a reconstruct readout stay quiet until the
+       first busy cycle inside the window, and in an idle block they raise nothing.
+       ``top_keystream_end``: the same writes in the last two busy cycles of a
+       derive. A fault in the last one posts ``OK`` and lets only the post cycle's
+       acknowledge carry the model's key, and one in the cycle before posts nothing
+       and lets no key out
+     - ``a_busy_steps`` and ``a_kc_start_seeded`` in ``igp_top``
+     -
    * - Lane refresh
      - ``encoder``: both lane registers carry the model's shares under the refresh
        word the testbench drives, fresh for every lane. ``enroll`` and

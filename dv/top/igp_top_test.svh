@@ -106,6 +106,8 @@ class igp_top_test;
       "derive_refresh": test_derive_refresh();
       "gc_agree": test_gc_agree();
       "decode_abort": test_decode_abort();
+      "keystream": test_keystream();
+      "keystream_end": test_keystream_end();
       default: $fatal(1, "unknown test %s", name);
     endcase
     if (fault.clock_watch === 1'b1) check_idle_clocks();
@@ -1916,4 +1918,6 @@ class igp_top_test;
 
   // Generalized concatenated code: injected errors and decode step aborts
   `include "igp_gc_test.svh"
+  // Keystream check
+  `include "igp_keystream_test.svh"
 endclass

@@ -104,3 +104,11 @@ $(eval $(call top_test,derive_refresh,100000))
 # and a one-cycle reset in each of the four decode steps
 $(eval $(call top_test,gc_agree,1500000))
 $(eval $(call top_test,decode_abort,600000))
+
+# Keystream check: a zero generator state and a dropped seeded flag in an enroll, a
+# reconstruct window, a derive and a reconstruct readout, and both in an idle block,
+# in about 260,000 cycles
+$(eval $(call top_test,keystream,600000))
+
+# The same deposits in the last two busy cycles of ten derives, about 95,500 cycles
+$(eval $(call top_test,keystream_end,200000))
