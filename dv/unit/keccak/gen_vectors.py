@@ -22,6 +22,10 @@ KEY_BYTES = 32
 TAG_BYTES = 28
 LABEL_LANES = 4
 
+# Response lanes of a KDF and record rows of a digest, which fill four and nine blocks
+RESPONSE_LANES = 47
+RECORD_ROWS = 148
+
 # Field widths of one operation record, first field at the top
 FIELDS = (("kind", 8), ("mode", 8), ("lanes", 16), ("offset", 16), ("gap", 8), ("abort_at", 16),
           ("writes", 16), ("perms", 8), ("squeezes", 8), ("reseed", 8), ("key", 256),
@@ -141,13 +145,13 @@ def main():
               f"gap {gap}%{', reseed' if reseed else ''}")
 
     # Block boundaries of the digest, each checked through an HMAC
-    for count in (1, 16, 17, 18, 33, 34, 35, 268):
+    for count in (1, 16, 17, 18, 33, 34, 35, RECORD_ROWS):
         add(KM_DIGEST, count)
         add(KM_HMAC)
 
     # Record path: KDF on the response, digest of the record, HMAC under K_tag
-    add(KM_KDF, 88)
-    add(KM_DIGEST, 268)
+    add(KM_KDF, RESPONSE_LANES)
+    add(KM_DIGEST, RECORD_ROWS)
     add(KM_HMAC, reseed=1)
 
     # Other KDF lengths around the block boundary, K_tag seen through the HMAC
@@ -165,29 +169,29 @@ def main():
         add(KM_DERIVE, count)
 
     # Irregular lane timing
-    add(KM_KDF, 88, gap=40)
-    add(KM_DIGEST, 268, gap=30, reseed=1)
+    add(KM_KDF, RESPONSE_LANES, gap=40)
+    add(KM_DIGEST, RECORD_ROWS, gap=30, reseed=1)
     add(KM_HMAC)
     add(KM_DERIVE, 9, gap=60)
     add(KM_DIGEST, 35, gap=50)
     add(KM_HMAC, reseed=1)
 
     # Clear in the middle of an operation, then run correctly
-    add(KM_KDF, 88, kind=CLEAR, abort_at=40)
+    add(KM_KDF, RESPONSE_LANES, kind=CLEAR, abort_at=40)
     add(KM_DIGEST, 18)
     add(KM_HMAC)
-    add(KM_KDF, 88)
+    add(KM_KDF, RESPONSE_LANES)
     add(KM_HMAC, kind=CLEAR, abort_at=300)
-    add(KM_DIGEST, 268, kind=CLEAR, abort_at=30)
-    add(KM_KDF, 88)
+    add(KM_DIGEST, RECORD_ROWS, kind=CLEAR, abort_at=30)
+    add(KM_KDF, RESPONSE_LANES)
     add(KM_DIGEST, 34)
     add(KM_HMAC)
 
     # Reset in the middle of an operation
-    add(KM_DIGEST, 268, kind=RESET, abort_at=100)
+    add(KM_DIGEST, RECORD_ROWS, kind=RESET, abort_at=100)
     add(KM_HMAC)
-    add(KM_KDF, 88)
-    add(KM_DIGEST, 268)
+    add(KM_KDF, RESPONSE_LANES)
+    add(KM_DIGEST, RECORD_ROWS)
     add(KM_HMAC, kind=RESET, abort_at=200)
     add(KM_DERIVE, 9)
     add(KM_HMAC)

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Noisy received words for the decoder pair, with the model's decode of each."""
+"""Noisy received words for the decoder pair, with the model's two-level decode of each."""
 import argparse
 import os
 import random
@@ -10,27 +10,40 @@ import numpy as np
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 
-from igp_model import block, gmd, rm, rs, sram  # noqa: E402
+from igp_model import block, gc, rm, sram  # noqa: E402
 
-N = block.N
-NSYM = block.NSYM
-SYMBOL_BITS = block.SYMBOL_BITS
+CODE = gc.CODE
+N = CODE.n
+TRIALS = CODE.trials
+BLOCK_BITS = CODE.block_bits
 READOUTS = block.READOUTS
 ERROR_RATES = (0.15, 0.22)
 
-# Encoder pacing: words are read from the work RAM between feed offers, and the
-# re-encode takes one decoded symbol per two lanes with a pause per Keccak block
+# Encoder pacing: blocks are read from the work RAM between feed offers, and the
+# rebuild takes one decoded block per lane with a pause per Keccak block
 FEED_GAPS = (0, 0, 1, 2, 3, 5, 12)
 READ_SPACING = 2
 BLOCK_LANES = 17
 PERMUTATION_CYCLES = 24
 
-# Pulled and replaced symbols per wanted kind
+# Bits moved per pulled block, of the 32 in which its linear word differs from another
+INDEX_PULL = 18
+
+# Class of every bit of a weakly flipped block, which gives its sign a low reliability
+WEAK_CLASS = 1
+
+# Stressed blocks per wanted kind: index pulls, weak sign flips, strong sign flips
 STRESS = {
-    "trial 1": (7, 0),
-    "trial 2": (9, 0),
-    "trial 3": (11, 0),
-    "wrong": (0, 9),
+    "level 1 trial 1": (6, 0, 0),
+    "level 1 trial 2": (7, 0, 0),
+    "level 1 trial 3": (8, 0, 0),
+    "level 1 trial 4": (8, 0, 0),
+    "level 2 trial 1": (0, 5, 0),
+    "level 2 trial 2": (0, 6, 0),
+    "level 2 trial 3": (0, 7, 0),
+    "level 2 trial 4": (0, 8, 0),
+    "fail": (0, 0, 6),
+    "wrong": (8, 0, 0),
 }
 
 
@@ -63,74 +76,89 @@ def pack(bits, width=1):
     return value
 
 
-def make_word(device, rng, pulled=(), replaced=()):
-    """Received word y = RM(w) ^ e for a random codeword w, with the expected decode.
+def make_word(device, rng, stress=(0, 0, 0)):
+    """Received word y = RM(c) ^ e for a random codeword c, with the expected decode.
 
-    Symbols in pulled take 36 of the 64 bits in which RM(w_j) differs from the code
-    word of another symbol, so they decode wrongly or rightly with a small margin.
-    Symbols in replaced carry the other code word in full.
+    Pulled blocks move part of the way toward another level-1 index. Flipped blocks
+    carry the other sign in full, a weak one with every bit in a low class.
     """
-    message = [rng.randrange(256) for _ in range(N - NSYM)]
-    codeword = rs.encode(message, block.FIELD, NSYM)
-    sent = block.rm_bits(codeword)
-    for j in list(pulled) + list(replaced):
-        other = rm.encode(codeword[j] ^ rng.randrange(2, 256))
-        part = range(SYMBOL_BITS * j, SYMBOL_BITS * (j + 1))
-        differ = [k for k in part if sent[k] != other[k - part.start]]
-        chosen = rng.sample(differ, 36) if j in pulled else differ
+    words = [rng.getrandbits(32) for _ in range(CODE.message_words)]
+    a, s = CODE.encode_levels(*CODE.split_message(words))
+    symbols = gc.pack(a, s)
+    sent = CODE.to_bits(symbols)
+    classes = list(device.classes)
+
+    pulled, weak, strong = stress
+    positions = rng.sample(range(N), pulled + weak + strong)
+    for count, j in enumerate(positions):
+        part = range(BLOCK_BITS * j, BLOCK_BITS * (j + 1))
+        if count < pulled:
+            other = rm.encode(((a[j] ^ rng.randrange(1, 1 << CODE.m)) << 1) | s[j], CODE.m)
+            differ = [k for k in part if sent[k] != other[k - part.start]]
+            chosen = rng.sample(differ, INDEX_PULL)
+        else:
+            chosen = list(part)
+            if count < pulled + weak:
+                for k in part:
+                    classes[k] = WEAK_CLASS
         for k in chosen:
             sent[k] ^= 1
+
     errors = device.errors()
     received = [int(b) ^ int(e) for b, e in zip(sent, errors)]
+    result = CODE.decode(received, classes)
+    level1 = result["level1"]
+    level2 = result["level2"]
+    if level1["decoded"] is None or level2 is None:
+        raise RuntimeError("the level-1 decode failed, which the code never allows")
 
-    symbols, margins, ys, classes = [], [], [], []
-    for j in range(N):
-        part = slice(SYMBOL_BITS * j, SYMBOL_BITS * (j + 1))
-        symbol, margin, _ = rm.decode(received[part], device.classes[part], 7, block.WEIGHTS)
-        symbols.append(symbol)
-        margins.append(margin)
+    # A level with no passing trial keeps the candidate of trial 0, as the sequencer does
+    decoded1 = level1["decoded"]
+    decoded2 = level2["decoded"] if level2["decoded"] is not None else level2["candidates"][0]
+    ys, class_words = [], []
+    for b in range(N):
+        part = slice(BLOCK_BITS * b, BLOCK_BITS * (b + 1))
         ys.append(pack(received[part]))
-        classes.append(pack(device.classes[part], 2))
-
-    result = gmd.decode(symbols, margins, block.FIELD, NSYM)
-    decoded = result["decoded"] if result["decoded"] is not None else result["candidates"][0]
+        class_words.append(pack(classes[part], 2))
     return {
-        "codeword": codeword,
         "ys": ys,
-        "classes": classes,
-        "symbols": symbols,
-        "margins": margins,
-        "passed": [int(p) for p in result["passed"]],
-        "fail": int(result["chosen"] is None),
-        "chosen": result["chosen"],
-        "decoded": decoded,
-        "wrong": result["chosen"] is not None and decoded != codeword,
-        "symbol_errors": sum(s != c for s, c in zip(symbols, codeword)),
+        "classes": class_words,
+        "symbols": [index for index, _ in result["blocks"]],
+        "margins": [margin for _, margin in result["blocks"]],
+        "bits": result["received2"],
+        "reliabilities": [abs(v) for v in result["correlations"]],
+        "passed": [int(p) for p in level1["passed"] + level2["passed"]],
+        "fail": int(level2["chosen"] is None),
+        "decoded": list(decoded1),
+        "decoded_bits": [int(x) & 1 for x in decoded2],
+        "chosen": (level1["chosen"], level2["chosen"]),
+        "wrong": level2["chosen"] is not None and (list(decoded1) != a or list(decoded2) != s),
         "error_rate": device.error,
-        "stressed": bool(pulled or replaced),
+        "stressed": any(stress),
     }
 
 
 def pacing(rng):
-    """Feed gaps before each offer and read spacing of the re-encode."""
-    gaps = [rng.choice(FEED_GAPS) for _ in range(N)]
+    """Feed gaps before each offer of both passes and read spacing of the rebuild."""
+    gaps = [rng.choice(FEED_GAPS) for _ in range(2 * N)]
     spacing = []
-    lanes = 0
-    for _ in range(N):
+    for lane in range(N):
         wait = READ_SPACING
-        if lanes and lanes % BLOCK_LANES in (0, 1):
+        if lane and lane % BLOCK_LANES == 0:
             wait += PERMUTATION_CYCLES
         spacing.append(wait)
-        lanes += 2
     return gaps, spacing
 
 
 def kind(word):
+    first1, first2 = word["chosen"]
     if word["fail"]:
         return "fail"
     if word["wrong"]:
         return "wrong"
-    return f"trial {word['chosen']}"
+    if first1:
+        return f"level 1 trial {first1}"
+    return f"level 2 trial {first2}"
 
 
 def main():
@@ -150,17 +178,14 @@ def main():
 
         # Take plain words from every device in turn
         plain = [make_word(devices[i % len(devices)], rng) for i in range(args.words)]
-        print(f"gen pair: p_b {rate}: {len(plain)} words, "
-              f"symbol errors up to {max(w['symbol_errors'] for w in plain)}", flush=True)
+        print(f"gen pair: p_b {rate}: {len(plain)} words", flush=True)
 
-        # Pull symbols toward other code words for the kinds the noise alone never gives
+        # Stress blocks for the kinds the noise alone never gives
         extra = []
-        for target, (pulled, replaced) in STRESS.items():
+        for target, stress in STRESS.items():
             kept = 0
             for attempt in range(args.search):
-                positions = rng.sample(range(N), pulled + replaced)
-                w = make_word(devices[attempt % len(devices)], rng,
-                              positions[:pulled], positions[pulled:])
+                w = make_word(devices[attempt % len(devices)], rng, stress)
                 if kind(w) == target:
                     extra.append(w)
                     kept += 1
@@ -168,9 +193,10 @@ def main():
                         break
             print(f"gen pair: p_b {rate}: {kept} words of kind {target} "
                   f"after {attempt + 1} attempts", flush=True)
+            if kept == 0:
+                sys.exit(f"gen pair: FAIL, no word of kind {target}")
         words.extend(plain + extra)
 
-    # Pacing of every word
     for w in words:
         w["gaps"], w["spacing"] = pacing(rng)
 
@@ -179,16 +205,17 @@ def main():
     with open(path, "w") as handle:
         handle.write(f"{N:x} {len(words):x}\n")
         for w in words:
-            tokens = [f"{y:032x}" for y in w["ys"]]
-            tokens += [f"{c:064x}" for c in w["classes"]]
-            tokens += [f"{s:x}" for s in w["symbols"]]
-            tokens += [f"{m:x}" for m in w["margins"]]
+            tokens = [f"{y:016x}" for y in w["ys"]]
+            tokens += [f"{c:032x}" for c in w["classes"]]
+            tokens += [f"{s:x}" for s in w["symbols"] + w["bits"]]
+            tokens += [f"{m:x}" for m in w["margins"] + w["reliabilities"]]
             tokens += [f"{p:x}" for p in w["passed"]]
             tokens += [f"{w['fail']:x}"]
             tokens += [f"{d:x}" for d in w["decoded"]]
+            tokens += [f"{d:x}" for d in w["decoded_bits"]]
             tokens += [f"{g:x}" for g in w["gaps"]]
             tokens += [f"{s:x}" for s in w["spacing"]]
-            tokens += [f"{int(w['error_rate'] * 100):x}"]
+            tokens += [f"{int(round(w['error_rate'] * 100)):x}"]
             handle.write(" ".join(tokens) + "\n")
 
     histogram = {}

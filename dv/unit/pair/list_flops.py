@@ -213,7 +213,8 @@ def index_terms(dims, variable):
 
 
 def partner_of(name, names):
-    for a, b in (("u_rm_a.", "u_rm_b."), ("u_gmd_a.", "u_gmd_b."), ("u_check_a.", "u_check_b.")):
+    for a, b in (("u_rm_a.", "u_rm_b."), ("u_gmd_a.", "u_gmd_b."), ("u_check_a.", "u_check_b."),
+                 ("level_a_r", "level_b_r"), ("pass_a_r", "pass_b_r")):
         for x, y in ((a, b), (b, a)):
             if name.startswith(x) and name.replace(x, y, 1) in names:
                 return names.index(name.replace(x, y, 1))

@@ -4,13 +4,16 @@
 
 module tb_igp_dec_pair;
 
-  localparam int unsigned N = 44;
-  localparam int unsigned M = 7;
+  localparam int unsigned N = igp_pkg::RS_N;
+  localparam int unsigned M = igp_pkg::RM_M;
   localparam int unsigned POINTS = 1 << M;
-  localparam int unsigned SYMBOL_W = 8;
-  localparam int unsigned MARGIN_BITS = 10;
-  localparam int unsigned TRIALS = 4;
-  localparam int unsigned INDEX_W = 6;
+  localparam int unsigned SYMBOL_W = igp_pkg::GF_M;
+  localparam int unsigned MARGIN_BITS = igp_pkg::MARGIN_W;
+  localparam int unsigned TRIALS = igp_pkg::GMD_TRIALS;
+  localparam int unsigned PASS_W = igp_pkg::GC_LEVELS * TRIALS;
+  localparam int unsigned INDEX_W = igp_pkg::SYM_INDEX_W;
+  localparam int unsigned FEED_INDEX_W = igp_pkg::FEED_INDEX_W;
+  localparam int unsigned FEEDS = igp_pkg::GC_LEVELS * N;
   localparam int unsigned MAX_WORDS = 256;
   localparam int unsigned MAX_CYCLES = 4096;
   localparam int unsigned SNAPSHOT_STEP = 16;
@@ -21,13 +24,16 @@ module tb_igp_dec_pair;
   localparam int unsigned CLEAR_CYCLES = 4;
   localparam int unsigned HANG_CYCLES = 600;
   localparam int SILENT_WINDOW = 4;
-  localparam int unsigned TRACE_W = 1 + 1 + 1 + SYMBOL_W + MARGIN_BITS + 1 + 1 + 1 + TRIALS + SYMBOL_W;
-  localparam int unsigned INPUTS_W = 3 + 2 * INDEX_W + 1 + 3 * POINTS;
+  localparam int unsigned CAND_W = SYMBOL_W + 1;
+  localparam int unsigned GMD_FLAGS_W = 4 + PASS_W;
+  localparam int unsigned TRACE_W = 3 + SYMBOL_W + MARGIN_BITS + 1 + GMD_FLAGS_W + CAND_W;
+  localparam int unsigned INPUTS_W = 3 + FEED_INDEX_W + INDEX_W + 1 + 3 * POINTS;
   localparam int unsigned SHOWN_CASES = 20;
   localparam int DELAY = igp_pkg::PAIR_DELAY;
-  localparam int unsigned GMD_FLAGS_W = 3 + TRIALS;
   localparam string STATE_REGISTER = "u_gmd_a.u_state.state_r";
   localparam int NEVER = -1000;
+  // The rebuild's 47 lanes fill two Keccak blocks before the last, so its reads pause twice
+  localparam int unsigned MIN_PAUSES = 2;
 
   `include "flip_targets.svh"
 
@@ -42,17 +48,20 @@ module tb_igp_dec_pair;
   logic                      feed_valid;
   logic [        POINTS-1:0] feed_y;
   logic [      2*POINTS-1:0] feed_cls;
-  logic [       INDEX_W-1:0] feed_index;
+  logic [  FEED_INDEX_W-1:0] feed_index;
   logic                      feed_ready;
   logic                      gmd_start;
   logic [       INDEX_W-1:0] cand_index;
   logic                      cand_read;
   logic [      SYMBOL_W-1:0] cand_symbol;
+  logic                      cand_bit;
   logic                      rm_busy;
   logic                      gmd_busy;
+  logic                      pass_done;
+  logic                      level_done;
   logic                      gmd_done;
   logic                      gmd_fail;
-  logic [        TRIALS-1:0] trial_pass;
+  logic [        PASS_W-1:0] trial_pass;
   logic                      rm_clk_req;
   logic                      gmd_clk_req;
   logic                      lockstep_err;
@@ -97,8 +106,11 @@ module tb_igp_dec_pair;
       .i_cand_index  (cand_index),
       .i_cand_read   (cand_read),
       .o_cand_symbol (cand_symbol),
+      .o_cand_bit    (cand_bit),
       .o_rm_busy     (rm_busy),
       .o_gmd_busy    (gmd_busy),
+      .o_pass_done   (pass_done),
+      .o_level_done  (level_done),
       .o_gmd_done    (gmd_done),
       .o_gmd_fail    (gmd_fail),
       .o_trial_pass  (trial_pass),
@@ -109,18 +121,19 @@ module tb_igp_dec_pair;
       .o_gmd_fsm_err (gmd_fsm_err)
   );
 
-  // Words and the model's decode of each
-  int unsigned           num_words;
-  logic [  POINTS-1:0]   word_y       [MAX_WORDS][N];
-  logic [2*POINTS-1:0]   word_cls     [MAX_WORDS][N];
-  logic [SYMBOL_W-1:0]   word_symbol  [MAX_WORDS][N];
-  logic [MARGIN_BITS-1:0] word_margin [MAX_WORDS][N];
-  logic [  TRIALS-1:0]   word_pass    [MAX_WORDS];
-  logic                  word_fail    [MAX_WORDS];
-  logic [SYMBOL_W-1:0]   word_decoded [MAX_WORDS][N];
-  int unsigned           word_gap     [MAX_WORDS][N];
-  int unsigned           word_spacing [MAX_WORDS][N];
-  int unsigned           word_rate    [MAX_WORDS];
+  // Words and the model's decode of each, level 1 then level 2
+  int unsigned            num_words;
+  logic [     POINTS-1:0] word_y           [MAX_WORDS][N];
+  logic [   2*POINTS-1:0] word_cls         [MAX_WORDS][N];
+  logic [   SYMBOL_W-1:0] word_symbol      [MAX_WORDS][FEEDS];
+  logic [MARGIN_BITS-1:0] word_margin      [MAX_WORDS][FEEDS];
+  logic [     PASS_W-1:0] word_pass        [MAX_WORDS];
+  logic                   word_fail        [MAX_WORDS];
+  logic [   SYMBOL_W-1:0] word_decoded     [MAX_WORDS][N];
+  logic                   word_decoded_bit [MAX_WORDS][N];
+  int unsigned            word_gap         [MAX_WORDS][FEEDS];
+  int unsigned            word_spacing     [MAX_WORDS][N];
+  int unsigned            word_rate        [MAX_WORDS];
 
   // Fault-free trace of the current word
   logic [TRACE_W-1:0] trace[MAX_CYCLES];
@@ -163,6 +176,8 @@ module tb_igp_dec_pair;
   int error_at;
   int converged_at;
   int rm_outputs_seen;
+  int pass_seen;
+  int level_seen;
   int done_seen;
   logic [TRACE_W-1:0] diff_expected;
   logic [TRACE_W-1:0] diff_seen;
@@ -239,16 +254,15 @@ module tb_igp_dec_pair;
       rm_busy,
       sym_valid,
       sym_valid ? {u_dut.u_rm_a.o_sym, u_dut.u_rm_a.o_margin} : {(SYMBOL_W + MARGIN_BITS) {1'b0}},
-      gmd_busy,
-      gmd_done,
-      gmd_done ? {gmd_fail, trial_pass} : {(1 + TRIALS) {1'b0}},
-      cand_read ? cand_symbol : {SYMBOL_W{1'b0}}
+      pass_done,
+      gmd_flags(),
+      cand_read ? {cand_symbol, cand_bit} : {CAND_W{1'b0}}
     };
   endfunction
 
   // Copy A's GMD flags, placed as in used_outputs
   function automatic logic [GMD_FLAGS_W-1:0] gmd_flags();
-    return {gmd_busy, gmd_done, gmd_done ? {gmd_fail, trial_pass} : {(1 + TRIALS) {1'b0}}};
+    return {gmd_busy, level_done, gmd_done, gmd_done ? {gmd_fail, trial_pass} : {(1 + PASS_W) {1'b0}}};
   endfunction
 
   // A term holds its request for DELAY cycles after copy A's busy or done (busy history),
@@ -324,6 +338,7 @@ module tb_igp_dec_pair;
     D_START,
     D_GAP,
     D_FEED,
+    D_WAIT_LEVEL,
     D_WAIT_DONE,
     D_INDEX,
     D_READ,
@@ -444,22 +459,31 @@ module tb_igp_dec_pair;
           if (sample < MAX_CYCLES) trace[sample] = outputs;
 
           // The rising edge probe must see what the falling edge sampled before it
-          if (sample > 0 && sample <= MAX_CYCLES && edge_flags != trace[sample-1][SYMBOL_W+:GMD_FLAGS_W]) begin
+          if (sample > 0 && sample <= MAX_CYCLES && edge_flags != trace[sample-1][CAND_W+:GMD_FLAGS_W]) begin
             fail($sformatf("GMD flags %h at the rising edge after cycle %0d, %h sampled", edge_flags, sample - 1,
-                           trace[sample-1][SYMBOL_W+:GMD_FLAGS_W]));
+                           trace[sample-1][CAND_W+:GMD_FLAGS_W]));
           end
           if (gmd_done) ref_done = sample;
           if (cand_read) ref_last_read = sample;
           if (cand_read && ref_first_read < 0) ref_first_read = sample;
           check_idle_requests();
           if (u_dut.u_rm_a.o_sym_valid) begin
-            if (rm_outputs_seen < N) begin
+            if (rm_outputs_seen < FEEDS) begin
               check($sformatf("RM symbol %0d", rm_outputs_seen), u_dut.u_rm_a.o_sym,
                     word_symbol[current_word][rm_outputs_seen]);
               check($sformatf("RM margin %0d", rm_outputs_seen), u_dut.u_rm_a.o_margin,
                     word_margin[current_word][rm_outputs_seen]);
             end
             rm_outputs_seen++;
+          end
+          if (pass_done) begin
+            pass_seen++;
+            check("level-1 pass pulse after the last level-1 transfer",
+                  int'(taken && feed_index == FEED_INDEX_W'(N - 1) && rm_outputs_seen < N), 1);
+          end
+          if (level_done) begin
+            level_seen++;
+            check("RM symbols before the level-1 done", rm_outputs_seen, N);
           end
           if (gmd_done) begin
             done_seen++;
@@ -470,6 +494,8 @@ module tb_igp_dec_pair;
           if (cand_read) begin
             check($sformatf("decoded symbol %0d", cand_index), cand_symbol,
                   word_decoded[current_word][cand_index]);
+            check($sformatf("decoded bit %0d", cand_index), cand_bit,
+                  word_decoded_bit[current_word][cand_index]);
           end
           if (lockstep_err) fail($sformatf("lockstep error in the fault-free run at cycle %0d", sample));
 
@@ -495,11 +521,11 @@ module tb_igp_dec_pair;
           // cycle before. A flip on the falling edge can open the clock and be gone again
           // by this sample, and the lockstep error would then have no difference to time.
           if (first_diff < 0 && sample > flip_cycle && sample > 0 && sample <= ref_length &&
-              edge_flags != trace[sample-1][SYMBOL_W+:GMD_FLAGS_W]) begin
+              edge_flags != trace[sample-1][CAND_W+:GMD_FLAGS_W]) begin
             first_diff = sample - 1;
             diff_expected = trace[sample-1];
             diff_seen = trace[sample-1];
-            diff_seen[SYMBOL_W+:GMD_FLAGS_W] = edge_flags;
+            diff_seen[CAND_W+:GMD_FLAGS_W] = edge_flags;
           end
           if (first_diff < 0 && (sample >= ref_length || outputs != trace[sample])) begin
             first_diff = sample;
@@ -555,21 +581,34 @@ module tb_igp_dec_pair;
             feed_y = '0;
             feed_cls = '0;
             symbol++;
-            count = symbol < N ? word_gap[current_word][symbol] : 0;
-            drive = symbol < N ? D_GAP : D_WAIT_DONE;
+            count = symbol < FEEDS ? word_gap[current_word][symbol] : 0;
+            drive = symbol == N ? D_WAIT_LEVEL : symbol < FEEDS ? D_GAP : D_WAIT_DONE;
           end
           if (drive == D_GAP) begin
             if (count == 0) begin
               feed_valid = 1'b1;
-              feed_y = word_y[current_word][symbol];
-              feed_cls = word_cls[current_word][symbol];
-              feed_index = INDEX_W'(symbol);
+              feed_y = word_y[current_word][symbol%N];
+              feed_cls = word_cls[current_word][symbol%N];
+              feed_index = FEED_INDEX_W'(symbol);
+              cand_index = INDEX_W'(symbol % N);
               drive = D_FEED;
             end else begin
               count--;
             end
           end
           taken = drive == D_FEED && feed_ready;
+        end
+        // Hold the level-2 blocks until the level-1 done, as the encoder does, with the
+        // first level-2 index already shown
+        D_WAIT_LEVEL: begin
+          feed_index = FEED_INDEX_W'(N);
+          cand_index = '0;
+          if (level_done) begin
+            drive = D_GAP;
+          end else if (sample > limit) begin
+            hung = 1'b1;
+            stop_run = 1'b1;
+          end
         end
         D_WAIT_DONE: begin
           if (gmd_done) begin
@@ -682,6 +721,8 @@ module tb_igp_dec_pair;
     gmd_was_idle = 1'b0;
     done_state = '0;
     rm_outputs_seen = 0;
+    pass_seen = 0;
+    level_seen = 0;
     done_seen = 0;
     snapshots = 0;
     restore_from = 0;
@@ -696,7 +737,9 @@ module tb_igp_dec_pair;
     run_word(w);
     ref_length = sample;
     recording = 1'b0;
-    check("RM symbols", rm_outputs_seen, N);
+    check("RM symbols", rm_outputs_seen, FEEDS);
+    check("level-1 pass pulses", pass_seen, 1);
+    check("level-1 done pulses", level_seen, 1);
     check("done pulses", done_seen, 1);
     if (hung || ref_first_feed < 0 || ref_last_read < 0) fail("fault-free run did not finish");
   endtask
@@ -802,9 +845,9 @@ module tb_igp_dec_pair;
       if (gmd_stopped[s] && !gmd_stopped[s-1]) pause_start.push_back(s);
       if (gmd_stopped[s] && !gmd_stopped[s+1]) pause_end.push_back(s);
     end
-    if (pause_start.size() < 3 || pause_start.size() != pause_end.size()) begin
-      fail($sformatf("word %0d has %0d pauses between candidate reads, at least 3 are needed", w,
-                     pause_start.size()));
+    if (pause_start.size() < MIN_PAUSES || pause_start.size() != pause_end.size()) begin
+      fail($sformatf("word %0d has %0d pauses between candidate reads, at least %0d are needed", w,
+                     pause_start.size(), MIN_PAUSES));
       return;
     end
 
@@ -893,16 +936,20 @@ module tb_igp_dec_pair;
     for (int w = 0; w < num_words; w++) begin
       for (int j = 0; j < N; j++) if ($fscanf(fd, "%h", word_y[w][j]) != 1) $fatal(1, "pair: short file");
       for (int j = 0; j < N; j++) if ($fscanf(fd, "%h", word_cls[w][j]) != 1) $fatal(1, "pair: short file");
-      for (int j = 0; j < N; j++) if ($fscanf(fd, "%h", word_symbol[w][j]) != 1) $fatal(1, "pair: short file");
-      for (int j = 0; j < N; j++) if ($fscanf(fd, "%h", word_margin[w][j]) != 1) $fatal(1, "pair: short file");
-      for (int t = 0; t < TRIALS; t++) begin
+      for (int j = 0; j < FEEDS; j++) if ($fscanf(fd, "%h", word_symbol[w][j]) != 1) $fatal(1, "pair: short file");
+      for (int j = 0; j < FEEDS; j++) if ($fscanf(fd, "%h", word_margin[w][j]) != 1) $fatal(1, "pair: short file");
+      for (int t = 0; t < PASS_W; t++) begin
         if ($fscanf(fd, "%h", value) != 1) $fatal(1, "pair: short file");
         word_pass[w][t] = value[0];
       end
       if ($fscanf(fd, "%h", value) != 1) $fatal(1, "pair: short file");
       word_fail[w] = value[0];
       for (int j = 0; j < N; j++) if ($fscanf(fd, "%h", word_decoded[w][j]) != 1) $fatal(1, "pair: short file");
-      for (int j = 0; j < N; j++) if ($fscanf(fd, "%h", word_gap[w][j]) != 1) $fatal(1, "pair: short file");
+      for (int j = 0; j < N; j++) begin
+        if ($fscanf(fd, "%h", value) != 1) $fatal(1, "pair: short file");
+        word_decoded_bit[w][j] = value[0];
+      end
+      for (int j = 0; j < FEEDS; j++) if ($fscanf(fd, "%h", word_gap[w][j]) != 1) $fatal(1, "pair: short file");
       for (int j = 0; j < N; j++) if ($fscanf(fd, "%h", word_spacing[w][j]) != 1) $fatal(1, "pair: short file");
       if ($fscanf(fd, "%h", word_rate[w]) != 1) $fatal(1, "pair: short file");
     end

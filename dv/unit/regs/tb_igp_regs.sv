@@ -2,6 +2,14 @@
 
 module tb_igp_regs;
   import igp_pkg::*;
+  import igp_dispatch_pkg::WINDOW_STAGES;
+  import igp_dispatch_pkg::STAGE_PASS1;
+  import igp_dispatch_pkg::STAGE_GMD1;
+  import igp_dispatch_pkg::STAGE_PASS2;
+  import igp_dispatch_pkg::STAGE_GMD2;
+  import igp_dispatch_pkg::STAGE_KDF;
+  import igp_dispatch_pkg::STAGE_HMAC;
+  import igp_dispatch_pkg::STAGE_CHECK;
 
   localparam int unsigned WATCHDOG_CYCLES = 2000000;
   localparam int unsigned POLL_LIMIT = 20000;
@@ -46,8 +54,8 @@ module tb_igp_regs;
   localparam logic [31:0] RO_THRESH_LO_BITS = 32'hFFFF_FFFF;
   localparam logic [31:0] RO_THRESH_HI_BITS = 32'h0000_FFFF;
   localparam logic [31:0] RO_WINDOW_BITS = 32'h000F_FFFF;
-  localparam logic [31:0] RO_CTRL_DEFAULT = 32'h0233_0C00;
-  localparam logic [31:0] RO_CTRL_SOURCE_RO = 32'h0233_0C01;
+  localparam logic [31:0] RO_CTRL_DEFAULT = 32'h012C_0C00;
+  localparam logic [31:0] RO_CTRL_SOURCE_RO = 32'h012C_0C01;
 
   localparam int unsigned NUM_REGS = 34;
   localparam logic [11:0] RESET_ADDR[NUM_REGS] = '{
@@ -101,7 +109,7 @@ module tb_igp_regs;
       32'd1000,
       32'd64,
       32'd256,
-      32'h0C2C09D4,
+      32'h06BC0504,
       32'd1,
       32'h0,
       32'h0,
@@ -116,7 +124,7 @@ module tb_igp_regs;
       32'h0,
       32'h0,
       32'h0,
-      32'h02330C00,
+      32'h012C0C00,
       32'h012D007B,
       32'h000002AC,
       32'h00010000,
@@ -255,6 +263,8 @@ module tb_igp_regs;
   int unsigned enc_delay = 12;
   int unsigned hlp_delay = 9;
   int unsigned gmd_delay = 15;
+  int unsigned pass_delay = 13;
+  int unsigned level_delay = 14;
   int unsigned kc_delay = 8;
   int unsigned seed_delay = 4;
   int unsigned ks_seed_delay = 24;
@@ -269,7 +279,7 @@ module tb_igp_regs;
   // Window delays. The responders end each stage at its scheduled count when these follow
   // the schedule, and a done that never comes is a delay beyond the window.
   localparam int unsigned NEVER = 100000;
-  int unsigned stage_end[4];
+  int unsigned stage_end[WINDOW_STAGES];
   int unsigned rebuild_end;
   int unsigned feed_delay;
   int unsigned digest_delay;
@@ -293,6 +303,8 @@ module tb_igp_regs;
   logic enc_done, enc_busy;
   logic hlp_done, hlp_busy;
   logic gmd_done, gmd_busy;
+  logic pass_done, pass_busy;
+  logic level_done, level_busy;
   logic kc_done, kc_busy;
   logic seed_done, seed_busy;
   logic ks_seed_done, ks_seed_busy;
@@ -302,6 +314,7 @@ module tb_igp_regs;
   int unsigned ks_seed_starts, ks_seed_errors;
   int unsigned puf_errors, enroll_errors, enc_errors, hlp_errors;
   int unsigned gmd_errors, kc_errors, seed_errors, derive_errors;
+  int unsigned pass_starts, level_starts, pass_errors, level_errors;
   unit_status_e puf_status;
   unit_status_e hlp_status;
 
@@ -531,6 +544,39 @@ module tb_igp_regs;
       .o_errors(gmd_errors)
   );
 
+  // The decoder pair's last level-1 transfer and level-1 done, which follow the GMD start
+  tb_unit_responder #(
+      .OP_W(1),
+      .NAME("pass")
+  ) u_pass (
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .i_clear (unit_clear),
+      .i_start (gmd_start),
+      .i_op    (1'b0),
+      .i_delay (pass_delay),
+      .o_done  (pass_done),
+      .o_busy  (pass_busy),
+      .o_starts(pass_starts),
+      .o_errors(pass_errors)
+  );
+
+  tb_unit_responder #(
+      .OP_W(1),
+      .NAME("level")
+  ) u_level (
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .i_clear (unit_clear),
+      .i_start (gmd_start),
+      .i_op    (1'b0),
+      .i_delay (level_delay),
+      .o_done  (level_done),
+      .o_busy  (level_busy),
+      .o_starts(level_starts),
+      .o_errors(level_errors)
+  );
+
   // The key destination is left out of the Keccak select, because a post forced at the
   // window's end count returns it to none while the Keccak unit still runs
   tb_unit_responder #(
@@ -703,6 +749,8 @@ module tb_igp_regs;
       .i_hlp_tag_code   (tag_code_cfg),
       .i_hlp_busy       (hlp_busy),
       .o_gmd_start      (gmd_start),
+      .i_pass_done      (pass_done),
+      .i_level_done     (level_done),
       .i_gmd_done       (gmd_done),
       .i_gmd_fail       (gmd_fail_cfg),
       .i_gmd_busy       (gmd_busy),
@@ -1141,16 +1189,19 @@ module tb_igp_regs;
   endtask
 
   // Window delays that end every stage at its scheduled count. A responder started in the
-  // cycle after a stage ends is done the given delay plus two cycles later.
+  // cycle after a stage ends is done the given delay plus two cycles later. The digest ends
+  // inside the level-1 GMD step, as in the block.
   task automatic schedule_delays();
-    gmd_delay       = stage_end[0] - 2;
-    feed_delay      = gmd_delay - 468;
-    digest_delay    = 705;
-    kc_digest_delay = 730;
-    kdf_delay       = stage_end[1] - stage_end[0] - 2;
-    rebuild_delay   = rebuild_end - stage_end[0] - 2;
-    hmac_delay      = stage_end[2] - stage_end[1] - 2;
-    tag_check_delay = stage_end[3] - stage_end[2] - 2;
+    pass_delay      = stage_end[STAGE_PASS1] - 2;
+    level_delay     = stage_end[STAGE_GMD1] - 2;
+    feed_delay      = stage_end[STAGE_PASS2] - 2;
+    gmd_delay       = stage_end[STAGE_GMD2] - 2;
+    digest_delay    = stage_end[STAGE_GMD1] - 228;
+    kc_digest_delay = stage_end[STAGE_GMD1] - 83;
+    kdf_delay       = stage_end[STAGE_KDF] - stage_end[STAGE_GMD2] - 2;
+    rebuild_delay   = rebuild_end - stage_end[STAGE_GMD2] - 2;
+    hmac_delay      = stage_end[STAGE_HMAC] - stage_end[STAGE_KDF] - 2;
+    tag_check_delay = stage_end[STAGE_CHECK] - stage_end[STAGE_HMAC] - 2;
   endtask
 
   // Expected start sequences, from the design guide
@@ -1372,8 +1423,8 @@ module tb_igp_regs;
     weight = 1 << bit_index;
     if ((at_count & weight) != 0) begin
       expected_length = window_ok + weight;
-    end else if (at_count + weight > stage_end[3]) begin
-      expected_length = window_ok - (stage_end[3] - at_count);
+    end else if (at_count + weight > stage_end[STAGE_CHECK]) begin
+      expected_length = window_ok - (stage_end[STAGE_CHECK] - at_count);
     end else begin
       expected_length = window_ok - weight;
     end
@@ -1465,14 +1516,19 @@ module tb_igp_regs;
 
     $display("tb_igp_regs: start");
     stage_end = '{
-        u_regs.u_dispatch.u_seq.u_window.DECODE_END,
+        u_regs.u_dispatch.u_seq.u_window.PASS1_END,
+        u_regs.u_dispatch.u_seq.u_window.GMD1_END,
+        u_regs.u_dispatch.u_seq.u_window.PASS2_END,
+        u_regs.u_dispatch.u_seq.u_window.GMD2_END,
         u_regs.u_dispatch.u_seq.u_window.KDF_END,
         u_regs.u_dispatch.u_seq.u_window.HMAC_END,
         u_regs.u_dispatch.u_seq.u_window.CHECK_END
     };
     rebuild_end = u_regs.u_dispatch.u_seq.u_window.REBUILD_END;
-    $display("window stage ends at counts %0d, %0d, %0d and %0d, rebuild end at %0d",
-             stage_end[0], stage_end[1], stage_end[2], stage_end[3], rebuild_end);
+    $display("window stage ends at counts %0d, %0d, %0d, %0d, %0d, %0d and %0d, rebuild end at %0d",
+             stage_end[STAGE_PASS1], stage_end[STAGE_GMD1], stage_end[STAGE_PASS2],
+             stage_end[STAGE_GMD2], stage_end[STAGE_KDF], stage_end[STAGE_HMAC],
+             stage_end[STAGE_CHECK], rebuild_end);
     schedule_delays();
 
     // An access started in reset waits and completes after reset
@@ -1500,12 +1556,12 @@ module tb_igp_regs;
     end
     check(
         cfg.bus_retry == 4'd3 && cfg.pwr_timeout == 16'd1000 && cfg.pwr_settle == 16'd64 &&
-          cfg.pwr_off == 16'd256 && cfg.health_hw_min == 13'd2516 &&
-          cfg.health_hw_max == 13'd3116 && cfg.health_stuck == 8'd1 && cfg.nvm_base == '0 &&
+          cfg.pwr_off == 16'd256 && cfg.health_hw_min == 13'd1284 &&
+          cfg.health_hw_max == 13'd1724 && cfg.health_stuck == 8'd1 && cfg.nvm_base == '0 &&
           cfg.age_enable == 1'b1 && cfg.age_dwell == 16'd0,
         "configuration outputs at reset");
     check(
-        !cfg.ro_source && cfg.ro_gate == 4'd12 && cfg.ro_class0_max == 13'd563 &&
+        !cfg.ro_source && cfg.ro_gate == 4'd12 && cfg.ro_class0_max == 13'd300 &&
           cfg.ro_t1 == 16'd123 && cfg.ro_t2 == 16'd301 && cfg.ro_t3 == 16'd684 &&
           cfg.ro_window_min == 20'h10000 && cfg.ro_window_max == 20'h80000,
         "RO configuration outputs at reset");
@@ -1541,8 +1597,8 @@ module tb_igp_regs;
     write_reg(A_LABEL0 + 12'h00C, 32'hA1B2_C3D4, 1'b0, 4'b1000);
     expect_reg(A_LABEL0 + 12'h00C, 32'hA100_0000, "LABEL3 top byte only");
     write_reg(A_HEALTH_HW, 32'hFFFF_FFFF, 1'b0, 4'b0010);
-    expect_reg(A_HEALTH_HW, 32'h0C2C_1FD4, "HEALTH_HW byte 1 only");
-    write_reg(A_HEALTH_HW, 32'h0C2C_09D4);
+    expect_reg(A_HEALTH_HW, 32'h06BC_1F04, "HEALTH_HW byte 1 only");
+    write_reg(A_HEALTH_HW, 32'h06BC_0504);
     write_reg(A_HEALTH_STUCK, 32'hFFFF_FFA5, 1'b0, 4'b1110);
     expect_reg(A_HEALTH_STUCK, 32'h0000_0001, "HEALTH_STUCK without byte 0 strobe");
     write_reg(A_HEALTH_STUCK, 32'hFFFF_FFA5);
@@ -1882,17 +1938,15 @@ module tb_igp_regs;
     check(window_ok == window_decode, "ERR_DECODE window equals OK window");
     check(window_ok == window_tag, "ERR_TAG window equals OK window");
 
-    // Stage 1 done pulses in other orders, two of them in one cycle
+    // Level-1 GMD step dones in other orders, two of them in one cycle
     default_delays();
-    kc_digest_delay = gmd_delay;
-    gmd_delay  = gmd_delay - 20;
-    feed_delay = gmd_delay;
-    run_reconstruct(R_OK, "root_promote", "reconstruct, Keccak last in stage 1");
+    kc_digest_delay = level_delay;
+    level_delay = level_delay - 20;
+    run_reconstruct(R_OK, "root_promote", "reconstruct, digest Keccak last in the level-1 GMD step");
     write_reg(A_INTR_STATE, 32'h1);
     default_delays();
-    digest_delay = gmd_delay;
-    feed_delay   = gmd_delay;
-    run_reconstruct(R_OK, "root_promote", "reconstruct, helper, encoder and GMD last together");
+    digest_delay = level_delay;
+    run_reconstruct(R_OK, "root_promote", "reconstruct, helper and level-1 done last together");
     write_reg(A_INTR_STATE, 32'h1);
     default_delays();
     rebuild_delay = kdf_delay;
@@ -2075,28 +2129,46 @@ module tb_igp_regs;
     default_delays();
 
     $display("phase: window stages off their counts");
+    pass_delay = pass_delay + 1;
+    window_fault(8, "reconstruct, level-1 pass one cycle late");
+    pass_delay = pass_delay - 1;
+    window_fault(8, "reconstruct, level-1 pass one cycle early");
+    level_delay = level_delay - 1;
+    window_fault(8, "reconstruct, level-1 GMD one cycle early");
+    digest_delay = level_delay + 1;
+    window_fault(8, "reconstruct, digest one cycle after the level-1 done");
+    feed_delay = feed_delay + 1;
+    window_fault(8, "reconstruct, level-2 pass one cycle late");
     gmd_delay = gmd_delay + 1;
-    window_fault(8, "reconstruct, stage 1 one cycle late");
+    window_fault(8, "reconstruct, level-2 GMD one cycle late");
     gmd_delay = gmd_delay - 1;
-    window_fault(8, "reconstruct, stage 1 one cycle early");
+    window_fault(8, "reconstruct, level-2 GMD one cycle early");
     hmac_delay = hmac_delay + 1;
-    window_fault(8, "reconstruct, stage 3 one cycle late");
+    window_fault(8, "reconstruct, HMAC one cycle late");
     kdf_delay = kdf_delay - 1;
-    window_fault(8, "reconstruct, stage 2 one cycle early");
+    window_fault(8, "reconstruct, KDF one cycle early");
     tag_check_delay = tag_check_delay - 5;
     window_fault(8, "reconstruct, tag check five cycles early");
+    pass_delay = NEVER;
+    window_fault(5, "reconstruct, no level-1 pass pulse");
+    level_delay = NEVER;
+    window_fault(5, "reconstruct, no level-1 done");
+    kc_digest_delay = NEVER;
+    window_fault(5, "reconstruct, no digest Keccak done");
+    feed_delay = NEVER;
+    window_fault(5, "reconstruct, no feed done");
     gmd_delay = NEVER;
     window_fault(5, "reconstruct, no GMD done");
     kdf_delay = NEVER;
-    window_fault(6, "reconstruct, no Keccak done in stage 2");
+    window_fault(6, "reconstruct, no Keccak done in the KDF");
     hmac_delay = NEVER;
-    window_fault(7, "reconstruct, no Keccak done in stage 3");
+    window_fault(7, "reconstruct, no Keccak done in the HMAC");
     tag_check_delay = NEVER;
     window_fault(8, "reconstruct, no tag check done");
     gmd_fail_cfg = 1'b1;
     tag_code_cfg = CODE_BAD;
     gmd_delay = gmd_delay + 3;
-    window_fault(8, "reconstruct, stage 1 late with a GMD failure and a bad tag");
+    window_fault(8, "reconstruct, level-2 GMD late with a GMD failure and a bad tag");
 
     $display("phase: response clear at the rebuild's end count");
     write_reg(A_INTR_STATE, 32'h7);
@@ -2127,11 +2199,11 @@ module tb_igp_regs;
           "stopped rebuild done: %0d response clears, the first at %0d, on schedule at %0d",
           clear_offsets.size(), (clear_offsets.size() > 0) ? clear_offsets[0] : 0, clear_ok));
 
-    // A done after the stage's Keccak done adds no second clear, which would restart the
-    // ranged wipe, and ends stage 2 off its count
-    rebuild_delay = rebuild_delay + 150;
+    // A done after the KDF's Keccak done adds no second clear, which would restart the
+    // ranged wipe, and ends the KDF stage off its count
+    rebuild_delay = rebuild_delay + stage_end[STAGE_KDF] - rebuild_end + 7;
     clear_offsets.delete();
-    window_fault(8, "reconstruct, rebuild done 150 cycles late");
+    window_fault(8, "reconstruct, rebuild done after the KDF");
     check((clear_offsets.size() == 1) && (clear_offsets[0] == clear_ok), $sformatf(
           "late rebuild done: %0d response clears, the first at %0d, on schedule at %0d",
           clear_offsets.size(), (clear_offsets.size() > 0) ? clear_offsets[0] : 0, clear_ok));
@@ -2141,8 +2213,8 @@ module tb_igp_regs;
     $assertoff(0, tb_igp_regs.u_regs.u_dispatch.u_seq.a_window_left_at_end);
     for (int unsigned bit_index = 0; bit_index < COUNT_W; bit_index++) begin
       count_upset(bit_index, 100);
-      count_upset(bit_index, (stage_end[1] + stage_end[2]) / 2);
-      count_upset(bit_index, stage_end[3]);
+      count_upset(bit_index, (stage_end[STAGE_KDF] + stage_end[STAGE_HMAC]) / 2);
+      count_upset(bit_index, stage_end[STAGE_CHECK]);
     end
     $asserton(0, tb_igp_regs.u_regs.u_dispatch.u_seq.a_window_left_at_end);
     default_delays();
@@ -2479,7 +2551,6 @@ module tb_igp_regs;
     enroll_delay = 40;
     enc_delay = 40;
     hlp_delay = 40;
-    gmd_delay = 40;
     kc_delay = 40;
     seed_delay = 40;
     ks_seed_delay = 40;
@@ -2673,7 +2744,7 @@ module tb_igp_regs;
     check(seed_kept_cycles == 0, "no keystream seed kept while the dispatcher is idle");
     check(
         (puf_errors + enroll_errors + enc_errors + hlp_errors + gmd_errors + kc_errors +
-           seed_errors + ks_seed_errors + derive_errors) == 0,
+           seed_errors + ks_seed_errors + derive_errors + pass_errors + level_errors) == 0,
         "selects held until done");
 
     if (errors == 0) begin
