@@ -13,7 +13,9 @@ cover: vcd off
 smtbmc bitwuzla
 
 [script]
-read_slang -DSYNTHESIS --top ct_pair igp_pkg.sv igp_rs_pkg.sv igp_flop.sv igp_gf_mul.sv igp_gf_inv.sv igp_rs_syndrome.sv igp_rs_forney.sv igp_rs_dec.sv igp_gmd_rank.sv igp_gmd.sv igp_rm_top_two.sv igp_rm_dec.sv igp_feed_check.sv igp_dec_pair.sv ct_pair.sv
+prove: read_slang -DSYNTHESIS --top ct_pair igp_pkg.sv igp_rs_pkg.sv igp_flop.sv igp_gf_mul.sv igp_gf_inv.sv igp_rs_syndrome.sv igp_rs_forney.sv igp_rs_dec.sv igp_gmd_rank.sv igp_gmd.sv igp_rm_top_two.sv igp_rm_dec.sv igp_feed_check.sv igp_dec_pair.sv ct_pair.sv
+# The cover takes any index, so that a level-2 block comes soon, and drops the lemmas
+cover: read_slang -DSYNTHESIS -G LEGAL_INDEX=0 --top ct_pair igp_pkg.sv igp_rs_pkg.sv igp_flop.sv igp_gf_mul.sv igp_gf_inv.sv igp_rs_syndrome.sv igp_rs_forney.sv igp_rs_dec.sv igp_gmd_rank.sv igp_gmd.sv igp_rm_top_two.sv igp_rm_dec.sv igp_feed_check.sv igp_dec_pair.sv ct_pair.sv
 prep -top ct_pair
 # The copies' own assertions keep to their input rules, which the decoder proofs cover,
 # and the flag assertions are proven by the lockstep proof

@@ -27,9 +27,11 @@ select -assert-min 1 w:u_encoder.u_rs_enc.codeword_r %ci1 t:$dff %i
 select -assert-min 1 w:u_encoder.skid_symbol_r %ci1 t:$dff %i
 select -assert-min 1 w:u_encoder.lane_a_r %ci1 t:$dff %i
 select -assert-min 1 w:u_encoder.lane_b_r %ci1 t:$dff %i
+select -assert-min 1 w:u_encoder.u_binary_enc.codeword_r %ci1 t:$dff %i
+select -assert-min 1 w:u_encoder.skid_bit_r %ci1 t:$dff %i
 select -assert-min 1 w:u_encoder.y_r %ci1 t:$dff %i
-select -assert-min 1 w:u_encoder.cls_r %ci1 t:$dff %i
-select -assert-min 1 w:u_encoder.cand_r %ci1 t:$dff %i
+select -assert-min 1 w:u_encoder.feed_y_r %ci1 t:$dff %i
+select -assert-min 1 w:u_encoder.feed_cls_r %ci1 t:$dff %i
 select -assert-min 1 w:u_pair.u_rm_a.feed_y_r %ci1 t:$dff %i
 select -assert-min 1 w:u_pair.u_rm_a.feed_cls_r %ci1 t:$dff %i
 select -assert-min 1 w:u_pair.u_rm_a.ping_r %ci1 t:$dff %i
@@ -60,6 +62,18 @@ select -assert-min 1 w:u_pair.u_gmd_b.u_rank.margin_r %ci1 t:$dff %i
 select -assert-min 1 w:u_pair.u_gmd_b.u_dec.lambda_r %ci1 t:$dff %i
 select -assert-min 1 w:u_pair.u_gmd_b.u_dec.omega_r %ci1 t:$dff %i
 select -assert-min 1 w:u_pair.u_gmd_b.u_dec.queue_r %ci1 t:$dff %i
+select -assert-min 1 w:u_pair.u_rm_a.feed_sym_r %ci1 t:$dff %i
+select -assert-min 1 w:u_pair.u_rm_a.partial_r %ci1 t:$dff %i
+select -assert-min 1 w:u_pair.u_rm_a.acc_r %ci1 t:$dff %i
+select -assert-min 1 w:u_pair.u_rm_a.corr_bit_r %ci1 t:$dff %i
+select -assert-min 1 w:u_pair.u_rm_a.corr_mag_r %ci1 t:$dff %i
+select -assert-min 1 w:u_pair.u_rm_b.feed_sym_r %ci1 t:$dff %i
+select -assert-min 1 w:u_pair.u_rm_b.partial_r %ci1 t:$dff %i
+select -assert-min 1 w:u_pair.u_rm_b.acc_r %ci1 t:$dff %i
+select -assert-min 1 w:u_pair.u_rm_b.corr_bit_r %ci1 t:$dff %i
+select -assert-min 1 w:u_pair.u_rm_b.corr_mag_r %ci1 t:$dff %i
+select -assert-min 1 w:u_pair.u_gmd_a.chosen_bit_r %ci1 t:$dff %i
+select -assert-min 1 w:u_pair.u_gmd_b.chosen_bit_r %ci1 t:$dff %i
 select -assert-min 1 w:u_pair.feed_y_d_r %ci1 t:$dff %i
 select -assert-min 1 w:u_pair.feed_cls_d_r %ci1 t:$dff %i
 select -assert-min 1 w:u_pair.rm_out_d_r %ci1 t:$dff %i
@@ -73,6 +87,8 @@ select -assert-min 1 w:u_enroll.response_r %ci1 t:$dff %i
 select -assert-min 1 w:u_enroll.offset_r %ci1 t:$dff %i
 select -assert-min 1 w:u_enroll.class_r %ci1 t:$dff %i
 select -assert-min 1 w:u_enroll.carry_r %ci1 t:$dff %i
+select -assert-min 1 w:u_enroll.stage_a_r %ci1 t:$dff %i
+select -assert-min 1 w:u_enroll.stage_b_r %ci1 t:$dff %i
 select -assert-min 1 w:u_enroll.tie_r %ci1 t:$dff %i
 select -assert-min 1 w:u_enroll.lane_a_r %ci1 t:$dff %i
 select -assert-min 1 w:u_enroll.lane_b_r %ci1 t:$dff %i
@@ -99,7 +115,7 @@ select -assert-min 1 w:u_puf_seq.u_ro.out_cls_r %ci1 t:$dff %i
 select -assert-min 1 w:u_puf_seq.raw_cls_r %ci1 t:$dff %i
 select -assert-min 1 w:u_puf_seq.slot_cls_r %ci1 t:$dff %i
 select -set ro_secret w:i_ro_rdata w:u_puf_seq.u_ro.count_r w:u_puf_seq.u_ro.diff_r w:u_puf_seq.u_ro.total_r w:u_puf_seq.u_ro.sum_r w:u_puf_seq.u_ro.bits_r w:u_puf_seq.u_ro.ties_r w:u_puf_seq.u_ro.cls_r w:u_puf_seq.u_ro.out_word_r w:u_puf_seq.u_ro.out_cls_r w:u_puf_seq.raw_cls_r w:u_puf_seq.slot_cls_r
-select -set secret w:u_vault.root_key_a_r w:u_vault.root_key_b_r w:u_vault.slot_key_a_r w:u_vault.slot_key_b_r w:u_vault.lane_a_r w:u_vault.lane_b_r w:u_keccak.state_a_r w:u_keccak.state_b_r w:u_keccak.cross_a_r w:u_keccak.cross_b_r w:u_keccak.key_a_r w:u_keccak.key_b_r w:u_keccak.message_a_r w:u_keccak.message_b_r w:u_keccak.tag_r w:u_encoder.u_rs_enc.codeword_r w:u_encoder.skid_symbol_r w:u_encoder.lane_a_r w:u_encoder.lane_b_r w:u_encoder.y_r w:u_encoder.cls_r w:u_encoder.cand_r w:u_pair.u_rm_a.feed_y_r w:u_pair.u_rm_a.feed_cls_r w:u_pair.u_rm_a.ping_r w:u_pair.u_rm_a.pong_r w:u_pair.u_rm_a.u_top_two.low_r w:u_pair.u_rm_a.u_top_two.high_r w:u_pair.u_rm_a.u_top_two.sym_r w:u_pair.u_rm_a.u_top_two.margin_r w:u_pair.u_rm_b.feed_y_r w:u_pair.u_rm_b.feed_cls_r w:u_pair.u_rm_b.ping_r w:u_pair.u_rm_b.pong_r w:u_pair.u_rm_b.u_top_two.low_r w:u_pair.u_rm_b.u_top_two.high_r w:u_pair.u_rm_b.u_top_two.sym_r w:u_pair.u_rm_b.u_top_two.margin_r w:u_pair.u_gmd_a.rx_r w:u_pair.u_gmd_a.cand_r w:u_pair.u_gmd_a.chosen_r w:u_pair.u_gmd_a.u_rank.margin_r w:u_pair.u_gmd_a.u_dec.lambda_r w:u_pair.u_gmd_a.u_dec.omega_r w:u_pair.u_gmd_a.u_dec.queue_r w:u_pair.u_gmd_b.rx_r w:u_pair.u_gmd_b.cand_r w:u_pair.u_gmd_b.chosen_r w:u_pair.u_gmd_b.u_rank.margin_r w:u_pair.u_gmd_b.u_dec.lambda_r w:u_pair.u_gmd_b.u_dec.omega_r w:u_pair.u_gmd_b.u_dec.queue_r w:u_pair.feed_y_d_r w:u_pair.feed_cls_d_r w:u_pair.rm_out_d_r w:u_pair.gmd_out_d_r w:u_puf_seq.raw_r w:u_puf_seq.slot_a_r w:u_puf_seq.slot_b_r w:u_puf_seq.ones_r w:u_enroll.buffer_r w:u_enroll.response_r w:u_enroll.offset_r w:u_enroll.class_r w:u_enroll.carry_r w:u_enroll.tie_r w:u_enroll.lane_a_r w:u_enroll.lane_b_r w:u_entropy.hold_data_r w:u_keystream.state_r w:u_entropy.u_mask_gen.s0_r w:u_entropy.u_mask_gen.s1_r w:u_entropy.u_mask_gen.mask_r w:u_wram.u_ram.rdata_r @ro_secret
+select -set secret w:u_vault.root_key_a_r w:u_vault.root_key_b_r w:u_vault.slot_key_a_r w:u_vault.slot_key_b_r w:u_vault.lane_a_r w:u_vault.lane_b_r w:u_keccak.state_a_r w:u_keccak.state_b_r w:u_keccak.cross_a_r w:u_keccak.cross_b_r w:u_keccak.key_a_r w:u_keccak.key_b_r w:u_keccak.message_a_r w:u_keccak.message_b_r w:u_keccak.tag_r w:u_encoder.u_rs_enc.codeword_r w:u_encoder.skid_symbol_r w:u_encoder.lane_a_r w:u_encoder.lane_b_r w:u_encoder.u_binary_enc.codeword_r w:u_encoder.skid_bit_r w:u_encoder.y_r w:u_encoder.feed_y_r w:u_encoder.feed_cls_r w:u_pair.u_rm_a.feed_y_r w:u_pair.u_rm_a.feed_cls_r w:u_pair.u_rm_a.ping_r w:u_pair.u_rm_a.pong_r w:u_pair.u_rm_a.u_top_two.low_r w:u_pair.u_rm_a.u_top_two.high_r w:u_pair.u_rm_a.u_top_two.sym_r w:u_pair.u_rm_a.u_top_two.margin_r w:u_pair.u_rm_b.feed_y_r w:u_pair.u_rm_b.feed_cls_r w:u_pair.u_rm_b.ping_r w:u_pair.u_rm_b.pong_r w:u_pair.u_rm_b.u_top_two.low_r w:u_pair.u_rm_b.u_top_two.high_r w:u_pair.u_rm_b.u_top_two.sym_r w:u_pair.u_rm_b.u_top_two.margin_r w:u_pair.u_gmd_a.rx_r w:u_pair.u_gmd_a.cand_r w:u_pair.u_gmd_a.chosen_r w:u_pair.u_gmd_a.u_rank.margin_r w:u_pair.u_gmd_a.u_dec.lambda_r w:u_pair.u_gmd_a.u_dec.omega_r w:u_pair.u_gmd_a.u_dec.queue_r w:u_pair.u_gmd_b.rx_r w:u_pair.u_gmd_b.cand_r w:u_pair.u_gmd_b.chosen_r w:u_pair.u_gmd_b.u_rank.margin_r w:u_pair.u_gmd_b.u_dec.lambda_r w:u_pair.u_gmd_b.u_dec.omega_r w:u_pair.u_gmd_b.u_dec.queue_r w:u_pair.u_rm_a.feed_sym_r w:u_pair.u_rm_a.partial_r w:u_pair.u_rm_a.acc_r w:u_pair.u_rm_a.corr_bit_r w:u_pair.u_rm_a.corr_mag_r w:u_pair.u_rm_b.feed_sym_r w:u_pair.u_rm_b.partial_r w:u_pair.u_rm_b.acc_r w:u_pair.u_rm_b.corr_bit_r w:u_pair.u_rm_b.corr_mag_r w:u_pair.u_gmd_a.chosen_bit_r w:u_pair.u_gmd_b.chosen_bit_r w:u_pair.feed_y_d_r w:u_pair.feed_cls_d_r w:u_pair.rm_out_d_r w:u_pair.gmd_out_d_r w:u_puf_seq.raw_r w:u_puf_seq.slot_a_r w:u_puf_seq.slot_b_r w:u_puf_seq.ones_r w:u_enroll.buffer_r w:u_enroll.response_r w:u_enroll.offset_r w:u_enroll.class_r w:u_enroll.carry_r w:u_enroll.stage_a_r w:u_enroll.stage_b_r w:u_enroll.tie_r w:u_enroll.lane_a_r w:u_enroll.lane_b_r w:u_entropy.hold_data_r w:u_keystream.state_r w:u_entropy.u_mask_gen.s0_r w:u_entropy.u_mask_gen.s1_r w:u_entropy.u_mask_gen.mask_r w:u_wram.u_ram.rdata_r @ro_secret
 
 # Cut the command outcomes that the specification makes readable: tag match,
 # GMD failure, lockstep error, keystream check, PUF status and the health alert. The

@@ -48,7 +48,7 @@
   `PIPE_LEMMA(feed_valid, 1, feed_valid_d_r, `LEMMA_PAIR.i_feed_valid, 0)
   `PIPE_LEMMA(feed_y, POINTS, feed_y_d_r, `LEMMA_PAIR.i_feed_y, 0)
   `PIPE_LEMMA(feed_cls, CLASS_W * POINTS, feed_cls_d_r, `LEMMA_PAIR.i_feed_cls, 0)
-  `PIPE_LEMMA(feed_index, INDEX_W, feed_index_d_r, `LEMMA_PAIR.i_feed_index, 0)
+  `PIPE_LEMMA(feed_index, FEED_INDEX_BITS, feed_index_d_r, `LEMMA_PAIR.i_feed_index, 0)
   `PIPE_LEMMA(start, 1, start_d_r, `LEMMA_PAIR.i_gmd_start, 0)
   `PIPE_LEMMA(cand_index, INDEX_W, cand_index_d_r, `LEMMA_PAIR.i_cand_index, 0)
   `PIPE_LEMMA(cand_read, 1, cand_read_d_r, `LEMMA_PAIR.i_cand_read, 0)
@@ -85,11 +85,32 @@
   `LEMMA_CHECK property (@(posedge i_clk) !reset_seen_r || !i_rst_n || settled ||
       (`LEMMA_PAIR.u_gmd_a.u_dec.u_forney.root_delay_r == (phase_r >= 3'd2)));
 
+  // The level register and the pass pulse of copy B hold those of copy A two cycles back,
+  // and copy A's level register is its RM decoder's level
+`define OWN_LEMMA(NAME) \
+  logic NAME``_back1_r; \
+  logic NAME``_back2_r; \
+  always_ff @(posedge i_clk) begin \
+    NAME``_back1_r <= `LEMMA_PAIR.NAME``_a_r; \
+    NAME``_back2_r <= NAME``_back1_r; \
+  end \
+  a_``NAME : `LEMMA_CHECK property (@(posedge i_clk) !reset_seen_r || !i_rst_n || \
+      (`LEMMA_PAIR.NAME``_b_r == (settled ? NAME``_back2_r : `LEMMA_PAIR.NAME``_a_r))); \
+  a_``NAME``_clear : `LEMMA_CHECK property (@(posedge i_clk) !reset_seen_r || !i_rst_n || \
+      settled || !`LEMMA_PAIR.NAME``_a_r);
+
+  `OWN_LEMMA(level)
+  `OWN_LEMMA(pass)
+
+  a_level_a :
+  `LEMMA_CHECK property (@(posedge i_clk) !reset_seen_r || !i_rst_n ||
+      (`LEMMA_PAIR.level_a_r == `LEMMA_PAIR.u_rm_a.level_r));
+
   // Copy B holds the state of copy A two cycles back
-  `PAIR_LEMMA(check_count, INDEX_W, u_check, count_r)
+  `PAIR_LEMMA(check_count, FEED_INDEX_BITS, u_check, count_r)
   `PAIR_LEMMA(check_error, 1, u_check, error_r)
 
-  `PAIR_LEMMA(rm_state, 5, u_rm, u_state_flop.state_r, 1)
+  `PAIR_LEMMA(rm_state, 6, u_rm, u_state_flop.state_r, 1)
   `PAIR_LEMMA(rm_row, 1, u_rm, row_r)
   `PAIR_LEMMA(rm_stage, 2, u_rm, stage_r)
   `PAIR_LEMMA(rm_wait, 2, u_rm, wait_r)
@@ -100,6 +121,17 @@
   `PAIR_LEMMA(rm_pong_read, 1, u_rm, pong_read_r)
   `PAIR_LEMMA(rm_ping_write, 1, u_rm, ping_write_r)
   `PAIR_LEMMA(rm_pong_write, 1, u_rm, pong_write_r)
+  `PAIR_LEMMA(rm_level, 1, u_rm, level_r)
+  `PAIR_LEMMA(rm_feed_sym, M, u_rm, feed_sym_r)
+  `PAIR_LEMMA(rm_partial, PARTIAL_W, u_rm, partial_r)
+  `PAIR_LEMMA(rm_acc, VALUE_W, u_rm, acc_r)
+  `PAIR_LEMMA(rm_corr_bit, 1, u_rm, corr_bit_r)
+  `PAIR_LEMMA(rm_corr_mag, MARGIN_BITS, u_rm, corr_mag_r)
+  `PAIR_LEMMA(rm_part_valid, 1, u_rm, part_valid_r)
+  `PAIR_LEMMA(rm_part_first, 1, u_rm, part_first_r)
+  `PAIR_LEMMA(rm_part_last, 1, u_rm, part_last_r)
+  `PAIR_LEMMA(rm_acc_done, 1, u_rm, acc_done_r)
+  `PAIR_LEMMA(rm_corr_valid, 1, u_rm, corr_valid_r)
   `PAIR_LEMMA(top_low, 8 * VALUE_W, u_rm, u_top_two.low_r)
   `PAIR_LEMMA(top_high, 8 * VALUE_W, u_rm, u_top_two.high_r)
   `PAIR_LEMMA(top_row, 1, u_rm, u_top_two.row_r)
@@ -110,7 +142,7 @@
   `PAIR_LEMMA(top_group_first, 1, u_rm, u_top_two.group_first_r)
   `PAIR_LEMMA(top_group_last, 1, u_rm, u_top_two.group_last_r)
   `PAIR_LEMMA(top_run_done, 1, u_rm, u_top_two.run_done_r)
-  `PAIR_LEMMA(top_sym, M + 1, u_rm, u_top_two.sym_r)
+  `PAIR_LEMMA(top_sym, M, u_rm, u_top_two.sym_r)
   `PAIR_LEMMA(top_margin, MARGIN_BITS, u_rm, u_top_two.margin_r)
   `PAIR_LEMMA(top_sym_valid, 1, u_rm, u_top_two.sym_valid_r)
   `PAIR_LEMMA(top_group_00, RANK_W, u_rm, u_top_two.group_r[0][0])
@@ -125,14 +157,16 @@
     `PAIR_LEMMA(pong, VALUE_W, u_rm, pong_r[point])
   end
 
-  `PAIR_LEMMA(gmd_state, 5, u_gmd, u_state.state_r, 1)
+  `PAIR_LEMMA(gmd_state, 6, u_gmd, u_state.state_r, 1)
   `PAIR_LEMMA(gmd_rx, N * FIELD_W, u_gmd, rx_r)
   `PAIR_LEMMA(gmd_cand, N * FIELD_W, u_gmd, cand_r)
   `PAIR_LEMMA(gmd_chosen, N * FIELD_W, u_gmd, chosen_r)
+  `PAIR_LEMMA(gmd_chosen_bit, N, u_gmd, chosen_bit_r)
+  `PAIR_LEMMA(gmd_level, 1, u_gmd, level_r)
   `PAIR_LEMMA(gmd_position, INDEX_W, u_gmd, position_r)
   `PAIR_LEMMA(gmd_trial, 2, u_gmd, trial_r)
   `PAIR_LEMMA(gmd_erase_count, 3, u_gmd, erase_count_r)
-  `PAIR_LEMMA(gmd_pass, TRIALS, u_gmd, pass_r)
+  `PAIR_LEMMA(gmd_pass, PASS_W, u_gmd, pass_r)
   `PAIR_LEMMA(gmd_fail, 1, u_gmd, fail_r)
   `PAIR_LEMMA(rank_used, 4, u_gmd, u_rank.used_r)
   `PAIR_LEMMA(rank_margin, 4 * MARGIN_BITS, u_gmd, u_rank.margin_r)
@@ -151,6 +185,7 @@
   `PAIR_LEMMA(dec_gamma, FIELD_W, u_gmd, u_dec.gamma_r)
   `PAIR_LEMMA(dec_delta, FIELD_W, u_gmd, u_dec.delta_r)
   `PAIR_LEMMA(dec_len, 5, u_gmd, u_dec.len_r)
+  `PAIR_LEMMA(dec_binary, 1, u_gmd, u_dec.binary_r)
   `PAIR_LEMMA(recheck, 2 * T * FIELD_W, u_gmd, u_dec.u_recheck.syndrome_r)
   `PAIR_LEMMA(forney_valid, 1, u_gmd, u_dec.u_forney.valid_r)
   `PAIR_LEMMA(forney_root, 1, u_gmd, u_dec.u_forney.root_r, 0, 0)
@@ -165,3 +200,4 @@
 
 `undef PAIR_LEMMA
 `undef PIPE_LEMMA
+`undef OWN_LEMMA

@@ -15,7 +15,8 @@ smtbmc bitwuzla
 
 [script]
 nofault: read_slang -DSYNTHESIS --top pair_lockstep_harness igp_pkg.sv igp_rs_pkg.sv igp_flop.sv igp_gf_mul.sv igp_gf_inv.sv igp_rs_syndrome.sv igp_rs_forney.sv igp_rs_dec.sv igp_gmd_rank.sv igp_gmd.sv igp_rm_top_two.sv igp_rm_dec.sv igp_feed_check.sv igp_dec_pair.sv pair_lockstep_harness.sv
-~nofault: read_slang -DSYNTHESIS -G LEGAL_INDEX=0 --top pair_lockstep_harness igp_pkg.sv igp_rs_pkg.sv igp_flop.sv igp_gf_mul.sv igp_gf_inv.sv igp_rs_syndrome.sv igp_rs_forney.sv igp_rs_dec.sv igp_gmd_rank.sv igp_gmd.sv igp_rm_top_two.sv igp_rm_dec.sv igp_feed_check.sv igp_dec_pair.sv pair_lockstep_harness.sv
+cover: read_slang -DSYNTHESIS -G LEGAL_INDEX=0 --top pair_lockstep_harness igp_pkg.sv igp_rs_pkg.sv igp_flop.sv igp_gf_mul.sv igp_gf_inv.sv igp_rs_syndrome.sv igp_rs_forney.sv igp_rs_dec.sv igp_gmd_rank.sv igp_gmd.sv igp_rm_top_two.sv igp_rm_dec.sv igp_feed_check.sv igp_dec_pair.sv pair_lockstep_harness.sv
+sticky: read_slang -DSYNTHESIS -G LEGAL_INDEX=0 --top pair_lockstep_harness igp_pkg.sv igp_rs_pkg.sv igp_flop.sv igp_gf_mul.sv igp_gf_inv.sv igp_rs_syndrome.sv igp_rs_forney.sv igp_rs_dec.sv igp_gmd_rank.sv igp_gmd.sv igp_rm_top_two.sv igp_rm_dec.sv igp_feed_check.sv igp_dec_pair.sv pair_lockstep_harness.sv
 prep -top pair_lockstep_harness
 # The copies' own assertions keep to their input rules, which the decoder proofs cover
 chformal -assert -remove pair_lockstep_harness/u_pair.u_*

@@ -13,6 +13,7 @@ module pair_lockstep_harness
     parameter int unsigned TRIALS = 3,
     parameter int unsigned ERASE_STEP = 2,
     parameter int unsigned INDEX_W = 4,
+    parameter int unsigned FEED_INDEX_BITS = 5,
     parameter bit LEGAL_INDEX = 1'b1
 ) (
     input logic                      i_clk,
@@ -21,25 +22,30 @@ module pair_lockstep_harness
     input logic                      i_feed_valid,
     input logic [        (1<<M)-1:0] i_feed_y,
     input logic [CLASS_W*(1<<M)-1:0] i_feed_cls,
-    input logic [       INDEX_W-1:0] i_feed_index,
+    input logic [FEED_INDEX_BITS-1:0] i_feed_index,
     input logic                      i_gmd_start,
     input logic [       INDEX_W-1:0] i_cand_index,
     input logic                      i_cand_read
 );
 
   localparam int unsigned POINTS = 1 << M;
-  localparam int unsigned RANK_W = 18;
-  localparam int unsigned RM_OUT_W = 3 + (M + 1) + MARGIN_BITS;
-  localparam int unsigned GMD_OUT_W = 3 + TRIALS + FIELD_W;
+  localparam int unsigned RANK_W = 2 * MARGIN_BITS + M - 1;
+  localparam int unsigned PARTIAL_W = 8;
+  localparam int unsigned RM_OUT_W = 4 + M + MARGIN_BITS;
+  localparam int unsigned PASS_W = GC_LEVELS * TRIALS;
+  localparam int unsigned GMD_OUT_W = 4 + PASS_W + FIELD_W + 1;
   localparam logic [RM_OUT_W-1:0] RM_OUT_CLEAR = {1'b1, (RM_OUT_W - 1)'(0)};
 
   logic               feed_ready;
   logic [FIELD_W-1:0] cand_symbol;
+  logic               cand_bit;
   logic               rm_busy;
   logic               gmd_busy;
+  logic               pass_done;
+  logic               level_done;
   logic               gmd_done;
   logic               gmd_fail;
-  logic [ TRIALS-1:0] trial_pass;
+  logic [ PASS_W-1:0] trial_pass;
   logic               rm_clk_req;
   logic               gmd_clk_req;
   logic               lockstep_err;
@@ -59,6 +65,7 @@ module pair_lockstep_harness
       .TRIALS     (TRIALS),
       .ERASE_STEP (ERASE_STEP),
       .INDEX_W    (INDEX_W),
+      .FEED_INDEX_BITS(FEED_INDEX_BITS),
       .DELAY      (2)
   ) u_pair (
       .i_rm_clk      (i_clk),
@@ -75,8 +82,11 @@ module pair_lockstep_harness
       .i_cand_index  (i_cand_index),
       .i_cand_read   (i_cand_read),
       .o_cand_symbol (cand_symbol),
+      .o_cand_bit    (cand_bit),
       .o_rm_busy     (rm_busy),
       .o_gmd_busy    (gmd_busy),
+      .o_pass_done   (pass_done),
+      .o_level_done  (level_done),
       .o_gmd_done    (gmd_done),
       .o_gmd_fail    (gmd_fail),
       .o_trial_pass  (trial_pass),
@@ -115,8 +125,8 @@ module pair_lockstep_harness
   logic                      feed_wait_r;
   logic [        POINTS-1:0] feed_y_r;
   logic [CLASS_W*POINTS-1:0] feed_cls_r;
-  logic [       INDEX_W-1:0] feed_index_r;
-  logic [       INDEX_W-1:0] transfers_r;
+  logic [FEED_INDEX_BITS-1:0] feed_index_r;
+  logic [FEED_INDEX_BITS-1:0] transfers_r;
 
   always_ff @(posedge i_clk) begin
     feed_wait_r  <= i_rst_n && !i_clear && i_feed_valid && !feed_ready;
@@ -168,11 +178,17 @@ module pair_lockstep_harness
   `undef LEMMA_PAIR
   `undef LEMMA_CHECK
 
-  // Reach a symbol of copy B that passes the compare, and a flag set by a wrong index
+  // Reach a symbol of copy B that passes the compare at each level, and a flag set by a
+  // wrong index. A level-2 block comes soonest with a first index that the check flags.
   c_symbol_compared :
   cover property (@(posedge i_clk)
       reset_seen_r && u_pair.sym_valid_b && (u_pair.sym_b != '0) && !u_pair.outputs_differ &&
       !lockstep_err);
+
+  c_level2_compared :
+  cover property (@(posedge i_clk)
+      reset_seen_r && u_pair.sym_valid_b && u_pair.u_rm_b.level_r && (u_pair.margin_b != '0) &&
+      !u_pair.outputs_differ);
 
   c_index_error :
   cover property (@(posedge i_clk) reset_seen_r && lockstep_err);
