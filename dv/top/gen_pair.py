@@ -263,9 +263,9 @@ def case_window_done(case, args):
 # Window count upsets: bit, stage and cycles before the stage's last done in the
 # reference run. Stage 4 ends in the cycle of the end count, so the first rows flip
 # the count in the last cycles before it, and the last row in that cycle. The count
-# has 13 bits. Bits 0 and 12 are flipped once more, early and late, and bit 12 a
+# has 12 bits. Bits 0 and 11 are flipped once more, early and late, and bit 11 a
 # third time in stage 2, where it moves the count past the end count.
-COUNT_BITS = 13
+COUNT_BITS = 12
 COUNT_FLIPS = (
     (0, 4, 2),
     (1, 4, 3),
@@ -279,11 +279,10 @@ COUNT_FLIPS = (
     (9, 1, 800),
     (10, 1, 1500),
     (11, 1, 2200),
-    (12, 1, 2700),
-    (12, 4, 4),
+    (11, 4, 4),
     (0, 1, 2800),
     (0, 4, 1),
-    (12, 2, 800),
+    (11, 2, 800),
 )
 
 

@@ -15,7 +15,7 @@ package igp_tb_pkg;
   // Figures of the interface specification that the checks use. The window length
   // is read from the specification's own sentence by the case generator, so it has
   // one source, and igp_spec holds it once the test has loaded its expected values.
-  localparam int unsigned SPEC_WINDOW_COUNT_BITS = 13;
+  localparam int unsigned SPEC_WINDOW_COUNT_BITS = 12;
   localparam int unsigned SPEC_WINDOW_LIMIT = 6000;
   localparam int unsigned SPEC_PUF_WORDS = 94;
   localparam int unsigned SPEC_RO_GROUPS = 94;

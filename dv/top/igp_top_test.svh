@@ -1090,11 +1090,11 @@ class igp_top_test;
   // Response wipe bounds of the interface specification, in cycles after the one in
   // which the Keccak unit takes the last response lane
   localparam int unsigned WIPE_REGS_RECONSTRUCT = 3;
-  localparam int unsigned WIPE_ROWS_RECONSTRUCT = 179;
-  localparam int unsigned WIPE_RDATA_RECONSTRUCT = 180;
+  localparam int unsigned WIPE_ROWS_RECONSTRUCT = 97;
+  localparam int unsigned WIPE_RDATA_RECONSTRUCT = 98;
   localparam int unsigned WIPE_REGS_ENROLL = 6;
-  localparam int unsigned WIPE_ROWS_ENROLL = 250;
-  localparam int unsigned WIPE_RDATA_ENROLL = 251;
+  localparam int unsigned WIPE_ROWS_ENROLL = 114;
+  localparam int unsigned WIPE_RDATA_ENROLL = 115;
 
   // Bit of the work RAM read data register in fault.secret_set
   localparam int unsigned SECRET_RDATA_BIT = 7;
