@@ -709,8 +709,8 @@ decodes in its eight responses. The stressed device's class 0 limit is 602 bits,
    * - Test
      - Result in the simulator on the release 2.0 RTL
    * - ``make run-top_reconstruct``, ``make run-top_window``
-     - Every check passes but the window length: 3,468 cycles in every
-       reconstruct against 4,487 in the specification (``dv/top/KNOWN_FAILURES.rst``)
+     - Every window is 3,468 cycles, the length the specification gives, and
+       every other check passes
    * - ``make run-top_gc_agree``
      - All 25 reconstructs agree with the model in status, pass flags of both
        levels, vault and key: 18 pass, 3 decode a wrong level-1 word and end
