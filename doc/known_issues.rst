@@ -51,10 +51,11 @@ Limits of the design
   codeword during an enroll and the RO enroll's response in the work RAM, the record
   digest and tag, and the sideload acknowledge key register. The gating of the tag
   shares and of the acknowledge key shares before their XOR rests on keep attributes
-  on the gated nets. A solver script kept outside the repository found, on the
-  synthesized, layout and routed netlists of the final RTL, every gated net zero
-  while its gate is off and ahead of its XOR (see the synthesis guide), but no make
-  target repeats it. The tag register holds the plain tag, so the
+  on the gated nets. ``make share-check`` proves on the synthesized, layout and
+  routed netlists that every gated net is zero while its gate is off and that each
+  register input is formed from the XOR of its own two gated nets (see the synthesis
+  guide). It does not show that each gated net's cone holds registers of its own
+  share only, and it models no glitches or coupling. The tag register holds the plain tag, so the
   first-order leakage test leaves it out by name.
 * The keystream generator is Trivium with an 80-bit key and a 77-bit seeded part of
   its initialization vector, drawn from the entropy port at the start of every
@@ -140,19 +141,25 @@ Limits of the design
   A change of the tag check, the Keccak unit or the rebuild that changes a stage's
   length makes every reconstruct end with ``ERR_FAULT``. The ``regs`` unit test
   takes its delays from the same constants, so only the top-level tests catch it.
-* Synthesis meets setup at the slow corner by only 0.07 ns before layout (``make
-  synth``). The latest path runs from the dispatcher's command register through the
-  step decode of the dispatch sequencer, 64 gates long, into the post state bit. Its
-  slack moves between builds, and on one release 1.4 revision the same decode
-  behind the Keccak unit's done missed the clock, which the registered done and key
-  valid outputs of the Keccak unit fixed. After layout the block meets setup by
-  1.079 ns (``make pnr``).
-* Nothing in the hardware checks that the keystream generator is seeded while the
-  Keccak unit runs. An all-zero generator state gives zero masks, chi random bits
-  and refresh words, and the unit still computes the right keys, so a fault that
-  skips the seed draw or clears the generator during a command would unmask that
-  command with no change at the ports. ``a_kc_start_seeded`` and ``a_busy_steps``
-  in ``igp_top`` check it in simulation only.
+* The dispatcher's step decode is registered, so the path from its command register
+  into the post state bit, which limited synthesis to 0.07 ns of slack before layout,
+  now has 7.58 ns (``make synth``). The block as a whole still has little slack
+  before layout, because its worst paths start at input ports: the synchronous reset
+  into the decoder copies, timed as data behind the port's 5 ns input delay, and the
+  APB address into the configuration registers, whose write data pass through the
+  read multiplexer. The reset paths moved by 0.8 ns between two builds whose decoder
+  RTL is the same.
+  The figures of the final RTL are in the README and the synthesis guide. After layout
+  the reset is buffered and the block meets setup with margin (``make pnr``).
+* The keystream check cannot hold back the end of a derive. The slot is written and
+  the result posted in the Keccak unit's last busy cycle and the cycle after it, so
+  a fault first seen in those cycles lets the derive complete, and a sideload
+  acknowledge in the post cycle can carry the new key before the zeroize clears the
+  slot. Neither cycle uses a generator bit, so that key was computed under checked
+  masks. ``top_keystream_end`` runs both cases.
+* The keystream check sees a generator that is unseeded or gives an all-zero step. A
+  generator stuck in another fixed or short cycle, or one seeded from a constant
+  entropy source, gives masks that pass the check.
 * The vault's derive check is decided from the vault's registers in the cycle it is
   read and is not a status register, so its codes (``OK``, ``ERR_SLOT_LOCKED``,
   ``ERR_PARENT``, ``ERR_NO_ROOT``) are not spaced apart like the unit status codes.
