@@ -24,9 +24,12 @@ SYN_OUT = $(BUILD)/syn
 # Clock gates the full design must keep, one per gated unit
 SYN_NUM_CG := $(shell sed -n 's/^ *localparam int unsigned NUM_CG = \([0-9]*\);.*/\1/p' rtl/pkg/igp_pkg.sv)
 
-# Single units reported by cells, flip-flops and area, each as INSTANCE=MODULE: the
-# Keccak unit and its keystream generator
-SYN_UNITS := u_keccak=igp_keccak u_keystream=igp_keystream
+# Single units reported by cells, flip-flops and area, each as INSTANCE=MODULE. Every
+# unit of igp_top but the small ones (alert, entropy, clock gates) is kept whole, so
+# that the report by module gives its own figures.
+SYN_UNITS := u_regs=igp_regs u_wram=igp_wram u_keystream=igp_keystream u_puf_seq=igp_puf_seq \
+             u_enroll=igp_enroll u_encoder=igp_encoder u_helper=igp_helper u_keccak=igp_keccak \
+             u_vault=igp_vault
 SYN_UNIT_MODULES := $(foreach unit,$(SYN_UNITS),$(word 2,$(subst =, ,$(unit))))
 
 # Modules kept whole, so that the two decoder copies stay apart and the reported units
@@ -83,7 +86,7 @@ define SYN_FLOW
 	$(if $(8),@exit $$(cat $(SYN_OUT)/$(2)/copies.rc))
 endef
 
-.PHONY: synth synth-rmdec synth-copies
+.PHONY: synth synth-rmdec synth-copies synth-units
 
 # Full design with the work RAM macro and the library clock gates. Reset alone may reach
 # an output port, and only the APB ready and error.
@@ -118,3 +121,14 @@ synth-copies:
 	  || { echo "synth-copies: FAIL (the flat build was not refused for a merge)"; exit 1; }
 	@test $$(cat $(SYN_OUT)/copies/kept.rc) -eq 0 || { echo "synth-copies: FAIL (the kept build was refused)"; exit 1; }
 	@echo "synth-copies: PASS (a merge is refused, kept copies pass)"
+
+# Cells, flip-flops and area of each unit from the report by module of the last make
+# synth, beside those of another make synth given as LABEL=FOLDER (the folder that holds
+# its cells_by_module.txt). It builds nothing.
+SYN_UNITS_TABLE := igp_rm_dec igp_gmd igp_dec_pair $(SYN_UNIT_MODULES)
+SYN_UNITS_LABEL ?= current
+SYN_UNITS_COMPARE ?=
+
+synth-units:
+	@$(PYTHON) tools/unit_report.py --name synth-units --report $(SYN_UNITS_LABEL)=$(SYN_OUT)/igp_top/slow \
+	  $(addprefix --report ,$(SYN_UNITS_COMPARE)) --top igp_top $(addprefix --module ,$(SYN_UNITS_TABLE))

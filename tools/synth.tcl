@@ -145,17 +145,27 @@ if {$netlist eq ""} {
   write_register_record -flat $out/registers.tsv
 }
 
-# Find the cells of an instance. After the build the borders of kept modules show as
-# / in the names, and in a netlist read back every level is joined by a dot.
-proc instance_pattern {instance} {
-  set levels [split $instance .]
+# Spell a dotted name in every way the tool may write it. After the build the borders
+# of kept modules show as / in the names, and in a netlist read back every level is
+# joined by a dot.
+proc name_spellings {dotted} {
+  set levels [split $dotted .]
   set count [expr {[llength $levels] - 1}]
+  set spellings {}
   for {set mask 0} {$mask < (1 << $count)} {incr mask} {
     set name [lindex $levels 0]
     for {set level 1} {$level <= $count} {incr level} {
       set separator [expr {($mask >> ($level - 1)) & 1 ? "/" : "."}]
       append name $separator [lindex $levels $level]
     }
+    lappend spellings $name
+  }
+  return $spellings
+}
+
+# Find the cells of an instance
+proc instance_pattern {instance} {
+  foreach name [name_spellings $instance] {
     foreach separator {. /} {
       if {[llength [get_cells -quiet $name$separator*]] > 0} {
         return $name$separator
@@ -163,6 +173,16 @@ proc instance_pattern {instance} {
     }
   }
   error "synth.tcl: no cells in $instance"
+}
+
+# Find the registers whose names begin with a dotted name
+proc register_pattern {register} {
+  foreach name [name_spellings $register] {
+    if {[llength [get_cells -quiet $name*]] > 0} {
+      return $name
+    }
+  }
+  return $register
 }
 
 # Report the worst paths into and out of each named instance
@@ -184,10 +204,10 @@ foreach instance [dict get $settings report_in] {
 # Report the worst path from one register into others, each given as FROM:TO,TO..
 foreach path [dict get $settings report_path] {
   lassign [split $path :] from to
-  set from_cells [get_cells -quiet $from*]
+  set from_cells [get_cells -quiet [register_pattern $from]*]
   set to_pins {}
   foreach register [split $to ,] {
-    lappend to_pins {*}[get_pins -quiet $register*/D]
+    lappend to_pins {*}[get_pins -quiet [register_pattern $register]*/D]
   }
   if {[llength $from_cells] == 0 || [llength $to_pins] == 0} {
     error "synth.tcl: no registers on the path $path"
