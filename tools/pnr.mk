@@ -16,7 +16,7 @@ PNR_REPORTS = $(PNR_WORK)/reports/ihp-sg13g2/igp_top/base
 PNR_LOGS = $(PNR_WORK)/logs/ihp-sg13g2/igp_top/base
 
 PNR_PDK := $(PDK_ROOT)/ihp-sg13g2/libs.ref
-PNR_RAM := RM_IHPSG13_1P_512x64_c2_bm_bist
+PNR_RAM := $(SYN_RAM)
 PNR_SLOW_LIBS := $(PNR_PDK)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
                  $(PNR_PDK)/sg13g2_sram/lib/$(PNR_RAM)_slow_1p08V_125C.lib
 PNR_LEFS := $(PNR_PDK)/sg13g2_stdcell/lef/sg13g2_tech.lef \
