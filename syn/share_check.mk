@@ -4,7 +4,7 @@ PDK_ROOT ?= /opt/pdk
 SHARE_OUT = $(BUILD)/share_check
 SHARE_JOBS ?= 3
 SHARE_PDK = $(PDK_ROOT)/ihp-sg13g2/libs.ref
-SHARE_LIBS = $(SHARE_PDK)/sg13g2_sram/lib/RM_IHPSG13_1P_512x64_c2_bm_bist_slow_1p08V_125C.lib \
+SHARE_LIBS = $(SHARE_PDK)/sg13g2_sram/lib/$(SYN_RAM)_slow_1p08V_125C.lib \
              $(SHARE_PDK)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 
 # The netlists of make synth, make pnr-synth and make pnr, as LABEL=PATH
