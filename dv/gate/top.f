@@ -12,4 +12,4 @@ dv/top/igp_ctl_if.sv
 dv/top/igp_fault_if.sv
 dv/top/igp_tb_pkg.sv
 dv/top/tb_igp_top.sv
-dv/unit/wram/RM_IHPSG13_1P_512x64_c2_bm_bist.sv
+dv/unit/wram/RM_IHPSG13_1P_256x64_c2_bm_bist.sv
