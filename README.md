@@ -1,11 +1,13 @@
 # Igil-PUF
 
-Release 1.4, with the Keccak unit and the vault masked in two Boolean shares, after
-release 1.3's duplicated decoder in delayed lockstep and release 1.2's anti-aging writes
-to the PUF SRAM and ring-oscillator PUF input.
+Release 2.0, with a two-level generalized concatenated code that reconstructs the root
+key from 3,008 PUF bits instead of 5,632, and a hardware check of the keystream
+generator. It follows release 1.4's masked Keccak unit and vault, release 1.3's
+duplicated decoder in delayed lockstep and release 1.2's anti-aging writes to the PUF
+SRAM and ring-oscillator PUF input.
 
 Igil-PUF is an SRAM-PUF root-key generator and key vault for a 130 nm secure
-element, written in SystemVerilog. It turns the power-up state of a 5,632-bit PUF
+element, written in SystemVerilog. It turns the power-up state of a 3,008-bit PUF
 SRAM, or the frequency comparisons of a ring-oscillator array, into a 256-bit root
 key with a code-offset fuzzy extractor, decodes in a fixed
 number of cycles, checks the helper record's HMAC tag before any key is released,
@@ -21,15 +23,15 @@ and derives eight purpose-bound keys that leave the block only on sideload ports
         +--+--------+--+                                  |
            |        |                                     v
   zeroize, |  +-----v--------+   +-------------+   +--------------+
-  alerts   |  | igp_puf_seq  |-->| igp_enroll  |-->|   igp_wram   |  512 x 64
+  alerts   |  | igp_puf_seq  |-->| igp_enroll  |-->|   igp_wram   |  256 x 64
            |  | power, read, |   | counts,     |   | macro, mux,  |  single port
            |  | write-back,  |   | majority,   |   | wipe         |
            |  | RO counts,   |   | classes     |   +------+-------+
            |  | health       |   |             |          |
            |  +--^-------^---+   +------^------+          |
            |     |       |              |                 v
-           |  PUF SRAM  RO array  igp_encoder <---- RS(44,32) + RM(1,7), masked feed
-           |  (each with power req/ack) |  \
+           |  PUF SRAM  RO array  igp_encoder <---- RS(47,39) and binary subcode on
+           |  (each with power req/ack) |  \     RM(1,6) blocks, two-pass masked feed
            |                            v   \-----> igp_keccak (SHA3-256, SHAKE256,
   +--------v------+   +---------------------+      HMAC-SHA3-256, two shares)
   | igp_alert_pwr |<--| igp_dec_pair        |           |    ^
@@ -43,9 +45,17 @@ and derives eight purpose-bound keys that leave the block only on sideload ports
 
 ## Features
 
-- Code-offset secure sketch over RS(44,32) on GF(2^8) with an RM(1,7) inner code,
-  soft reliability-weighted FHT decoding and four GMD trials (0, 4, 8 and 12
-  erasures) that always run in full.
+- Code-offset secure sketch over a two-level generalized concatenated code: 47
+  RM(1,6) blocks of 64 bits, whose 6-bit index is protected by RS(47,39) over
+  GF(2^6) and whose sign bit by the binary subcode of the same RS code ([47,23],
+  d at least 9). Multistage soft decoding: a weighted 64-point FHT gives each
+  block's index and margin, five GMD trials (0, 2, 4, 6 and 8 erasures) decode
+  level 1, a correlator reads each block's sign at its decoded index, and five more
+  trials decode level 2, where a trial passes only on a binary word. Every trial
+  runs in full, and a word that no level-2 trial decodes ends with ``ERR_DECODE``.
+- Keystream check: a busy Keccak cycle without a seeded generator, or a generator
+  step whose 464 used bits are all zero, is a fatal fault with its own alert cause,
+  held back to the window's constant end inside a reconstruct.
 - Enrollment from 16 power-up readouts with per-bit one-counts, majority with random
   tie bits, and 2-bit reliability classes symmetric about the tie count.
 - Response kept in two Boolean shares from the SRAM port to the Keccak unit. The
@@ -72,7 +82,7 @@ and derives eight purpose-bound keys that leave the block only on sideload ports
   least as long as its power-up value, plus a programmable dwell (`AGE_CTRL`). The
   off-time before the next power-up is kept after every power-down, whatever ended
   it, so a power-up never sees the written complement.
-- Ring-oscillator input, selected per command (`RO_CTRL`): 176 groups of 32
+- Ring-oscillator input, selected per command (`RO_CTRL`): 94 groups of 32
   oscillator pairs with their own power switch. A reconstruct compares the two
   counts of each pair once. An enroll sums 16 count differences per pair and takes
   the class from the sum against three thresholds in counts per gate cycle, derived
@@ -155,7 +165,7 @@ versions ([tools/README.rst](tools/README.rst)). Python packages are listed in
 
 The RTL file list for simulation is `rtl/igp.f` and the top module is `igp_top`.
 The work RAM uses a behavioural model and the clock gate a latch model there.
-`rtl/igp_sg13g2.f` selects the IHP SG13G2 512 x 64 SRAM macro and the library's
+`rtl/igp_sg13g2.f` selects the IHP SG13G2 256 x 64 SRAM macro and the library's
 clock gate for synthesis and layout.
 
 ## Measured results
