@@ -38,10 +38,12 @@ Units
      - Record header, AHB-Lite bursts, digest stream, tag write and check
    * - RM soft decoder
      - ``igp_rm_dec``
-     - Weighted 128-point FHT, 8 butterflies per cycle, 56 cycles per symbol
+     - Weighted 64-point FHT at 24 cycles per block for level 1, correlation with
+       the level-1 symbol at 4 cycles per block for level 2
    * - GMD sequencer
      - ``igp_gmd``
-     - Margin ranking, syndromes, four trials through ``igp_rs_dec``, selection
+     - Ranking, syndromes and five trials through ``igp_rs_dec`` at each level,
+       selection, both decoded words
    * - Decoder pair
      - ``igp_dec_pair``
      - Two copies of the RM decoder and of the GMD sequencer in delayed
@@ -1102,6 +1104,144 @@ Assertions
        write register
    * - ``a_source_stable``
      - ``RO_CTRL.source`` holds while an operation runs
+
+RM decoder
+----------
+
+``igp_rm_dec`` decides one RM(1,6) block at a time, at the level that ``i_level``
+selects. In the level-1 pass it runs the weighted 64-point FHT and gives the index
+and margin of the block. In the level-2 pass it correlates the block with the
+decoded level-1 symbol on ``i_feed_sym`` and gives the received bit and its
+reliability. Both passes read the same feed buffer and leave through the same
+outputs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Port
+     - Width
+     - Function
+   * - ``i_level``
+     - 1
+     - Level of the pass, 0 for level 1 and 1 for level 2. It must hold while
+       ``o_busy`` is high
+   * - ``i_feed_valid``, ``i_feed_y``, ``i_feed_cls``, ``i_feed_sym``,
+       ``o_feed_ready``
+     - 1, 64, 128, 6, 1
+     - Block feed. ``i_feed_sym`` is the decoded level-1 symbol a'_b and is used in
+       the level-2 pass only
+   * - ``o_sym_valid``, ``o_sym``, ``o_margin``
+     - 1, 6, 9
+     - One-cycle result. Level 1 gives the index u and its margin, level 2 the
+       received bit in ``o_sym[0]`` (the other bits zero) and |v_b|
+   * - ``o_busy``, ``o_fsm_err``
+     - 1, 1
+     - A block is in flight, and the one-hot check
+
+Level 1
+~~~~~~~
+
+The transform works on four rows of 16 points. Each cycle reads one row, runs 8
+butterflies and writes the sums to the lower half and the differences to the upper
+half of the other buffer (``ping_r``, ``pong_r``), so a stage takes 4 cycles and the
+six stages 24. ``igp_rm_top_two`` ranks the last stage as it leaves the butterflies
+and forms the index and the margin. A block always waits 20 cycles in the feed
+buffer before its first stage, the time a block accepted behind another needs, so
+its result leaves 48 cycles after acceptance whatever ran before it. The feed buffer
+is free again once stage 0 has read its last row, so back-to-back blocks move every
+24 cycles.
+
+Level 2
+~~~~~~~
+
+The feed buffer takes the block's symbol into ``feed_sym_r``, and the linear word
+parity(a'_b AND k) of that symbol flips each bit as stage 0 reads it. The 16 weighted
+terms of a row are then the terms of F(a'_b) at those points. An adder tree sums
+them into ``partial_r``, ``acc_r`` adds the four rows, and ``corr_bit_r`` and
+``corr_mag_r`` take the sign and the magnitude. A level-1 block loads symbol zero,
+so its reads flip no bit. The feed is ready again in the cycle that reads the last
+row, so level-2 blocks move every 4 cycles and each result leaves 7 cycles after
+acceptance. ``level_r`` takes ``i_level`` with each block and selects the result
+registers that drive ``o_sym`` and ``o_margin``.
+
+.. list-table:: Cycle counts, independent of the data
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Count
+     - Level 1
+     - Level 2
+     - At RM(1,4), levels 1 and 2
+   * - Cycles between back-to-back blocks
+     - 24
+     - 4
+     - 4 and 1
+   * - Acceptance to result
+     - 48
+     - 7
+     - 11 and 4
+
+GMD sequencer
+-------------
+
+``igp_gmd`` decodes both levels of a reconstruct in turn after one ``i_start``. It
+receives the 47 level-1 symbols with their margins, runs five trials through its
+``igp_rs_dec``, pulses ``o_level_done`` and then receives the 47 level-2 bits with
+their reliabilities and runs five more trials. ``o_done`` follows the last level-2
+trial. The syndromes (``u_syndrome``) and the ranking of the eight least reliable
+blocks (``u_rank``) take each symbol as it arrives and restart at the level-done
+cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Port
+     - Width
+     - Function
+   * - ``i_start``, ``o_busy``
+     - 1, 1
+     - Start of a decode, busy until its ``o_done``
+   * - ``i_sym_valid``, ``i_sym``, ``i_margin``
+     - 1, 6, 9
+     - Results of the RM decoder. No symbol may arrive while trials run or in the
+       level-done cycle
+   * - ``o_level_done``
+     - 1
+     - One-cycle pulse after the last level-1 trial. The decoded level-1 word can
+       be read from this cycle on
+   * - ``o_done``, ``o_fail``
+     - 1, 1
+     - One-cycle pulse after the last level-2 trial, and a level without a passing
+       trial
+   * - ``o_trial_pass``
+     - 10
+     - Pass flags of the level-1 trials in bits 4 to 0 and of the level-2 trials in
+       bits 9 to 5
+   * - ``i_cand_index``, ``o_cand_symbol``, ``o_cand_bit``
+     - 6, 6, 1
+     - Read port of the decoded level-1 symbol and level-2 bit of a block
+   * - ``o_fsm_err``
+     - 1
+     - One-hot check of the sequencer and its RS decoder
+
+Trial i erases the first 2i blocks of the ranking. Trials follow each level's last
+symbol and each other back to back, and the RS decoder takes 79 cycles from its
+start to its done, so each level ends 401 cycles after its last symbol. The state
+machine (``IDLE``, ``RECV``, ``LAUNCH``, ``RUN``, ``LEVEL``, ``DONE``) and
+``level_r`` select the level, and every trial runs whatever the earlier ones gave.
+
+The RS decoder streams the corrected word in block order. ``cand_r`` collects it
+and ``rx_r`` rotates past the stream, so the received word is back in place for the
+next trial. The RS decoder also keeps ``binary_r``, which falls at the first
+corrected symbol other than 0 or 1. A level-1 trial passes when the recheck
+syndromes are zero, and a level-2 trial when they are zero and ``binary_r`` is still
+set. Trial 0 and the first passing trial load the decoded word of their level:
+``chosen_r`` takes the level-1 candidate, and ``chosen_bit_r`` bit 0 of each
+level-2 symbol, which is the whole symbol when the trial passes. With five trials of
+two erasures, level-1 trial 4 erases eight blocks and always passes, so ``o_fail``
+can only come from level 2.
 
 Decoder pair
 ------------
