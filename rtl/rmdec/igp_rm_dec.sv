@@ -382,6 +382,7 @@ module igp_rm_dec
   // Register the row sum, accumulate the rows and form the level-2 bit and reliability
   logic [PARTIAL_W-1:0] partial_r;
   logic [PARTIAL_W-1:0] partial_nxt;
+  logic [VALUE_W-1:0] partial_wide;
   logic [VALUE_W-1:0] acc_r;
   logic [VALUE_W-1:0] acc_nxt;
   logic corr_bit_r;
@@ -394,6 +395,13 @@ module igp_rm_dec
   logic acc_done_r;
   logic corr_valid_r;
 
+  // Sign-extend bit by bit, since the widths are equal at RM(1,4) and a cast would be idle
+  always_comb begin
+    for (int unsigned i = 0; i < VALUE_W; i++) begin
+      partial_wide[i] = partial_r[(i<PARTIAL_W)?i : PARTIAL_W-1];
+    end
+  end
+
   always_comb begin
     partial_nxt = partial_r;
     acc_nxt = acc_r;
@@ -401,8 +409,8 @@ module igp_rm_dec
     corr_mag_nxt = corr_mag_r;
     if (corr_active) partial_nxt = tree[TREE_LEVELS][0];
     if (part_valid_r) begin
-      acc_nxt = VALUE_W'($signed(partial_r));
-      if (!part_first_r) acc_nxt = acc_r + VALUE_W'($signed(partial_r));
+      acc_nxt = partial_wide;
+      if (!part_first_r) acc_nxt = acc_r + partial_wide;
     end
     if (acc_done_r) begin
       corr_bit_nxt = acc_r[VALUE_W-1];
