@@ -16,16 +16,24 @@ COMMAND_WINDOW = 2
 COMMAND_DERIVE = 3
 COMMAND_READOUT = 4
 
-# Command, deposit and the Keccak busy cycle of the command it lands in
+# Keccak modes whose busy cycles a deposit counts
+MODE_ANY = 0
+MODE_DIGEST = 1
+MODE_KDF = 2
+MODE_HMAC = 3
+
+# Command, deposit, Keccak mode and the busy cycle of that mode in the command. The
+# window's deposits land in its digest, its KDF and its HMAC.
 STREAM_POINTS = (
-    (COMMAND_ENROLL, STREAM_ZERO, 100),
-    (COMMAND_ENROLL, STREAM_UNSEEDED, 600),
-    (COMMAND_WINDOW, STREAM_ZERO, 100),
-    (COMMAND_WINDOW, STREAM_UNSEEDED, 3000),
-    (COMMAND_DERIVE, STREAM_ZERO, 20),
-    (COMMAND_DERIVE, STREAM_UNSEEDED, 60),
-    (COMMAND_READOUT, STREAM_ZERO, 0),
-    (COMMAND_READOUT, STREAM_UNSEEDED, 0),
+    (COMMAND_ENROLL, STREAM_ZERO, MODE_ANY, 100),
+    (COMMAND_ENROLL, STREAM_UNSEEDED, MODE_ANY, 600),
+    (COMMAND_WINDOW, STREAM_ZERO, MODE_DIGEST, 100),
+    (COMMAND_WINDOW, STREAM_UNSEEDED, MODE_KDF, 300),
+    (COMMAND_WINDOW, STREAM_ZERO, MODE_HMAC, 300),
+    (COMMAND_DERIVE, STREAM_ZERO, MODE_ANY, 20),
+    (COMMAND_DERIVE, STREAM_UNSEEDED, MODE_ANY, 60),
+    (COMMAND_READOUT, STREAM_ZERO, MODE_ANY, 0),
+    (COMMAND_READOUT, STREAM_UNSEEDED, MODE_ANY, 0),
 )
 
 # Deposits in the last busy cycle of a derive and in the one before it, counted back
@@ -60,11 +68,12 @@ def case_keystream(case, args):
     case.enroll_offline("nvm")
     checked_root(case, "start", 1)
 
-    for index, (command, deposit, busy) in enumerate(STREAM_POINTS):
+    for index, (command, deposit, mode, busy) in enumerate(STREAM_POINTS):
         name = f"ks{index}"
         run = f"{name}.run"
         case.set(f"{name}.command", command)
         case.set(f"{name}.deposit", deposit)
+        case.set(f"{name}.mode", mode)
         case.set(f"{name}.busy", busy)
 
         # The fault zeroizes the vault, and a reset ends the fatal state

@@ -67,28 +67,33 @@ NEXT_DECODE_FLIPS = (
     ("rm_first", TARGET_RM_OUT_FIRST, 0x1),
 )
 
-# Window stages and their done pulses: net and its pulse number after the window opens
+# Window stages and their done pulses: net and its pulse number after the GMD start.
+# A stage with several dones ends on the last of them.
 DONE_ENC = 1
 DONE_GMD = 2
 DONE_HLP = 3
 DONE_KC = 4
+DONE_PASS = 5
+DONE_LEVEL = 6
 WINDOW_DONES = (
-    ("s1_enc", 1, DONE_ENC, 1),
-    ("s1_gmd", 1, DONE_GMD, 1),
-    ("s1_hlp", 1, DONE_HLP, 1),
-    ("s1_kc", 1, DONE_KC, 1),
-    ("s2_kc", 2, DONE_KC, 2),
-    ("s2_enc", 2, DONE_ENC, 2),
-    ("s3_kc", 3, DONE_KC, 3),
-    ("s4_hlp", 4, DONE_HLP, 2),
+    ("s1_pass", 1, DONE_PASS, 1),
+    ("s2_level", 2, DONE_LEVEL, 1),
+    ("s2_hlp", 2, DONE_HLP, 1),
+    ("s2_kc", 2, DONE_KC, 1),
+    ("s3_enc", 3, DONE_ENC, 1),
+    ("s4_gmd", 4, DONE_GMD, 1),
+    ("s5_enc", 5, DONE_ENC, 2),
+    ("s5_kc", 5, DONE_KC, 2),
+    ("s6_kc", 6, DONE_KC, 3),
+    ("s7_hlp", 7, DONE_HLP, 2),
 )
 
 # A delayed done comes one or five cycles after the last done of its stage in the
 # reference run, so the stage always ends late. Zero stops the done.
 DONE_LATE = (0, 1, 5)
 
-# Decision codes forced from stage 3 to the result, each to both values that are
-# neither good nor bad
+# Decision codes forced from the end of the KDF to the result, each to both values
+# that are neither good nor bad
 CODE_MATCH = 1
 CODE_FAULT = 2
 CODE_SCHEDULE = 3
@@ -261,28 +266,30 @@ def case_window_done(case, args):
 
 
 # Window count upsets: bit, stage and cycles before the stage's last done in the
-# reference run. Stage 4 ends in the cycle of the end count, so the first rows flip
-# the count in the last cycles before it, and the last row in that cycle. The count
-# has 12 bits. Bits 0 and 11 are flipped once more, early and late, and bit 11 a
-# third time in stage 2, where it moves the count past the end count.
+# reference run. Stage 7 ends in the cycle of the end count, so the first rows flip
+# the count in the last cycles before it, and one row in that cycle. The count has
+# 12 bits. Bit 11 is flipped in the level-1 pass, where the window takes its shortest
+# length, in the tag check, where it takes its longest, and in the level-2 pass,
+# where it moves the count past the end count. Bit 0 is flipped once more early and
+# once in the cycle of the end count.
 COUNT_BITS = 12
 COUNT_FLIPS = (
-    (0, 4, 2),
-    (1, 4, 3),
-    (2, 4, 5),
-    (3, 3, 5),
-    (4, 3, 100),
-    (5, 2, 10),
-    (6, 2, 150),
-    (7, 3, 300),
-    (8, 1, 20),
-    (9, 1, 800),
-    (10, 1, 1500),
-    (11, 1, 2200),
-    (11, 4, 4),
-    (0, 1, 2800),
-    (0, 4, 1),
-    (11, 2, 800),
+    (0, 7, 2),
+    (1, 7, 3),
+    (2, 7, 5),
+    (3, 6, 5),
+    (4, 6, 100),
+    (5, 5, 10),
+    (6, 5, 150),
+    (7, 6, 300),
+    (8, 4, 20),
+    (9, 3, 100),
+    (10, 2, 300),
+    (11, 1, 900),
+    (11, 7, 4),
+    (0, 1, 1100),
+    (0, 7, 1),
+    (11, 3, 200),
 )
 
 

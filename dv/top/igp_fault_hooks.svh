@@ -341,6 +341,14 @@
         if (level) force u_dut.kc_done = 1'b1;
         else force u_dut.kc_done = 1'b0;
       end
+      igp_top_test::DONE_PASS: begin
+        if (level) force u_dut.pass_done = 1'b1;
+        else force u_dut.pass_done = 1'b0;
+      end
+      igp_top_test::DONE_LEVEL: begin
+        if (level) force u_dut.level_done = 1'b1;
+        else force u_dut.level_done = 1'b0;
+      end
       default: $fatal(1, "unknown done net %0d", net);
     endcase
   endtask
@@ -350,6 +358,8 @@
     release u_dut.gmd_done;
     release u_dut.hlp_done;
     release u_dut.kc_done;
+    release u_dut.pass_done;
+    release u_dut.level_done;
   endtask
 
   function automatic logic done_level(int unsigned net);
@@ -358,6 +368,8 @@
       igp_top_test::DONE_GMD: return u_dut.gmd_done === 1'b1;
       igp_top_test::DONE_HLP: return u_dut.hlp_done === 1'b1;
       igp_top_test::DONE_KC: return u_dut.kc_done === 1'b1;
+      igp_top_test::DONE_PASS: return u_dut.pass_done === 1'b1;
+      igp_top_test::DONE_LEVEL: return u_dut.level_done === 1'b1;
       default: return 1'b0;
     endcase
   endfunction
@@ -401,12 +413,14 @@
   endtask
 
   // Flip bits of the window count, noting the count it held. The flip moves the
-  // window's end, which the dispatcher's check of the end count flags, so that check
-  // stays off until the test turns it on after the reset.
+  // window's end, which the dispatcher's check of the end count flags, and can bring
+  // the rebuild's scheduled clear before its candidate reads end or a second time.
+  // Both checks stay off until the test turns them on after the reset.
   bit count_checks_held = 1'b0;
 
   task automatic flip_window_count(logic [31:0] mask);
     $assertoff(0, u_dut.u_regs.u_dispatch.u_seq.a_window_left_at_end);
+    $assertoff(0, u_dut.a_clear_after_reads);
     count_checks_held = 1'b1;
     fault.seen = int'(u_dut.u_regs.u_dispatch.u_seq.u_window.u_count.state_r);
     u_dut.u_regs.u_dispatch.u_seq.u_window.u_count.state_r =
@@ -482,9 +496,15 @@
       end
       if (done_checks_held) begin
         $asserton(0, u_dut.a_gmd_clock_at_done);
+        $asserton(0, u_dut.a_gmd_clock_at_read);
+        $asserton(0, u_dut.a_pass_after_last);
+        $asserton(0, u_dut.a_clear_after_reads);
         $asserton(0, u_dut.u_wram.g_client_check[3].a_req_held);
       end
-      if (count_checks_held) $asserton(0, u_dut.u_regs.u_dispatch.u_seq.a_window_left_at_end);
+      if (count_checks_held) begin
+        $asserton(0, u_dut.u_regs.u_dispatch.u_seq.a_window_left_at_end);
+        $asserton(0, u_dut.a_clear_after_reads);
+      end
       if (level_checks_held) begin
         $asserton(0, u_dut.u_pair);
         $asserton(0, u_dut.u_encoder);
@@ -558,10 +578,13 @@
         end
       end
 
-      // Done pulses count from the cycle after the GMD start
+      // Done pulses count from the cycle after the GMD start. The check of the pass
+      // pulse starts its attempt at the last level-1 transfer, a cycle before the
+      // pulse, so for that net the hold starts with the window.
       igp_top_test::FAULT_DONE_ARM: begin
         if (!window_open) begin
           window_open = u_dut.gmd_start === 1'b1;
+          if (window_open && fault.target == igp_top_test::DONE_PASS) hold_done_checks();
         end else if (done_level(fault.target)) begin
           trigger_count++;
           if (trigger_count == fault.trigger_at) begin
@@ -577,7 +600,7 @@
         end
       end
 
-      // Codes are forced from the done that ends stage 2, the second Keccak done
+      // Codes are forced from the second Keccak done, which ends the KDF
       igp_top_test::FAULT_CODE_ARM: begin
         if (!window_open) begin
           window_open = u_dut.gmd_start === 1'b1;
@@ -619,9 +642,11 @@
           end
         end
       end
-      // Keystream deposits count the Keccak unit's busy cycles from the arming
+      // Keystream deposits count the Keccak unit's busy cycles from the arming, in one
+      // mode or in any
       igp_top_test::FAULT_STREAM_ARM: begin
-        if (u_dut.u_keccak.o_busy === 1'b1) begin
+        if (u_dut.u_keccak.o_busy === 1'b1 &&
+            (fault.stream_any || u_dut.u_keccak.mode_r === fault.stream_mode)) begin
           trigger_count++;
           if (trigger_count + 1 == fault.trigger_at) hold_stream_checks();
           if (trigger_count == fault.trigger_at) begin
@@ -635,12 +660,17 @@
   endtask
 
   // A stopped or delayed done leaves the window to its count. A delayed GMD done
-  // then comes with the decoder clocks stopped, and the clean step can clear the
-  // helper while its work RAM request waits, so these two assertions stay off until
-  // the reset. The response clear bound stays checked, because the rebuild's
-  // scheduled count clears the response when its done is lost.
+  // then comes with the decoder clocks stopped, the clean step can clear the helper
+  // while its work RAM request waits, a forced pass pulse no longer follows the last
+  // level-1 transfer, and a late level-1 or GMD done lets the scheduled clear cut off
+  // the rebuild's candidate reads. These assertions stay off until the reset. The
+  // response clear bound stays checked, because the rebuild's scheduled count
+  // clears the response when its done is lost.
   task automatic hold_done_checks();
     $assertoff(0, u_dut.a_gmd_clock_at_done);
+    $assertoff(0, u_dut.a_gmd_clock_at_read);
+    $assertoff(0, u_dut.a_pass_after_last);
+    $assertoff(0, u_dut.a_clear_after_reads);
     $assertoff(0, u_dut.u_wram.g_client_check[3].a_req_held);
     done_checks_held = 1'b1;
   endtask
@@ -699,6 +729,8 @@
     fault.gmd_done = u_dut.gmd_done;
     fault.hlp_done = u_dut.hlp_done;
     fault.kc_done = u_dut.kc_done;
+    fault.pass_done = u_dut.pass_done;
+    fault.window_level_done = u_dut.level_done;
     fault.feed_transfer = (u_dut.feed_valid === 1'b1) && (u_dut.feed_ready === 1'b1);
     if (fault.feed_transfer) fault.feed_index = u_dut.u_pair.i_feed_index;
     fault.gmd_start = u_dut.gmd_start;

@@ -49,8 +49,12 @@ interface igp_fault_if (
   logic [8*288-1:0] seed_state;
   int unsigned seed_dones;
 
-  // Keystream deposit: the generator state live, the seeded flag set, the Keccak unit
-  // busy and its mode in the deposit cycle, and the first busy cycle from it on
+  // Keystream deposit: the Keccak mode whose busy cycles an armed deposit counts
+  // (any mode while stream_any is set), the generator state live, the seeded flag set,
+  // the Keccak unit busy and its mode in the deposit cycle, and the first busy cycle
+  // from it on
+  bit          stream_any;
+  logic [1:0]  stream_mode;
   logic        deposit_live;
   logic        deposit_seeded;
   logic        deposit_busy;
@@ -83,6 +87,8 @@ interface igp_fault_if (
   logic        gmd_done;
   logic        hlp_done;
   logic        kc_done;
+  logic        pass_done;
+  logic        window_level_done;
   logic        feed_transfer;
   logic        gmd_start;
   logic        cand_read;
@@ -137,6 +143,8 @@ interface igp_fault_if (
     keccak_busy = 1'b0;
     seed_state = '0;
     seed_dones = 0;
+    stream_any = 1'b1;
+    stream_mode = '0;
     deposit_live = 1'b0;
     deposit_seeded = 1'b0;
     deposit_busy = 1'b0;
@@ -158,6 +166,8 @@ interface igp_fault_if (
     gmd_done = 1'b0;
     hlp_done = 1'b0;
     kc_done = 1'b0;
+    pass_done = 1'b0;
+    window_level_done = 1'b0;
     feed_transfer = 1'b0;
     gmd_start = 1'b0;
     cand_read = 1'b0;

@@ -7,6 +7,10 @@
   localparam int unsigned COMMAND_WINDOW = 2;
   localparam int unsigned COMMAND_DERIVE = 3;
   localparam int unsigned COMMAND_READOUT = 4;
+  localparam int unsigned MODE_ANY = 0;
+  localparam int unsigned MODE_DIGEST = 1;
+  localparam int unsigned MODE_KDF = 2;
+  localparam int unsigned MODE_HMAC = 3;
 
   // Requests that arm a deposit at a Keccak busy cycle or make it at once
   localparam int unsigned FAULT_STREAM_ARM = 48;
@@ -39,6 +43,23 @@
     endcase
   endfunction
 
+  // Count the busy cycles of one Keccak mode up to the deposit, or of any
+  task automatic stream_count_mode(int unsigned mode);
+    fault.stream_any = mode == MODE_ANY;
+    case (mode)
+      MODE_DIGEST: fault.stream_mode = KM_DIGEST;
+      MODE_KDF: fault.stream_mode = KM_KDF;
+      default: fault.stream_mode = KM_HMAC;
+    endcase
+  endtask
+
+  // Check that the deposit landed in its mode
+  task automatic check_deposit_mode(string run, int unsigned mode);
+    if (mode == MODE_ANY) return;
+    igp_check::equal({run, ": Keccak mode in the deposit cycle"}, fault.deposit_mode,
+                     fault.stream_mode);
+  endtask
+
   task test_keystream();
     int unsigned lengths[$];
     int unsigned points = exp.get_int("points");
@@ -50,7 +71,8 @@
       string name = $sformatf("ks%0d", i);
       int unsigned command = exp.get_int({name, ".command"});
       if (command == COMMAND_ENROLL || command == COMMAND_DERIVE)
-        stream_outside(name, command, exp.get_int({name, ".busy"}), -1, 1'b0);
+        stream_outside(name, command, exp.get_int({name, ".mode"}), exp.get_int({name, ".busy"}),
+                       -1, 1'b0);
       else stream_window(name, command, lengths);
       if (command == COMMAND_ENROLL) do_enroll({name, ".enroll"});
       pair_checked_root({name, ".after"}, lengths);
@@ -91,8 +113,8 @@
     for (int unsigned i = 0; i < points; i++) begin
       string name = $sformatf("ke%0d", i);
       int unsigned back = exp.get_int({name, ".back"});
-      stream_outside(name, COMMAND_DERIVE, derive_busy - back, exp.get_int({name, ".phase"}),
-                     back == 0);
+      stream_outside(name, COMMAND_DERIVE, MODE_ANY, derive_busy - back,
+                     exp.get_int({name, ".phase"}), back == 0);
       if (back < 2) end_offsets[back] |= ack_offsets;
       pair_checked_root({name, ".after"}, lengths);
     end
@@ -119,8 +141,8 @@
   // for its slot again and again from a few busy cycles before the deposit, and no
   // acknowledge from the deposit on may carry a key, except one in the post cycle of
   // a posting derive, whose key must be the model's.
-  task automatic stream_outside(string name, int unsigned command, int unsigned busy,
-                                int phase, bit posts);
+  task automatic stream_outside(string name, int unsigned command, int unsigned mode,
+                                int unsigned busy, int phase, bit posts);
     string run = {name, ".run"};
     int unsigned deposit = exp.get_int({name, ".deposit"});
     int unsigned start;
@@ -137,6 +159,7 @@
     ctl.zeroize_window <= 1'b1;
     fault.target = deposit;
     fault.trigger_at = busy;
+    stream_count_mode(mode);
     request(FAULT_STREAM_ARM);
 
     if (command == COMMAND_ENROLL) begin
@@ -175,6 +198,7 @@
     faulty = fault.first_busy;
     igp_check::equal({run, ": Keccak unit busy in the deposit cycle"}, fault.deposit_busy, 1'b1);
     igp_check::equal({run, ": first busy cycle from the deposit"}, faulty, fault.fault_cycle);
+    check_deposit_mode(run, mode);
     if (deposit & STREAM_ZERO)
       igp_check::equal({run, ": keystream live before the deposit"}, fault.deposit_live, 1'b1);
     if (deposit & STREAM_UNSEEDED)
@@ -256,6 +280,7 @@
   task automatic stream_window(string name, int unsigned command, ref int unsigned lengths[$]);
     string run = {name, ".run"};
     int unsigned deposit = exp.get_int({name, ".deposit"});
+    int unsigned mode = exp.get_int({name, ".mode"});
     int unsigned first = env.nvm.log.size();
     int unsigned opening;
     int unsigned seeds = fault.seed_dones;
@@ -265,6 +290,7 @@
     fault.target = deposit;
     if (command == COMMAND_WINDOW) begin
       fault.trigger_at = exp.get_int({name, ".busy"});
+      stream_count_mode(mode);
       request(FAULT_STREAM_ARM);
       fatal_command(run, OP_RECONSTRUCT, 1'b1, CAUSE_FAULT | CAUSE_KEYSTREAM, lengths);
     end else begin
@@ -294,6 +320,7 @@
       igp_check::equal({run, ": seeded flag set before the deposit"}, fault.deposit_seeded, 1'b1);
     if (command == COMMAND_WINDOW) begin
       igp_check::equal({run, ": Keccak unit busy in the deposit cycle"}, fault.deposit_busy, 1'b1);
+      check_deposit_mode(run, mode);
       igp_check::require({run, ": deposit inside the window"},
                          fault.fault_cycle > opening && fault.fault_cycle < env.irq_rise_cycle);
     end else begin

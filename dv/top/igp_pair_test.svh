@@ -26,10 +26,13 @@
   localparam int unsigned DONE_GMD = 2;
   localparam int unsigned DONE_HLP = 3;
   localparam int unsigned DONE_KC = 4;
+  localparam int unsigned DONE_PASS = 5;
+  localparam int unsigned DONE_LEVEL = 6;
   localparam int unsigned CODE_MATCH = 1;
   localparam int unsigned CODE_FAULT = 2;
   localparam int unsigned CODE_SCHEDULE = 3;
-  localparam int unsigned WINDOW_STAGES = 4;
+  localparam int unsigned WINDOW_STAGES = 7;
+  localparam int unsigned WINDOW_KDF = 5;
 
   // Requests that arm a fault or disarm it
   localparam int unsigned FAULT_PAIR_FLIP = 40;
@@ -64,6 +67,8 @@
   int unsigned gmd_pulses[$];
   int unsigned hlp_pulses[$];
   int unsigned kc_pulses[$];
+  int unsigned pass_pulses[$];
+  int unsigned level_pulses[$];
   int unsigned feed_cycles[$];
   int unsigned read_cycles[$];
   int unsigned clear_cycles[$];
@@ -75,12 +80,16 @@
   int unsigned schedule_gmd[$];
   int unsigned schedule_hlp[$];
   int unsigned schedule_kc[$];
+  int unsigned schedule_pass[$];
+  int unsigned schedule_level[$];
 
   task automatic clear_log();
     enc_pulses.delete();
     gmd_pulses.delete();
     hlp_pulses.delete();
     kc_pulses.delete();
+    pass_pulses.delete();
+    level_pulses.delete();
     feed_cycles.delete();
     read_cycles.delete();
     clear_cycles.delete();
@@ -95,6 +104,8 @@
       if (fault.gmd_done === 1'b1) gmd_pulses.push_back(ctl.cycle);
       if (fault.hlp_done === 1'b1) hlp_pulses.push_back(ctl.cycle);
       if (fault.kc_done === 1'b1) kc_pulses.push_back(ctl.cycle);
+      if (fault.pass_done === 1'b1) pass_pulses.push_back(ctl.cycle);
+      if (fault.window_level_done === 1'b1) level_pulses.push_back(ctl.cycle);
       if (fault.feed_transfer === 1'b1) feed_cycles.push_back(ctl.cycle);
       if (fault.cand_read === 1'b1) read_cycles.push_back(ctl.cycle);
       if (fault.datapath_clear === 1'b1) clear_cycles.push_back(ctl.cycle);
@@ -581,7 +592,7 @@
         watch_window_wipe();
         fatal_command({name, ".run"}, OP_RECONSTRUCT, 1'b1, CAUSE_FAULT, lengths);
       join
-      check_window_wipe({name, ".run"}, stage >= 2);
+      check_window_wipe({name, ".run"}, stage >= WINDOW_KDF);
       pair_checked_root({name, ".after"}, lengths);
     end
     check_pair_windows("window_done", lengths);
@@ -624,8 +635,8 @@
     fault.secret_watch = 1'b0;
   endtask
 
-  // From stage 2 on the rebuild has started, and the response must be wiped within
-  // the bounds of a working block whatever its done does
+  // From the KDF stage on the rebuild has started, and the response must be wiped
+  // within the bounds of a working block whatever its done does
   function automatic void check_window_wipe(string name, bit bounded);
     $display("%s: %0d last response lanes, registers %02h last set %0d cycles after it, rows %0d, read data %b at the bound",
              name, window_wipe_lanes, window_wipe_regs_seen, window_wipe_regs_last,
@@ -654,23 +665,34 @@
     offsets_in(gmd_pulses, origin, close, schedule_gmd);
     offsets_in(hlp_pulses, origin, close, schedule_hlp);
     offsets_in(kc_pulses, origin, close, schedule_kc);
+    offsets_in(pass_pulses, origin, close, schedule_pass);
+    offsets_in(level_pulses, origin, close, schedule_level);
+    igp_check::equal({name, ": pass pulses in the window"}, schedule_pass.size(), 1);
+    igp_check::equal({name, ": level-1 dones in the window"}, schedule_level.size(), 1);
     igp_check::equal({name, ": encoder dones in the window"}, schedule_enc.size(), 2);
     igp_check::equal({name, ": GMD dones in the window"}, schedule_gmd.size(), 1);
     igp_check::equal({name, ": helper dones in the window"}, schedule_hlp.size(), 2);
     igp_check::equal({name, ": Keccak dones in the window"}, schedule_kc.size(), 3);
-    if (schedule_enc.size() != 2 || schedule_gmd.size() != 1 || schedule_hlp.size() != 2 ||
-        schedule_kc.size() != 3)
-      $fatal(1, "%s: the window's done pulses are not those of its four stages", name);
-    stage_end[1] = schedule_enc[0];
-    if (schedule_gmd[0] > stage_end[1]) stage_end[1] = schedule_gmd[0];
-    if (schedule_hlp[0] > stage_end[1]) stage_end[1] = schedule_hlp[0];
-    if (schedule_kc[0] > stage_end[1]) stage_end[1] = schedule_kc[0];
-    stage_end[2] = schedule_kc[1] > schedule_enc[1] ? schedule_kc[1] : schedule_enc[1];
-    stage_end[3] = schedule_kc[2];
-    stage_end[4] = schedule_hlp[1];
-    $display("%s: GMD start %0d cycles into the window, stages end %0d, %0d, %0d and %0d after it",
+    if (schedule_pass.size() != 1 || schedule_level.size() != 1 || schedule_enc.size() != 2 ||
+        schedule_gmd.size() != 1 || schedule_hlp.size() != 2 || schedule_kc.size() != 3)
+      $fatal(1, "%s: the window's done pulses are not those of its seven stages", name);
+
+    // Take the last done of each stage
+    stage_end[1] = schedule_pass[0];
+    stage_end[2] = schedule_level[0];
+    if (schedule_hlp[0] > stage_end[2]) stage_end[2] = schedule_hlp[0];
+    if (schedule_kc[0] > stage_end[2]) stage_end[2] = schedule_kc[0];
+    stage_end[3] = schedule_enc[0];
+    stage_end[4] = schedule_gmd[0];
+    stage_end[5] = schedule_kc[1] > schedule_enc[1] ? schedule_kc[1] : schedule_enc[1];
+    stage_end[6] = schedule_kc[2];
+    stage_end[7] = schedule_hlp[1];
+    $display("%s: GMD start %0d cycles into the window, stages end %0d, %0d, %0d, %0d, %0d, %0d and %0d after it",
              name, origin - env.nvm.last_read_cycle, stage_end[1], stage_end[2], stage_end[3],
-             stage_end[4]);
+             stage_end[4], stage_end[5], stage_end[6], stage_end[7]);
+    for (int unsigned stage = 2; stage <= WINDOW_STAGES; stage++)
+      igp_check::require($sformatf("%s: stage %0d ends after stage %0d", name, stage, stage - 1),
+                         stage_end[stage] > stage_end[stage - 1]);
   endtask
 
   function automatic void offsets_in(ref int unsigned cycles[$], input int unsigned origin,
@@ -684,6 +706,8 @@
       DONE_ENC: return schedule_enc[pulse - 1];
       DONE_GMD: return schedule_gmd[pulse - 1];
       DONE_HLP: return schedule_hlp[pulse - 1];
+      DONE_PASS: return schedule_pass[pulse - 1];
+      DONE_LEVEL: return schedule_level[pulse - 1];
       default: return schedule_kc[pulse - 1];
     endcase
   endfunction
@@ -724,8 +748,8 @@
     check_pair_windows("window_count", lengths);
   endtask
 
-  // Flip the count in one cycle of a reconstruct window and check ERR_FAULT. A count
-  // moved up to the end count moves the window's end by the same step.
+  // Flip the count in one cycle of a reconstruct window and check ERR_FAULT and the
+  // window's length
   task automatic count_flip_run(string name, int unsigned offset);
     string run = {name, ".run"};
     int unsigned first = env.nvm.log.size();
@@ -734,6 +758,7 @@
     int unsigned held;
     int unsigned flipped;
     int unsigned length;
+    int unsigned expected;
     clear_log();
     fault.fired = 1'b0;
     fault.mask = exp.get({name, ".mask"});
@@ -754,9 +779,13 @@
     igp_check::require($sformatf("%s: flip in cycle %0d, result in cycle %0d", run,
                                  fault.fault_cycle, env.irq_rise_cycle),
                        fault.fault_cycle > opening && fault.fault_cycle < env.irq_rise_cycle);
-    if (flipped <= window_end_count())
-      igp_check::equal({run, ": window cycles with the count moved"}, length,
-                       igp_spec::window_cycles + held - flipped);
+
+    // A count pushed past the end count posts at once
+    if (flipped < held) expected = igp_spec::window_cycles + (held - flipped);
+    else if (flipped - held < window_end_count() - held)
+      expected = igp_spec::window_cycles - (flipped - held);
+    else expected = igp_spec::window_cycles - (window_end_count() - held);
+    igp_check::equal({run, ": window cycles with the count moved"}, length, expected);
   endtask
 
   // 7. Every bit of both unit status registers flipped in the cycle of its handoff

@@ -49,8 +49,8 @@ $(eval $(call top_test,pair_idle,400000,,+idle_clocks))
 $(eval $(call top_test,window_code,400000))
 $(eval $(call top_test,window_done,600000))
 $(eval $(call top_test,status_flip,800000))
-# One upset of each window count bit in seventeen reconstructs, each ending with
-# ERR_FAULT, in about 144,000 cycles
+# Sixteen window count upsets, every count bit at least once, each in its own
+# reconstruct ending with ERR_FAULT, in about 98,000 cycles
 $(eval $(call top_test,window_count,400000))
 # An RO enroll at gate exponent 10 measures 2,816 gates of 1,024 cycles, about
 # 3,000,000 cycles. top_ro runs one with ten reconstructs (two of them at gates 11
@@ -106,9 +106,9 @@ $(eval $(call top_test,gc_agree,1500000))
 $(eval $(call top_test,decode_abort,600000))
 
 # Keystream check: a zero generator state and a dropped seeded flag in an enroll, a
-# reconstruct window, a derive and a reconstruct readout, and both in an idle block,
-# in about 260,000 cycles
+# reconstruct window's digest, KDF and HMAC, a derive and a reconstruct readout, and
+# both in an idle block, in about 181,000 cycles
 $(eval $(call top_test,keystream,600000))
 
-# The same deposits in the last two busy cycles of ten derives, about 95,500 cycles
+# The same deposits in the last two busy cycles of ten derives, about 68,000 cycles
 $(eval $(call top_test,keystream_end,200000))
