@@ -326,8 +326,8 @@ Features
      - ``key_cone``
    * - Keystream check
      - ``top_keystream``: a zero generator state and a dropped seeded flag, each
-       written in a busy Keccak cycle of an enroll, a reconstruct window and a
-       derive. Outside the window the cause and the fatal alert come by the fourth
+       written in a busy Keccak cycle of an enroll, a reconstruct window (in its
+       digest, its KDF and its HMAC) and a derive. Outside the window the cause and the fatal alert come by the fourth
        cycle, with ``keystream`` the only fatal cause, and the command ends without
        a result. In the window the result is ``ERR_FAULT`` at ``WINDOW_CYCLES``
        with the ``fault`` and ``keystream`` causes. Each fault empties the vault and
@@ -394,8 +394,8 @@ Features
        included) and every share or count row reads zero from the specification's
        bound on, the lane share registers of the encoder and the enrollment engine
        included. ``top_window_done``: the same bounds in every run that stops or
-       delays a done of stage 2, 3 or 4, a stopped and a delayed rebuild done
-       included. ``enroll``: a clear leaves no share, raw word or write data in the
+       delays a done of the KDF, the HMAC or the tag check, a stopped and a delayed
+       rebuild done included. ``enroll``: a clear leaves no share, raw word or write data in the
        sequencer
      - ``a_busy_clear_faults``, ``a_range_once``, ``a_clear_in_time``,
        ``a_clear_with_wipe``, ``a_clear_units_idle``,
@@ -505,21 +505,22 @@ Features
        tag code at ``2'b00`` and ``2'b11`` (also with a GMD failure), and the
        schedule and window fault codes upset to ``2'b00`` and ``2'b11``.
        ``top_window_code``: the tag, window fault and schedule codes, each forced
-       to ``2'b00`` and to ``2'b11`` from the end of stage 2 until the result, on a
+       to ``2'b00`` and to ``2'b11`` from the end of the KDF until the result, on a
        good record and on one with a flipped tag bit, each after a reconstruct that
-       fills a slot. ``top_window_done``: each done of the four stages stopped, and
+       fills a slot. ``top_window_done``: each done of the seven stages stopped, and
        each delayed to one and to five cycles after the last done of its stage in
-       a reference run (the encoder, GMD, helper and Keccak dones of stage 1, the
-       Keccak and encoder dones of stage 2, the Keccak done of stage 3 and the
-       helper done of stage 4). Both top-level tests expect
-       ``ERR_FAULT`` with the ``fault`` cause alone at a window of 4,487 cycles,
+       a reference run (the pass pulse, the level-1 done with the digest's helper
+       and Keccak dones, the encoder done of the level-2 pass, the GMD done, the
+       rebuild's and the KDF's dones, the HMAC's Keccak done and the tag check's
+       helper done). Both top-level tests expect
+       ``ERR_FAULT`` with the ``fault`` cause alone at a window of 3,468 cycles,
        and a reconstruct after the reset that loads the model's root.
-       ``top_window_count``: each of the 13 bits of the window count flipped once,
-       and some again at other counts (17 runs), on a record that passes its tag.
-       Every run posts ``ERR_FAULT``. While the flipped count is at most the end
-       count (4,482), the window is 4,487 cycles minus the step of the flip (new
-       count less old). A count pushed past the end count is held to
-       ``ERR_FAULT`` only. ``regs``: an upset of every count bit, and exactly one
+       ``top_window_count``: each of the 12 bits of the window count flipped once,
+       and bits 0 and 11 twice more (16 runs) in all seven stages, on a record that
+       passes its tag. Every run posts ``ERR_FAULT``, and every window has the
+       specification's length for its upset, from 1,420 cycles (bit 11 set in the
+       level-1 pass) to 5,516 (bit 11 cleared in the tag check), a count pushed
+       past the end count of 3,463 included. ``regs``: an upset of every count bit, and exactly one
        response clear in a reconstruct whose rebuild done comes on time, 100 cycles
        early, never or 150 cycles late, the last two ending with ``ERR_FAULT``
      - ``a_one_stage``, ``a_promote_codes_good``, ``a_window_left_at_end``,
