@@ -6,7 +6,7 @@ module igp_cover_dispatch
     input logic           i_clk,
     input logic           i_rst_n,
     input logic           i_zeroize_start,
-    input logic    [19:0] i_step,
+    input logic    [22:0] i_step,
     input logic           i_gmd_busy,
     input logic           i_cmd_active,
     input opcode_e        i_opcode,
@@ -22,14 +22,14 @@ module igp_cover_dispatch
   localparam int unsigned NUM_K = 4;
 
   // Step flags in port order: idle, enroll draw, seed, read, KDF, header, digest,
-  // HMAC, tag, store, reconstruct draw, seed, read, fetch, decode, KDF, HMAC,
-  // check, derive check, derive run
+  // HMAC, tag, store, reconstruct draw, seed, read, fetch, level-1 pass, level-1
+  // GMD, level-2 pass, level-2 GMD, KDF, HMAC, check, derive check, derive run
   logic [4:0] step;
   logic [NUM_K-1:0] running;
 
   always_comb begin
     step = 5'd31;
-    for (int unsigned i = 0; i < 20; i++) begin
+    for (int unsigned i = 0; i < 23; i++) begin
       if (i_step[i]) begin
         step = 5'(i);
       end
@@ -58,7 +58,7 @@ module igp_cover_dispatch
     armed_r <= 1'b1;
     zeroize_r <= i_rst_n && i_zeroize_start;
     step_r <= step;
-    mid_decode_r <= i_rst_n && i_zeroize_start && i_step[14] && i_gmd_busy;
+    mid_decode_r <= i_rst_n && i_zeroize_start && (i_step[15] || i_step[17]) && i_gmd_busy;
     ro_enroll_read_end_r <= i_rst_n && i_ro_enroll_read_end;
     running_r <= running;
     reset_in_r <= i_rst_n ? '0 : running_r;
@@ -80,12 +80,15 @@ module igp_cover_dispatch
       bins reconstruct_seed = {5'd11};
       bins reconstruct_read = {5'd12};
       bins reconstruct_fetch = {5'd13};
-      bins reconstruct_decode = {5'd14};
-      bins reconstruct_kdf = {5'd15};
-      bins reconstruct_hmac = {5'd16};
-      bins reconstruct_check = {5'd17};
-      bins derive_check = {5'd18};
-      bins derive_run = {5'd19};
+      bins reconstruct_pass1 = {5'd14};
+      bins reconstruct_gmd1 = {5'd15};
+      bins reconstruct_pass2 = {5'd16};
+      bins reconstruct_gmd2 = {5'd17};
+      bins reconstruct_kdf = {5'd18};
+      bins reconstruct_hmac = {5'd19};
+      bins reconstruct_check = {5'd20};
+      bins derive_check = {5'd21};
+      bins derive_run = {5'd22};
     }
   endgroup
 
