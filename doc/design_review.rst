@@ -9,10 +9,10 @@ rows from DR-13 on from a review of the landed RTL. Rows AA-1 to AA-4 come from 
 review of the anti-aging plan before its design work, and R-5 from a review of the
 landed dispatcher. Rows RO-1 to RO-4 and R-6 come from the review of the
 ring-oscillator plan before its design work, rows DD-1 to DD-5 from the review
-of the duplicated decoder plan before its design work, and rows MK-1 to MK-5 from
-the review of the masked Keccak plan before its design work. A
-covering run marked *planned* does not exist yet, and the known-issues list carries
-it.
+of the duplicated decoder plan before its design work, rows MK-1 to MK-5 from
+the review of the masked Keccak plan before its design work, and rows GC-1 to GC-3
+from the review of the generalized concatenated code of release 2.0. A covering run
+marked *planned* does not exist yet, and the known-issues list carries it.
 
 .. list-table::
    :header-rows: 1
@@ -280,7 +280,7 @@ it.
        every RO command after a change of the gate alone.
      - medium
      - Thresholds and window are unsigned fixed point per gate cycle with 16
-       fraction bits, compared exactly as |S| x 2^16 >= T x 2^e.
+       fraction bits, compared exactly as \|S\| x 2^16 >= T x 2^e.
      - ``top_ro`` reconstructs at e = 11 and 12 from a record enrolled at e = 10.
        ``puf_ro_small`` checks counts and sums on the exact boundaries. The model
        test recomputes the reset thresholds from lambda = 0.0378.
@@ -443,3 +443,52 @@ it.
        response, with share B the driven refresh word. ``top_enroll`` and
        ``top_agree`` keep the model's records and tags. ``keccak_leak`` covers the
        state from absorption on.
+   * - GC-1
+     - Each feed transfer carries its block number, and each decoder copy compares
+       it with its own count of accepted transfers, which only a clear or reset sets
+       to zero. The level-1 pass leaves the count at 47, so the first transfer of
+       the level-2 pass (block 0) would differ in both copies, and every reconstruct
+       would end with ``ERR_FAULT`` and a fatal alert. A clear between the passes
+       would not help, because it also wipes the level-1 word that the second pass
+       needs.
+     - high
+     - The feed index is 47 x pass + block (0 to 93, seven bits), and the count of
+       accepted transfers runs on across the pass boundary.
+     - Every reconstruct test, each of which would otherwise end with a lockstep
+       error. ``top_pair_fault`` repeats and skips transfers across the pass
+       boundary (the first level-2 block repeated and skipped after transfer 47,
+       the last level-1 block skipped after transfer 46), and each run posts
+       ``ERR_FAULT`` with the ``lockstep`` cause. ``encoder`` checks the indices 0
+       to 93 of both passes against the model.
+   * - GC-2
+     - The 145 rows of header, tag and blocks are 290 words, and no sum of INCR16
+       and INCR8 bursts gives 290. The burst pattern of the helper would move 296
+       words, so an enroll would write 6 words past the record in NVM, and a
+       reconstruct would write 3 rows past it into the share rows of the work RAM
+       before the window.
+     - medium
+     - The record is padded to 148 rows (296 words, 18 INCR16 bursts and one INCR8)
+       with three zero rows, which the digest and the tag cover. The header gives a
+       length of 296 words.
+     - Every top-level enroll, ``top_enroll`` among them, checks each NVM write
+       address against the record's extent. Every reconstruct compares work RAM rows 0 to
+       147 with the record in NVM at the GMD start and checks that no row above the
+       share rows was written. ``helper`` checks the 19 bursts in order, the
+       ``ahb_mgr`` proof shows that every NVM address phase lies in the 296-word
+       record, and the ``helper_hwdata`` proof that every work RAM row the helper
+       reads or writes lies in rows 0 to 147. ``top_flip`` flips a pad bit and
+       expects ``ERR_TAG``.
+   * - GC-3
+     - At a mean p_b of 0.22 a level-1 failure needs five wrong indices among 47
+       blocks, and a level-2 failure is rarer still. The 500-response agreement run
+       therefore holds almost no failure, and it cannot show that the model and the
+       RTL agree on which responses fail, at which level, or on ``ERR_DECODE``.
+     - medium
+     - The 500-response run stays. A second agreement set places errors on purpose
+       in the SRAM and RO models, so that decodes fail at level 1 and at level 2
+       and end with ``ERR_DECODE``, and the model predicts the status, the failing
+       level and the pass flag of every trial bit for bit.
+     - ``top_gc_agree`` beside ``top_agree``. On the release 2.0 RTL its 25
+       reconstructs agreed with the model: 18 passed, 3 decoded a wrong level-1
+       word and ended with ``ERR_TAG``, and 4 failed level 2 with ``ERR_DECODE``
+       (``make run-top_gc_agree``).
