@@ -8,9 +8,13 @@ COV_MIN   := 90
 COV_TESTS   = $(filter-out idle,$(TESTS))
 COV_VSHARES = $(sort $(foreach t,$(COV_TESTS),$($(t)_VSHARE)))
 
+# A bind that names a signal the design no longer has would get an implicit
+# one-bit net and count the wrong cycles, so cover builds refuse implicit nets
+VLT_COVER_FLAGS := --coverage-line --coverage-user -Wwarn-IMPLICIT -Werror-IMPLICIT
+
 # Instrument every Verilator build of the sub-make and add the cover points
 ifdef IGP_COVERAGE
-VLT_FLAGS += --coverage-line --coverage-user
+VLT_FLAGS += $(VLT_COVER_FLAGS)
 $(foreach t,$(TESTS),$(eval $(t)_FLIST += dv/coverage/cover.f))
 $(foreach v,$(sort $(foreach t,$(TESTS),$($(t)_VSHARE))),$(eval VSHARE_$(v)_FLIST += dv/coverage/cover.f))
 endif
@@ -18,7 +22,6 @@ endif
 # With TEST_COVERAGE=1, make test builds the Verilator models of the covered tests
 # with the same points, and make coverage then reports the data of those runs. The
 # simulator's file lists stay without the cover modules.
-VLT_COVER_FLAGS := --coverage-line --coverage-user
 VLT_COVER_LIST = true
 ifdef TEST_COVERAGE
 ifndef IGP_COVERAGE
