@@ -25,17 +25,33 @@ Not built or not run yet
 * The kit's KLayout DRC deck has not been run in full on the merged layout (only its
   front-end tables, on an earlier layout), and its LVS not at all. DRC rests on the
   router's own check (``make pnr``).
-* Later work of the requirements that is not started: generalized concatenated
-  codes and an attestation key pair. Anti-aging writes, the ring-oscillator input,
-  the duplicated decoder and the masked Keccak unit are built.
+* Later work of the requirements that is not started: an attestation key pair.
+  Anti-aging writes, the ring-oscillator input, the duplicated decoder, the masked
+  Keccak unit and the generalized concatenated code are built.
 
 Limits of the design
 --------------------
 
-* ``ERR_DECODE`` cannot occur. The last GMD trial erases 12 symbols, as many as the
-  code has parity symbols, so its candidate is always a codeword. A word beyond the
-  code's reach ends with ``ERR_TAG``. The ``gmd_three`` unit test runs the GMD
-  sequencer with three trials so that its no-pass path is still exercised.
+* Level 1 carries the reliability risk of the two-level code, and the P_err figure
+  at a mean p_b of 0.15 rests on a bound that is close to its true rate. The longer
+  run of ``make py-reliability`` sees 11 wrong indices in 200,000 blocks
+  (5.5 x 10^-5 per block), only about a factor of 3 below the bound of 3/20,000
+  that a run of 20,000 blocks gives, and the smallest margin of the 20,000-block
+  run is 2 of a full scale of 448. At 0.22 one block in 60 has a wrong index.
+  Level 2 saw no error in either run (see Level error rates in the reliability
+  analysis).
+* A level-1 word beyond the code's reach ends with ``ERR_TAG``, never with
+  ``ERR_DECODE``. Level-1 trial 4 erases eight blocks, as many as RS(47,39) has
+  parity symbols, so its candidate is always a codeword, and the wrong level-1 word
+  is found only by the tag. ``ERR_DECODE`` comes from level 2 alone.
+* An RO array at the stressed noise (lambda = 0.8273) is not decoded reliably
+  with the reset register values. Their thresholds put most bits in class 3, so
+  level 1 works nearly on hard decisions, about one block in 50 has a wrong index
+  and one of 426 model words decodes wrong (``make py-reliability``). Thresholds
+  derived for that noise restore the soft information, but every enroll then has
+  more class-0 bits than the reset ``RO_CTRL.class0_max`` of 300 and fails with
+  ``ERR_HEALTH``. Such an array needs its own thresholds and a larger class-0
+  limit (see Ring-oscillator array in the reliability analysis).
 * The share mask generator is a xoroshiro64 state with a byte-wise sum as output.
   It is cheap and gives uniform masks, but it is not a cryptographic generator, so
   a probing attacker who sees several masks may predict later ones.
@@ -76,8 +92,9 @@ Limits of the design
   the test does not model. ``top_derive_refresh`` covers that case and fails on the
   copy (mutant row M86), but it only checks that the parent key share words change
   from one derive to the next, not that they are random.
-* Every RM symbol waits 48 cycles in the feed buffer so that the decoder's latency
-  is fixed (108 cycles from acceptance to output). Throughput is unchanged.
+* Every level-1 block waits 20 cycles in the RM decoder's feed buffer so that the
+  decoder's latency is fixed (48 cycles from acceptance to result). Throughput is
+  unchanged.
 * The reset port reaches ``o_pready`` and ``o_pslverr`` through one gate, within the
   time that the two port budgets leave. Layout must drive that gate ahead of the
   reset tree.
@@ -132,7 +149,7 @@ Limits of the design
   decoder's clock next runs. The next decode either overwrites it or is caught by
   it, and a clear overwrites it, as the specification states.
 * The window count sits in the flop wrapper, but an upset of it still moves the
-  window's end, between 391 and 8,583 cycles as the specification states, always
+  window's end, between 1,420 and 5,516 cycles as the specification states, always
   with ``ERR_FAULT``. The length is constant only for faults outside the count.
 * The two tag compares are kept apart by keep attributes on their accumulators and
   nets only. No check shows that synthesis shares no gate between the two cones, so
@@ -175,7 +192,7 @@ Limits of the tests
   shows that the vault's clock enable is high during a zeroize, but no proof
   models the clock-gate latch or the other units' wake terms.
 * No proof shows that the AHB manager makes progress under wait states, or that
-  rows 0 to 267 of the work RAM hold only the record when a store starts. The
+  rows 0 to 147 of the work RAM hold only the record when a store starts. The
   second rests on the enrollment engine's record-row assertion and on
   ``top_enroll``.
 * The key and response cone check is structural and stops at the tag match, the
@@ -194,7 +211,7 @@ Limits of the tests
   assertions, such as the encoder's ``a_lane_load_fresh``, and on the lane leakage
   tests.
 * The work RAM mux proof has no cover task, because no grant happens before the
-  512-cycle wipe after reset ends.
+  256-cycle wipe after reset ends.
 * ``rtl/igp_sg13g2.f`` is not linted, because the lint tools have no model of the
   library's clock-gate cell. Only synthesis reads it.
 * The decoders' schedule assertions are proven at the small sizes only: RM(1,4),
@@ -232,11 +249,17 @@ Limits of the tests
   design, from the fault to the reset that follows it (the testbench guide lists
   them): the dispatcher's two unit-status assertions in ``top_status_fault``,
   ``top_status_flip`` and ``regs``, the GMD sequencers' ``a_no_symbol_in_trials``
-  for the repeated feed transfer of ``top_pair_fault``, and ``a_gmd_clock_at_done``
-  and one work RAM handshake assertion in ``top_window_done``. Verilator ignores the scope of ``$assertoff``, so there every
-  assertion, the testbench's port checks included, is off over those cycles. The
-  simulator keeps the rest on. The ``pair`` test holds off the pair's own assertions
-  in its faulted runs.
+  for the repeated feed transfer of ``top_pair_fault``, the window end and clear
+  checks in ``top_window_count``, five clock, pass pulse, clear and work RAM
+  handshake assertions in ``top_window_done``, and four keystream assertions in
+  ``top_keystream`` and ``top_keystream_end``. A feed index that ``top_pair_fault``
+  moves across the pass boundary or inside level 2 gives the RM decoders a block of
+  the wrong level, and that test holds off every assertion of the decoder pair and
+  the encoder and those of ``igp_top`` itself, because the ones it trips are not
+  named. Verilator ignores the scope of ``$assertoff``, so there every assertion,
+  the testbench's port checks included, is off over those cycles. The simulator
+  keeps the rest on. The ``pair`` test holds off the pair's own assertions in its
+  faulted runs.
 * ``top_agree`` programs ``PWR_OFF`` to 16 cycles, below the SRAM model's retention
   of 200 cycles. Its readouts are thousands of cycles apart, so no power-up meets a
   retained array, and the SRAM model would fail the run if one did.
@@ -244,10 +267,14 @@ Limits of the tests
   for signals wider than 64 bits (``dv/idle/toggle_fix.h``), which uses internal
   names of that version. A probe signal in the idle testbench fails the test if the
   correction stops applying.
-* The RO agreement run reaches its failed decodes only at the noisy level, and each
-  of them fails its tag with the trial 3 candidate. No RO agreement response fails a
-  health test. The RTL's first passing trial is read inside copy A of the GMD
-  sequencer, not at the ports, so the test depends on that sequencer's signal names.
+* The RO agreement run reaches its failed decodes only at the noisy level. No RO
+  agreement response fails a health test.
+* No received word can make every level-2 trial, trial 0 included, give a codeword
+  with a symbol other than 0 or 1. A binary received word has S_2k = S_k^2, which
+  forces every error value of a pattern of weight 4 or less to be 0 or 1, so a
+  codeword that trial 0 finds is always binary. The directed ``ERR_DECODE`` case of
+  ``top_gc_agree`` therefore has trial 0 failing its syndromes and trials 1 to 4
+  giving non-binary codewords.
 * The upper arm of the gate clamp in the RO front end is never reached, because the
   register file refuses a gate above 12. It is counted as a missed branch.
 * The RO front end decides a read from the powered level of the cycle before it, so
@@ -288,8 +315,9 @@ Limits of the tests
   simulation (``a_pair_idle_after_clear``), but no proof at the top level shows it.
   The two-pair timing proof takes the lockstep lemmas of each pair as assumptions,
   which the lockstep proof proves under the same input rules.
-* The ``pair`` test in CI flips every register of the pair but only about 1,840 of
-  its 12,514 flip-flop bits. ``make pair-campaign`` flips every bit, outside CI. Its
+* The ``pair`` test in CI flips every register of the pair but only a small part of
+  its flip-flop bits (1,840 of 12,514 in the release 1.3 run of the verification
+  guide). ``make pair-campaign`` flips every bit, outside CI. Its
   still-used cycles are an approximation from the fault-free trace: a register that
   changes counts as used from its first change to the last candidate read, which
   includes some dead cycles.
