@@ -19,6 +19,11 @@ module tb_igp_regs;
   // The window count holds 0 to WINDOW_CYCLES
   localparam int unsigned COUNT_W = $clog2(WINDOW_CYCLES + 1);
 
+  // Rows of the response wipe, as given by the design guide
+  localparam int unsigned RESPONSE_ROW0 = 148;
+  localparam int unsigned ENROLL_RESPONSE_LAST = 255;
+  localparam int unsigned RECON_RESPONSE_LAST = 241;
+
   // Register map and reset values as given by the interface specification
   localparam logic [11:0] A_ID = 12'h000;
   localparam logic [11:0] A_STATUS = 12'h004;
@@ -210,6 +215,9 @@ module tb_igp_regs;
   logic ks_seed;
   logic unit_clear;
   logic secret_clear;
+  logic range_wipe;
+  logic [WRAM_ADDR_W-1:0] range_first;
+  logic [WRAM_ADDR_W-1:0] range_last;
   logic derive_end;
   logic puf_start;
   logic puf_store;
@@ -728,6 +736,9 @@ module tb_igp_regs;
       .o_unit_clear     (unit_clear),
       .o_derive_end     (derive_end),
       .o_secret_clear   (secret_clear),
+      .o_range_wipe     (range_wipe),
+      .o_range_first    (range_first),
+      .o_range_last     (range_last),
       .o_puf_start      (puf_start),
       .o_puf_store      (puf_store),
       .i_puf_done       (puf_done),
@@ -810,6 +821,9 @@ module tb_igp_regs;
   // Start log: one line per cycle with every start and pulse of that cycle
   string events[$];
 
+  // Ranged wipes, each placed before the start line that follows it or comes with it
+  string range_wipes[$];
+
   function automatic string join_item(input string line, input string item);
     return (line == "") ? item : {line, " + ", item};
   endfunction
@@ -837,6 +851,11 @@ module tb_igp_regs;
             join_item(line, {"kc ", kc_mode.name(), " ", kc_client.name(), " ", key_dest.name()});
       end
       if (derive_start) line = join_item(line, "derive");
+      if (range_wipe) begin
+        range_wipes.push_back($sformatf("rows %0d to %0d%s at start line %0d", range_first,
+                                        range_last, secret_clear ? " with the response clear" : "",
+                                        events.size()));
+      end
       if (line != "") events.push_back(line);
     end
   end
@@ -1170,6 +1189,21 @@ module tb_igp_regs;
     end
   endtask
 
+  // One ranged wipe of the response rows with the response clear, after the KDF's start line
+  // and no later than the next start line
+  task automatic expect_range_wipe(input int unsigned last, input int unsigned line,
+                                   input string what);
+    string expected;
+    expected = $sformatf("rows %0d to %0d with the response clear at start line %0d",
+                         RESPONSE_ROW0, last, line);
+    checks++;
+    if ((range_wipes.size() != 1) || (range_wipes[0] != expected)) begin
+      errors++;
+      $error("%s: %0d ranged wipes, expected one of %s", what, range_wipes.size(), expected);
+      foreach (range_wipes[i]) $display("  got %s", range_wipes[i]);
+    end
+  endtask
+
   task automatic default_delays();
     puf_delay = 10;
     enroll_delay = 11;
@@ -1317,11 +1351,13 @@ module tb_igp_regs;
   task automatic run_reconstruct(input logic [7:0] status, input string finish, input string what);
     string expected[$];
     events.delete();
+    range_wipes.delete();
     push(cmd_word(C_RECONSTRUCT, 3'd0, 4'd0, 4'd0));
     pop_result(C_RECONSTRUCT, status, what);
     wait_quiet();
     reconstruct_sequence(expected, finish);
     expect_events(expected, what);
+    expect_range_wipe(RECON_RESPONSE_LAST, 7, what);
   endtask
 
   // Reset the block and wait for the wipe that follows
@@ -1804,6 +1840,7 @@ module tb_igp_regs;
     $display("phase: enroll");
     default_delays();
     events.delete();
+    range_wipes.delete();
     push(cmd_word(C_ENROLL, 3'd5, 4'd15, 4'd15));
     expect_field(A_STATUS, 32'h1, 32'h1, "STATUS.busy while enrolling");
     write_reg(A_PWR_TIMEOUT, 32'd5, 1'b1);
@@ -1831,6 +1868,7 @@ module tb_igp_regs;
     wait_quiet();
     enroll_sequence(expected);
     expect_events(expected, "enroll start sequence");
+    expect_range_wipe(ENROLL_RESPONSE_LAST, READOUTS + 4, "enroll response wipe");
     write_reg(A_PWR_TIMEOUT, 32'd1234);
     expect_reg(A_PWR_TIMEOUT, 32'd1234, "configuration write accepted when idle");
     check(cfg.pwr_timeout == 16'd1234, "configuration output follows PWR_TIMEOUT");
@@ -1902,11 +1940,13 @@ module tb_igp_regs;
     wait_cycles(1);
     check(!cfg.ro_source, "source back to the PUF SRAM");
     events.delete();
+    range_wipes.delete();
     push(cmd_word(C_ENROLL, 3'd0, 4'd0, 4'd0));
     pop_result(C_ENROLL, R_OK, "SRAM enroll after the RO commands");
     wait_quiet();
     enroll_sequence(expected);
     expect_events(expected, "SRAM enroll after the RO commands");
+    expect_range_wipe(ENROLL_RESPONSE_LAST, READOUTS + 4, "SRAM enroll after the RO commands");
 
     $display("phase: reconstruct and the timed window");
     write_reg(A_INTR_STATE, 32'h7);
