@@ -112,6 +112,9 @@ module tb_igp_encoder_leak;
   int unsigned pending[REGISTERS];
   int unsigned toggles[MAX_RUNS][REGISTERS][LANES];
 
+  // Refresh words found in the lanes of the current run
+  logic [LANE_W-1:0] refresh_seen[$];
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: no end after %0d cycles", WATCHDOG_CYCLES);
@@ -152,6 +155,8 @@ module tb_igp_encoder_leak;
   // Count register toggles, and check every lane pair against the model
   always @(posedge clk) begin
     logic [LANE_W-1:0] value[REGISTERS];
+    logic [LANE_W-1:0] applied;
+    bit reused;
     value[0] = lane_a;
     value[1] = lane_b;
     if (counting) begin
@@ -170,6 +175,21 @@ module tb_igp_encoder_leak;
               $error("run %0d lane %0d: A ^ B %h", run_index, lane_count, lane_a ^ lane_b);
             errors++;
           end
+
+          // Every lane takes a refresh word of its own. Without it lane A holds a random
+          // RM(1,6) codeword plus the response, whose toggle count has the same mean and
+          // variance for every response, so the t-test below cannot see a missing word.
+          applied = lane_a ^ lane_a_mem[run_index*LANES+lane_count];
+          reused = 1'b0;
+          foreach (refresh_seen[i]) reused |= (refresh_seen[i] == applied);
+          checks++;
+          if ((applied == '0) || reused) begin
+            if (errors < 10)
+              $error("run %0d lane %0d: refresh word %h missing or used before", run_index,
+                     lane_count, applied);
+            errors++;
+          end
+          refresh_seen.push_back(applied);
         end
         pending = '{default: 0};
         lane_count++;
@@ -192,6 +212,7 @@ module tb_igp_encoder_leak;
     ent_count  = 0;
     lane_count = 0;
     rate_count = 0;
+    refresh_seen.delete();
     pulse_start(ENC_DRAW);
     checks++;
     if (ent_count != MSG_WORDS) begin
