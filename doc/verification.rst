@@ -49,6 +49,46 @@ machine, the ``-O0`` model took 134 s to build and 125 s to run, and a model bui
 with the usual ``-O2`` took 304 s and 71 s, so the test is ready about two minutes
 sooner.
 
+The unit tests of the decoder path run at the block's own size, and some of them
+also at the small size of the formal proofs:
+
+.. list-table:: Unit tests of the two-level code
+   :header-rows: 1
+   :widths: 26 24 50
+
+   * - Test
+     - Unit
+     - Size
+   * - ``rmdec``, ``rmdec_small``
+     - ``igp_rm_dec``
+     - RM(1,6) and RM(1,4), both levels
+   * - ``rsdec``, ``rsdec_small``
+     - ``igp_rs_dec``
+     - RS(47,39) over GF(2^6), and GF(2^4) with N = 12 and T = 2
+   * - ``gmd``, ``gmd_small``, ``gmd_four``
+     - ``igp_gmd``
+     - RS(47,39) with five trials a level of erasure step 2, GF(2^4) with N = 12,
+       T = 2 and three trials, and RS(47,39) with four trials a level
+   * - ``pair``
+     - ``igp_dec_pair``
+     - Full size, 32 words of 47 blocks, feed indices 0 to 93
+   * - ``encoder``, ``encoder_leak``
+     - ``igp_encoder``
+     - Nine message words, 47 blocks in two feed passes, 47 rebuild lanes
+   * - ``enroll``, ``enroll_age_off``, ``enroll_ro``
+     - ``igp_enroll`` (the first two with the PUF sequencer)
+     - 94 words, 47 blocks, the 148-row record with its three pad rows
+   * - ``helper``
+     - ``igp_helper``
+     - The 148-row record of 296 words in 18 INCR16 bursts and one INCR8
+   * - ``keccak``, ``keccak_leak``
+     - ``igp_keccak`` with ``igp_keystream``
+     - ``keccak``: KDFs of the 47 response lanes and digests of the 148 record
+       rows among its operations
+   * - ``regs``
+     - ``igp_regs`` with ``igp_alert_pwr``
+     - The window schedule of seven stages
+
 Features
 ~~~~~~~~
 
@@ -63,7 +103,7 @@ Features
    * - Reset
      - ``top_reset``: an APB read started in reset completes after it, ``STATUS``
        reads its reset value in the first cycle after reset, the wipe lasts at least
-       504 cycles with no power request, and a reset in a fetch, in the third
+       248 cycles (the 256 work RAM rows less 8) with no power request, and a reset in a fetch, in the third
        enroll readout, in a derive and 0 to 3 cycles after a LOCK push is followed
        by an access in the first cycle after reset and by commands equal to the
        model, with the lock cleared. ``top_fault``: a reset in the sixth enroll
@@ -90,7 +130,10 @@ Features
        read 22 of the rebuild and halfway through the first permutation of the
        record digest, each landing where the test expects it, with a ``STATUS``
        read in the first cycle after reset, no port output active after the edge,
-       and a reconstruct that loads the model's root. ``top_mask_zero``: a one-cycle
+       and a reconstruct that loads the model's root. ``top_decode_abort``: a
+       one-cycle reset at feed transfer 20 of each pass and halfway from each
+       pass's last transfer to its level's done, with the same checks.
+       ``top_mask_zero``: a one-cycle
        reset in mid-permutation of a KDF and of an HMAC leaves every Keccak share,
        cross term, keystream state bit and vault key share zero from the first
        cycle after the edge. ``keystream``: reset in mid-draw. ``enroll``: a reset
@@ -129,15 +172,16 @@ Features
      - ``queue_order``, ``apb_prdata``
    * - AHB-Lite bursts, ERROR and retry
      - ``top_enroll``: two enrolls with fixed and random wait states write the
-       model's record in 33 INCR16 bursts and one INCR8. ``top_bus``: one ERROR in
+       model's 296-word record in 18 INCR16 bursts and one INCR8, and every NVM
+       write of every enroll lies inside the record. ``top_bus``: one ERROR in
        a reconstruct's read burst and in an enroll's write burst restarts the burst
        and the command passes with the model's record and key, and persistent
        ERRORs on a read and on a write burst end with ``ERR_BUS`` and the bus
        alert.
-       ``helper``: every AHB-Lite rule on each cycle, errors within and one over the
-       limit in a fetch and in a store, a limit of zero, store with retries, a
-       clear during an ERROR response (no restart, no alert), and garbage on
-       ``i_hrdata`` outside read beats
+       ``helper``: the 19 bursts in order, every AHB-Lite rule on each cycle, errors
+       within and one over the limit in a fetch and in a store, a limit of zero,
+       store with retries, a clear during an ERROR response (no restart, no alert),
+       and garbage on ``i_hrdata`` outside read beats
      - ``a_addr_stable``, ``a_wdata_stable``, ``a_seq_increment``,
        ``a_no_page_cross``, ``a_no_busy``, ``a_idle_after_error``, and the
        testbench's ``a_ahb_*`` set
@@ -215,35 +259,53 @@ Features
      -
    * - Enrollment and record
      - ``top_enroll``: the record in NVM equals the model's bit for bit, with the
-       model's entropy count and 16 power-ups, and no key is loaded. ``enroll``:
-       count planes, majority, classes and record rows against the model, and the
-       store-mode shares recombining to the raw words and masking nearly every
-       word, also after a seed of two zero words
+       model's entropy count and 16 power-ups, and no key is loaded. ``enroll``, at
+       94 words: the five count rows, two tie words, offset row and two class rows
+       of every RM(1,6) block against the model, written in place, one lane per
+       block, the three zero pad rows written before the majority pass ends, and the
+       store-mode shares recombining to the raw words and masking nearly every word,
+       also after a seed of two zero words. ``helper``: the digest lanes of the
+       148-row record and its SHA3-256 in nine blocks against the model, and a set
+       pad word that reaches the digest
      - ``a_word_order``, ``a_record_below_frontier``, ``a_count_rows``,
        ``a_store_rows``
      -
    * - Decoding
-     - ``rmdec`` and ``rmdec_small``: symbol, sign and margin of every vector against
-       the model, with random gaps, clears and resets. ``rsdec`` and
-       ``rsdec_small``: candidate word, Lambda and Omega against the model.
-       ``gmd``, ``gmd_small`` and ``gmd_three``: decoded word and the pass flag of
-       every trial against the model, ranking ties and miscorrection. ``model``: RS
-       arithmetic against ``galois`` and ``reedsolo``
+     - ``rmdec`` (RM(1,6)) and ``rmdec_small`` (RM(1,4)): the level-1 index and
+       margin and the level-2 bit and reliability of every block against the model,
+       whole decodes of both levels back to back, the fixed latency and block
+       spacing of each level, random gaps, clears and resets. ``rsdec`` (RS(47,39)
+       over GF(2^6)) and ``rsdec_small`` (GF(2^4), N = 12, T = 2): candidate word,
+       Lambda and Omega against the model, errors and erasures inside the radius at
+       every erasure count and exactly at it, words beyond it, miscorrection, and
+       binary words whose candidates are binary or not, with the binary flag.
+       ``gmd`` (five trials a level) and ``gmd_small`` (GF(2^4), three trials): both
+       decoded words and the pass flag of every trial of both levels against the
+       model, a first pass at every trial of each level with 2 tau + delta = 2T,
+       level-2 words refused by the binary check in every erasure trial, level-2
+       words beyond every trial, ranking ties, clears and resets at every point of a
+       decode and noisy words through the model's two-level decoder. ``gmd_four``
+       runs four trials a level, a build in which level 1 can fail. ``model``:
+       GF(2^6) and RS(47,39) against ``galois`` and ``reedsolo``, the level-2 code
+       against the shortened BCH(63,39), both GMD levels at every trial boundary,
+       a level-2 failure and a wrong index corrected at level 1
      - ``a_fixed_latency``, ``a_sym_spacing``, ``a_sorted``,
        ``a_decoder_done_in_run``, ``a_erasure_count``
      -
    * - Decoder pair
-     - ``pair``: 20 received words from the model, ten at a mean p_b of 0.15 and
-       ten at 0.22. Six of each level decode at trial 0 from the noise alone. In
-       the other four, 7, 9 or 11 symbols are pulled toward other code words or 9
-       are replaced by them, so that trial 1, 2 or 3 decides or the word decodes
-       wrongly. Each word is decoded from a clear through 44 feed transfers with
-       their symbol index and random gaps, a GMD start, 44 candidate reads at the
-       re-encode's spacing and a closing clear, with both decoder clocks gated as
-       in the block. Copy A's symbols and margins, the trial pass flags, the
-       failure flag and the decoded word equal the model's, the lockstep error
-       stays low, and each decoder clock is requested while either copy of its
-       side is busy, in the faulted runs too. In the fault-free decodes each
+     - ``pair``: 32 received words from the two-level model, 16 at a mean p_b of
+       0.15 and 16 at 0.22. Six of each error rate come from the noise alone. In
+       the other ten, chosen blocks are pulled toward another index or have their
+       sign flipped, so that level-1 trials 1 to 4 or level-2 trials 1 to 4 decide,
+       level 2 fails, or the word decodes wrongly. Each word is decoded from a
+       clear through a GMD start, the 47 transfers of the level-1 pass, the 47 of
+       the level-2 pass held until the level-1 done (feed indices 0 to 93, with
+       random gaps), 47 candidate reads of both decoded words at the rebuild's
+       spacing and a closing clear, with both decoder clocks gated as in the block.
+       Copy A's symbols, bits, margins and reliabilities, the pass pulse, the trial
+       pass flags of both levels, the failure flag and both decoded words equal the
+       model's, the lockstep error stays low, and each decoder clock is requested
+       while either copy of its side is busy, in the faulted runs too. In the fault-free decodes each
        request must also be low in every idle cycle. The test then deposits copy
        A's GMD done in the pauses between candidate reads and runs the fault
        campaign described below, and ``make pair-campaign`` runs it over every bit
@@ -254,15 +316,17 @@ Features
        ``a_no_fsm_error_without_fault``
      - ``pair_lockstep``, ``ct_pair``
    * - Encoder feed index and candidate reads
-     - ``encoder``: the feed index equals the symbol count at every transfer, and
-       ``o_cand_read`` pulses once per symbol, in symbol order and only in the
-       rebuild. The testbench drives noise on ``i_cand_symbol`` in every cycle
-       without a read, so a symbol taken without its read corrupts a lane.
+     - ``encoder``: the feed index is 47 x pass + block at every transfer, 0 to 93
+       over both passes, no level-2 block comes before the level-1 done, and
+       ``o_cand_read`` pulses once per block, in block order and only in the
+       rebuild. The testbench drives noise on the candidate inputs in every cycle
+       without a read, so a block taken without its read corrupts a lane.
        ``top_pair_fault``: the index of the offered block set in the encoder's feed
        register to that of the block before it (a repeated transfer) or after it (a
        skipped one), inside each pass and across the pass boundary
-     - ``a_feed_index_stable``, ``a_cand_read_rebuild``, ``a_index_checked`` of
-       the feed checks, and ``a_clear_after_reads`` in ``igp_top``
+     - ``a_feed_index_range``, ``a_level2_after_done``, ``a_cand_read_rebuild``,
+       ``a_index_checked`` of the feed checks, and ``a_clear_after_reads`` and
+       ``a_pass_after_last`` in ``igp_top``
      -
    * - Helper tag compares
      - ``helper``: the tag code reads ``CODE_GOOD`` on a matching tag and
@@ -281,8 +345,11 @@ Features
        vault state and derived key for each, with the specification's window for
        every response. ``top_gc_agree``: errors placed in the SRAM and RO models
        reach every trial of both levels, a wrong level-1 word and a level-2
-       failure, each as the model predicts. ``model``: SHA3-256,
-       SHAKE256 and HMAC-SHA3-256 against ``hashlib`` and ``cryptography``
+       failure, each as the model predicts. ``top_window``: a readout of another
+       device ends with ``ERR_DECODE``. ``encoder``: both level codewords of
+       random, zero and all-ones message words and the 47 rebuild lanes against the
+       model. ``model``: SHA3-256, SHAKE256 and HMAC-SHA3-256 against ``hashlib`` and
+       ``cryptography``
      - ``a_key_dest_root``, ``a_key_dest_slot``, ``a_key_quiet``,
        ``a_key_with_done``
      -
@@ -291,8 +358,9 @@ Features
        ``hmac`` and ``cryptography``, with every secret lane split into two random
        shares and the public clients' share B zero. The keystream generator runs
        beside the unit as in the block, with random seeds and reseeds. Every
-       permutation takes 144 cycles (24 rounds of 6), a KDF of 88 lanes takes 958
-       cycles and an HMAC 622. The key shares are zero outside the key pulse, and
+       permutation takes 144 cycles (24 rounds of 6), a KDF of the 47 response
+       lanes fills four rate blocks, the digest of the 148 record rows nine, and an
+       HMAC takes 622 cycles. The key shares are zero outside the key pulse, and
        both state shares and both cross terms are zero after every end, clear and
        reset. ``keccak_leak`` and ``make keccak-leak``: see Leakage tests.
        ``top_reconstruct``, ``top_wipe``, ``top_mask_zero`` and ``top_derive_seed``
@@ -370,7 +438,11 @@ Features
        and a sweep of zeroizes a few cycles before a derive writes its slot.
        ``top_zeroize_steps``: a zeroize in each step of an enroll and of a
        reconstruct, at 21 points across the timed window, and around the result of
-       a derive with a second derive queued.
+       a derive with a second derive queued. ``top_decode_abort``: a zeroize at feed
+       transfer 20 of each pass and halfway from each pass's last transfer to its
+       level's done, with ``zeroize_busy`` read in the first cycle after the
+       ``ZEROIZE`` write, no result, an empty vault and a reconstruct after it that
+       loads the model's root.
        ``regs``: a second request ignored, a zeroize inside the timed window, a
        zeroize in each enroll and reconstruct step and in a derive (no later step
        starts, no result, ``DISCARDED`` 1), a sweep of zeroizes across the start of
@@ -422,10 +494,10 @@ Features
      -
    * - Lockstep alert at the ports
      - ``top_pair_fault``: inside a reconstruct window, a bit of copy A's decoded
-       word flipped at the last symbol that the re-encode reads, a bit of copy B's
-       at the next symbol it reads, copy B's trial pass flags flipped during the
-       feed, and a repeated and a skipped feed transfer, each after a reconstruct
-       that fills a slot. Each posts ``ERR_FAULT`` at the constant window end with
+       word flipped at the last block that the rebuild reads, a bit of copy B's at
+       the next block it reads, copy B's trial pass flags flipped during the feed,
+       and repeated and skipped feed transfers inside each pass and across the pass
+       boundary, each after a reconstruct that fills a slot. Each posts ``ERR_FAULT`` at the constant window end with
        the fatal causes ``fault`` and ``lockstep`` and no other, with no fatal alert
        before the result and ``o_alert_fatal`` within four cycles of it, an empty
        vault within 64 cycles, error acknowledges on every port and slot and
@@ -442,7 +514,7 @@ Features
        the next reconstruct post ``ERR_FAULT`` with the lockstep cause at the
        constant window end. Zeroizes at feed transfer 20 and with the clear in the
        cycle of copy A's GMD done or in one of the two cycles after it set no cause.
-       ``regs``: the lockstep flag in stage 1 gives ``ERR_FAULT`` with the
+       ``regs``: the lockstep flag in the first window stage gives ``ERR_FAULT`` with the
        ``fault`` and ``lockstep`` causes, outside a window it raises the fatal
        alert within two cycles of the flag with ``ALERT_CAUSE.lockstep`` alone, and
        in a reconstruct's readout it ends the command without a result
@@ -468,42 +540,48 @@ Features
        ``ERR_FAULT`` with no root key and no NVM write, ``o_alert_fatal`` within
        four cycles of ``RESULT`` showing it, ``ALERT_CAUSE`` bit 18, an empty vault,
        ``DISCARDED`` equal to the queued derives, every kind of push refused and an
-       error acknowledge for every slot, and every window of the test is 4,487
-       cycles. After a reset the next reconstruct passes. ``top_status_flip``:
+       error acknowledge for every slot, and every window of the test has the
+       specification's length. After a reset the next reconstruct passes. ``top_status_flip``:
        every bit of the PUF status register flipped in the done cycle of a
        reconstruct readout, every bit of the helper status register in the done
        cycles of the fetch, the digest and the tag check, and one bit in each done
        cycle of an enroll's seventh readout, header, digest, tag write and store.
        Each posts ``ERR_FAULT`` with the ``fault`` cause alone, the digest and tag
-       check faults at a window of 4,487 cycles
+       check faults at a window of the specification's length
      - ``a_puf_fault_posted``, ``a_helper_fault_posted``, ``a_read_fail_clears``,
        ``a_window_fault_no_promote``, ``a_derive_fault_no_start``,
        ``a_result_defined``, ``a_puf_status_known`` and ``a_hlp_status_known``
        (held off while a test forces or flips a code)
      -
    * - Timed window
-     - ``top_window``: one window length for ``OK`` and ``ERR_TAG`` with engines and
-       APB reads busy inside one window, equal to ``WINDOW_CYCLES`` (4,487) and at
-       most 6,000 cycles, no entropy inside.
+     - ``top_window``: one window length for ``OK``, ``ERR_DECODE`` and ``ERR_TAG``
+       with engines and APB reads busy inside one window, equal to
+       ``WINDOW_CYCLES`` (3,468) and at most 6,000 cycles, no entropy inside, and
+       the same length for RO reconstructs. Every reconstruct of every top-level
+       test is held to the same length.
        ``regs``: a window of ``WINDOW_CYCLES`` - 3 cycles from the fetch done for
        ``OK``, ``ERR_DECODE`` and ``ERR_TAG`` from the responder, and for every
        ``ERR_FAULT`` of the window check below. ``encoder`` and ``helper``:
        schedules that depend on no data. The decoder pair, window and status fault
-       tests hold every window to 4,487 cycles, except the runs of
+       tests hold every window to 3,468 cycles, except the runs of
        ``top_window_count``, whose upset moves the window's end
      - ``a_window_decode``, ``a_window_kdf``, ``a_window_hmac``,
        ``a_window_check``, ``a_window_post``, ``a_count_in_window``, and the
        ``a_*_schedule`` assertions of the RM decoder, RS decoder and GMD sequencer
      - ``ct_rmdec``, ``ct_rsdec``, ``ct_gmd``, ``ct_pair``
    * - Window check
-     - ``regs``: the behavioural units end each stage at its scheduled count.
-       ``ERR_FAULT`` at the same window length, a fatal alert within four cycles of
-       the result and idle units after the clean step follow for stage 1 one cycle
-       late and one early, stage 2 early, stage 3 late, the tag check five cycles
-       early, no done from the GMD sequencer, from the Keccak unit in stage 2 or 3
-       or from the tag check, a late stage with a GMD failure and a bad tag, the
-       tag code at ``2'b00`` and ``2'b11`` (also with a GMD failure), and the
-       schedule and window fault codes upset to ``2'b00`` and ``2'b11``.
+     - ``regs``: the behavioural units end each of the seven stages at its
+       scheduled count. ``ERR_FAULT`` at the same window length, a fatal alert
+       within four cycles of the result and idle units after the clean step follow
+       for the level-1 pass one cycle late and one early, the level-1 GMD one cycle
+       early, the digest one cycle after the level-1 done, the level-2 pass one
+       cycle late, the level-2 GMD one cycle late and one early, the HMAC one cycle
+       late, the KDF one cycle early and the tag check five cycles early, for a
+       missing pass pulse, level-1 done, digest Keccak done, feed done, GMD done,
+       Keccak done of the KDF or of the HMAC and tag check done, for a late
+       level-2 GMD with a GMD failure and a bad tag, for the tag code at ``2'b00``
+       and ``2'b11`` (also with a GMD failure), and for the schedule and window
+       fault codes upset to ``2'b00`` and ``2'b11``.
        ``top_window_code``: the tag, window fault and schedule codes, each forced
        to ``2'b00`` and to ``2'b11`` from the end of the KDF until the result, on a
        good record and on one with a flipped tag bit, each after a reconstruct that
@@ -520,9 +598,10 @@ Features
        passes its tag. Every run posts ``ERR_FAULT``, and every window has the
        specification's length for its upset, from 1,420 cycles (bit 11 set in the
        level-1 pass) to 5,516 (bit 11 cleared in the tag check), a count pushed
-       past the end count of 3,463 included. ``regs``: an upset of every count bit, and exactly one
-       response clear in a reconstruct whose rebuild done comes on time, 100 cycles
-       early, never or 150 cycles late, the last two ending with ``ERR_FAULT``
+       past the end count of 3,463 included. ``regs``: an upset of every count bit,
+       and exactly one response clear in a reconstruct whose rebuild done comes on
+       time, 100 cycles early, never or after the KDF's done, the last two ending
+       with ``ERR_FAULT``
      - ``a_one_stage``, ``a_promote_codes_good``, ``a_window_left_at_end``,
        ``a_window_posts_at_end``, ``a_window_fault_no_promote``,
        ``a_post_no_done``
@@ -563,9 +642,9 @@ Features
        and lanes. ``regs``: the RO registers and the RO enroll sequence.
        ``helper``: the header written and checked per source. ``top_ro_agree``:
        devices at lambda 0.8273 and 0.0378, and a noisy device enrolled at 0.0378
-       and reconstructed at 1.70, give the model's record, compare words, status,
-       first passing GMD trial, vault and derived key for every response, with one
-       window length (see Window and agreement)
+       and reconstructed at 1.10, give the model's record, compare words, status,
+       pass flags of both levels, vault and derived key for every response, with
+       one window length (see Window and agreement)
      - ``a_ro_one_readout``, ``a_gate_range``, ``a_source_stable`` and the RO
        assertions of ``igp_enroll``
      - ``apb_prdata`` (gate refusal)
@@ -623,7 +702,7 @@ Corner cases of the requirements
    * - Every level-2 trial without a binary codeword
      - ``top_gc_agree``: trial 0 fails its syndromes and trials 1 to 4 give
        non-binary codewords. A trial 0 with a non-binary codeword cannot occur,
-       as ``dv/top/KNOWN_FAILURES.rst`` shows
+       as the known issues explain
      - ``gmd_level2_cg``, ``decode_cg``
    * - A feed transfer repeated or skipped across the pass boundary
      - ``top_pair_fault``: ``ERR_FAULT`` with the lockstep cause at the window's end
@@ -639,8 +718,10 @@ Corner cases of the requirements
      - ``top_health`` and ``enroll``
      - ``c_health_both``, ``c_health_stuck``, ``c_health_bias``
    * - Zeroize in mid-decode
-     - ``top_zeroize`` zeroizes 600 cycles after the last record beat, and ``regs``
-       while the GMD sequencer is busy and in every other step
+     - ``top_zeroize`` zeroizes 600 cycles after the last record beat,
+       ``top_decode_abort`` at feed transfer 20 of each pass and halfway from each
+       pass's last transfer to its level's done, and ``regs`` while the GMD
+       sequencer is busy and in every other step
      - ``c_zeroize_mid_decode``, ``zeroize_cg``
    * - A power-switch acknowledge that never comes
      - ``top_power`` and ``enroll``
@@ -697,8 +778,8 @@ figures below, and you can repeat the sweep with::
      - 100%
      - 0, 0, 0, 0, 0
 
-The two-level code fails at a lower noise than the RS(44,32) code of release 1.x,
-which failed 22% of these responses at lambda 1.70, so the level moved to 1.10. The
+The two-level code fails at a lower noise than the code of release 1.x, so the
+reconstruct noise moved from lambda 1.70 to 1.10. The
 CI device is seed 502, which at 1.10 passes at level-1 trials 1 and 3 and fails four
 decodes in its eight responses. The stressed device's class 0 limit is 602 bits,
 20% of 3,008.
@@ -767,14 +848,14 @@ outside it.
    * - ``encoder_leak``
      - The encoder alone, 300 rebuilds a group, a fixed response against a fresh
        random one, each with a random mask codeword and a fresh refresh word in
-       every cycle. The Keccak side takes 17 lanes and then waits 25 cycles
+       every cycle. The Keccak side takes 17 lanes and then waits 144 cycles
      - The toggles of each lane register (``lane_a_r``, ``lane_b_r``) from one lane
-       transfer to the next, at each of the 88 lanes (176 tests)
+       transfer to the next, at each of the 47 lanes (94 tests)
      - Welch's t of the centred square of the toggle count, centred on the mean of
        both groups. This is a second-order test at one register and lane position
    * - ``top_derive_leak``
      - The whole block, 500 derives of slot 5 from slot 4, whose key the derive
-       before it makes from a fixed or a random label (see ``dv/top/README.rst``)
+       before it makes from a fixed or a random label (see the testbench guide)
      - The toggles of the vault's two lane registers up to each of the 9 lanes of
        the second derive (18 tests)
      - As in ``encoder_leak``
@@ -842,6 +923,38 @@ change between derives, not that they are uniform or independent of the other sh
 so a refresh word that changes but is not random (a counter, for example) passes it.
 It does not look at the label and policy lanes.
 
+.. list-table:: What each leakage test can and cannot find
+   :header-rows: 1
+   :widths: 18 41 41
+
+   * - Test
+     - Finds
+     - Cannot find
+   * - ``keccak_leak``, ``make keccak-leak``
+     - A flip-flop bit of the Keccak unit or the keystream generator whose toggle in
+       one cycle depends on the secret, such as a chi random bit tied to zero (M67)
+       or a key share register loaded with both shares (M68)
+     - The tag register, which it leaves out by name, leakage that shows only in a
+       combination of bits or cycles, and a generator whose output is not random,
+       because the test seeds it from the testbench's words
+   * - ``encoder_leak``
+     - A lane register of the rebuild whose toggle count depends on the response at
+       second order, such as a lane without its refresh word (M69) or one refresh
+       word kept for a whole rate block (M70)
+     - Leakage in the encoder's feed path and its other registers, which it does
+       not sample, and refresh words that are not random, because the testbench
+       drives them
+   * - ``top_derive_leak``
+     - A vault lane register whose toggles depend on the parent key, such as lane A
+       carrying the plain key (M85)
+     - A vault without its refresh word, because each run loads a fresh share pair
+       from the Keccak unit
+   * - ``top_derive_refresh``
+     - A key lane that presents the same share word in two derives from one parent,
+       such as a vault without its refresh word (M86)
+     - A refresh word that changes but is not random, the label and policy lanes,
+       and leakage of any kind, since it measures none
+
 The toggle model leaves out the following, and a pass says nothing about them:
 
 * Glitches. Only flip-flop outputs are sampled, once a cycle, so transitions inside
@@ -864,11 +977,16 @@ Decoder pair fault campaign
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The decoder pair must turn every single upset of its flip-flops that changes what
-copy A hands to the block into a lockstep error. Release 1.4 changed only
-assertions in the pair and its units, so the figures of this section come from
-release 1.3 and the campaign was not run again. The ``pair`` test and ``make
+copy A hands to the block into a lockstep error. The ``pair`` test and ``make
 pair-campaign`` check this by flipping one flip-flop bit per run, with a deposit
 from the testbench on the named register.
+
+Release 2.0 gives each copy the level-2 registers of its RM decoder and GMD
+sequencer and gives the pair its pass pulse, so its flip-flop list differs from
+that of release 1.x. The figures of this section, the tables included, were
+measured on the single-level pair of release 1.x: the flip-flop list and the
+campaign results on release 1.3, whose pair differs from release 1.4's only in its
+assertions. The release 2.0 figures are not in this guide.
 
 Flip-flop list
 ^^^^^^^^^^^^^^
@@ -933,9 +1051,10 @@ end with no difference. That run fails when a register is missing from the list.
 The flip is placed in a cycle from the first feed transfer to the last candidate
 read, and the flipped value is seen from that cycle on. The outputs compared with
 the fault-free run are the values that the block takes from copy A: its feed ready,
-RM busy, GMD busy and done in every cycle, the RM symbol and margin while its symbol
-valid is high, the failure and trial pass flags with done, and the candidate symbol
-in the cycles of a candidate read.
+RM busy, GMD busy, the pass pulse, the level-1 done and the GMD done in every
+cycle, the RM symbol and margin while its symbol valid is high, the failure and
+trial pass flags with done, and the candidate symbol and bit in the cycles of a
+candidate read.
 
 .. list-table:: Classes of a faulted run
    :header-rows: 1
@@ -999,9 +1118,10 @@ You run the campaign with::
     make BUILD=build/mine pair-campaign  # 20,000 runs, 400 double flips
     make BUILD=build/mine run-pair PAIR_SYNTH_REPORT=<synthesis log>
 
-``pair`` takes about 50 s of processor time in Verilator and about 10 to 15 s in
-the simulator, without the builds, on a shared machine. ``pair-campaign`` tracks every element in every fault-free cycle and
-takes about 15 minutes in Verilator.
+On the release 1.x pair, ``pair`` took about 50 s of processor time in Verilator
+and about 10 to 15 s in the simulator, without the builds, on a shared machine.
+``pair-campaign`` tracks every element in every fault-free cycle and took about 15
+minutes in Verilator.
 
 Clock requests in idle
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -1031,11 +1151,9 @@ Clock requests in the design guide) was seen and how long it holds the request:
 A cycle after the last hold of every term of a side is an idle cycle of that side,
 and its request must be low in it. Idle cycles run until the next feed, start or
 candidate read. The check runs in every cycle of the fault-free decodes, not in the
-faulted runs. With the words of ``pair``, the RM side is idle before the start and
-from its last symbol to the closing clear, because the RM decoder is still busy
-when the next feed comes. The GMD side is idle before the start, in the five pauses
-of the candidate reads (while the re-encode waits for a permutation) and after the
-last read. The test fails when a request is high in an idle cycle, or when no idle
+faulted runs. The GMD side is idle before the start, in the pauses of the
+candidate reads (while the rebuild waits for a permutation) and after the last
+read. The test fails when a request is high in an idle cycle, or when no idle
 cycle of either side was checked.
 
 Decoder clock gates in idle
@@ -1063,7 +1181,7 @@ Each decode must also have raised both enables in at least one cycle without a
 clear, so a probe that reads a constant fails. The test fails when an enable is high
 in a checked cycle, when no decode was seen, or when no cycle was checked.
 
-.. list-table:: Idle gate checks, seed 1, both simulators
+.. list-table:: Idle gate checks, seed 1, both simulators, release 1.x
    :header-rows: 1
    :widths: 34 22 22 22
 
@@ -1085,12 +1203,13 @@ in a checked cycle, when no decode was seen, or when no cycle was checked.
      - 565
 
 Most stretches are short, because the tests write the next command soon after
-reading the result. In ``top_pair_idle`` 21 stretches hold 31 cycles each and
-four hold none, because an ``ERR_FAULT`` result starts its fatal zeroize in the
-cycle after the push. In ``top_window`` eight stretches hold 4 to 10 cycles and one
-holds 517.
+reading the result. In the release 1.x runs of ``top_pair_idle`` 21 stretches held
+31 cycles each and four held none, because an ``ERR_FAULT`` result starts its fatal
+zeroize in the cycle after the push, and in ``top_window`` eight stretches held 4 to
+10 cycles and one held 517.
 
-The check was shown to fail on copies of the RTL that are not committed:
+The check was shown to fail on copies of the release 1.x RTL that are not
+committed:
 
 .. list-table:: Idle gate check on altered RTL
    :header-rows: 1
@@ -1131,7 +1250,7 @@ open the clock and be gone again before the next falling edge sample. A run pass
 when it is detected within four cycles of the first output difference, or when no
 output differs.
 
-.. list-table:: Idle and read pause checks of ``make run-pair``, seed 1
+.. list-table:: Idle and read pause checks of ``make run-pair``, seed 1, release 1.x
    :header-rows: 1
    :widths: 40 30 30
 
@@ -1151,12 +1270,14 @@ output differs.
      - 3 cycles
      - 3 cycles
 
-``make pair-campaign`` (seed 2, 64 words) runs the same checks on its own words. It
-checked 37,509 RM idle cycles in 128 gaps and 8,512 GMD idle cycles in 448 gaps, and
-all 1,920 of its pause runs were detected, 3 cycles after the first difference at
-most. Its campaign figures are those of the table in Results.
+``make pair-campaign`` (seed 2) runs the same checks on its own words. On the 64
+words of release 1.x it checked 37,509 RM idle cycles in 128 gaps and 8,512 GMD
+idle cycles in 448 gaps, and all 1,920 of its pause runs were detected, 3 cycles
+after the first difference at most. Its campaign figures are those of the table in
+Results.
 
-Both checks were shown to fail on copies of the RTL that are not committed. With the
+Both checks were shown to fail on copies of the release 1.x RTL that are not
+committed. With the
 GMD clock request ORed with a constant 1 (the line of mutant M66), the test failed on
 2,660 idle cycles with the request high. With the RM request ORed with a constant 1,
 it failed on 11,711 idle cycles. With copy A's done taken out of the GMD busy
@@ -1249,23 +1370,35 @@ property is never hit over the merged runs.
    * - Point
      - Bound into
      - Hit when
-   * - ``gmd_first_pass_cg``
+   * - ``gmd_level1_cg``
      - ``igp_gmd``
-     - The first passing trial of a word is trial 0, 1, 2 or 3 (one bin each).
-       Sampled in the four-trial, t = 6 configuration only
+     - The first passing level-1 trial, read from ``o_trial_pass`` at the
+       level-done pulse, is trial 0, 1, 2, 3 or 4 (one bin each). Sampled in the
+       shipped configuration only, five trials a level over t = 4
+   * - ``gmd_level2_cg``
+     - ``igp_gmd``
+     - The first passing level-2 trial, read at ``o_done`` of a decode without
+       ``o_fail``, is trial 0, 1, 2, 3 or 4 (one bin each), and a decode ends with
+       ``o_fail`` (bin ``err_decode``). Shipped configuration only
    * - ``gmd_limit_cg``
      - ``igp_gmd``
-     - Trial 0, 1, 2 or 3 passes with 2L - delta = 12, where L is the degree the
-       Berlekamp-Massey recursion ends with. On a correct decode L = tau + delta, so
-       this is 2 tau + delta = 12 at the limit of that trial
+     - At each level, trial 0, 1, 2, 3 or 4 passes with 2L - delta = 8, where L is
+       the degree the Berlekamp-Massey recursion ends with (a cross of 2 levels by
+       5 trials). On a correct decode L = tau + delta, so this is
+       2 tau + delta = 8 at the limit of that trial
+   * - ``decode_cg``
+     - ``igp_top``
+     - A reconstruct whose decode passed both levels posts ``ERR_TAG``, so one of
+       its levels decoded a wrong word, and one whose decode failed posts
+       ``ERR_DECODE``
    * - ``status_cg``
      - ``igp_regs``
-     - A result is posted with each status the block can post: ``OK``,
-       ``ERR_POWER``, ``ERR_HEALTH``, ``ERR_BUS``, ``ERR_HEADER``, ``ERR_TAG``,
-       ``ERR_NO_ROOT``, ``ERR_SLOT_LOCKED``, ``ERR_PARENT``, ``ERR_LOCKED`` and
-       ``ERR_FAULT`` (posted only on a forced unit status, by ``regs`` and
-       ``top_status_fault``). ``ERR_DECODE`` has no bin, because the four-trial
-       block cannot post it
+     - A result is posted with each of these statuses: ``OK``, ``ERR_POWER``,
+       ``ERR_HEALTH``, ``ERR_BUS``, ``ERR_HEADER``, ``ERR_TAG``, ``ERR_NO_ROOT``,
+       ``ERR_SLOT_LOCKED``, ``ERR_PARENT``, ``ERR_LOCKED`` and ``ERR_FAULT``
+       (posted only on a fault, by ``regs``, ``top_status_fault`` and the other
+       fault tests). ``ERR_DECODE`` is counted by ``decode_cg`` and
+       ``gmd_level2_cg``, not here
    * - ``locked_cg``
      - ``igp_regs``
      - An enroll, a reconstruct and a derive each end with ``ERR_LOCKED``
@@ -1316,11 +1449,13 @@ property is never hit over the merged runs.
        synchronizer flushed
    * - ``zeroize_cg``
      - ``igp_dispatch``
-     - A zeroize starts in idle, in each of the nine enroll steps, the eight
-       reconstruct steps and the two derive steps
+     - A zeroize starts in idle, in each of the nine enroll steps, the eleven
+       reconstruct steps (the level-1 pass, level-1 GMD, level-2 pass and level-2
+       GMD among them) and the two derive steps
    * - ``c_zeroize_mid_decode``
      - ``igp_dispatch``
-     - A zeroize starts in the decode step while the GMD sequencer is busy
+     - A zeroize starts in the level-1 or level-2 GMD step while the GMD sequencer
+       is busy
    * - ``c_reset_in_enroll``, ``c_reset_in_reconstruct``, ``c_reset_in_derive``,
        ``c_reset_in_lock``
      - ``igp_dispatch``
@@ -1377,7 +1512,8 @@ property is never hit over the merged runs.
      - The lockstep error rises outside a timed window, and inside one
    * - ``forced_close_cg``
      - ``igp_dispatch_seq``
-     - The window reaches its end count outside stage 4 and posts by itself
+     - The window reaches its end count outside the tag check stage and posts by
+       itself
    * - ``code_cg`` (``tag``, ``schedule``, ``fault``, each ``bad`` and
        ``invalid``)
      - ``igp_dispatch_seq``
@@ -1392,9 +1528,14 @@ property is never hit over the merged runs.
      - The GMD clock request is held by the candidate reads of the last two cycles
        alone, with both GMD copies and the delayed busy flags idle, no symbol valid
        and no delayed start
-   * - ``lockstep_cause_cg``
+   * - ``lockstep_cause_cg``, ``keystream_cause_cg``
      - ``igp_alert_pwr``
-     - ``ALERT_CAUSE.lockstep`` rises
+     - ``ALERT_CAUSE.lockstep`` rises, and ``ALERT_CAUSE.keystream`` rises
+   * - ``keystream_cg``
+     - ``igp_top``
+     - The keystream check first sees a step whose used bits are all zero, and a
+       busy Keccak cycle without a seed, each in an enroll, inside a reconstruct
+       window and in a derive (two points of three bins)
    * - ``c_seed_done``, ``c_step_seeded``
      - ``igp_keystream``
      - A seed draw ends after its warm-up, and the seeded generator steps
@@ -1422,8 +1563,8 @@ property`` of a combinational signal and a flop counted a cycle that never
 occurred. The flops hold no defined value before the first edge, so no point counts
 anything at that edge. A point that follows a reset (``c_reset_in_*``) records the
 command kind in the cycle before the first reset edge. ``fault_cg``,
-``lockstep_cause_cg``, ``pair_cg``, ``fallback_clear_cg`` and the points of the
-window are covergroups,
+``lockstep_cause_cg``, ``keystream_cause_cg``, ``keystream_cg``, ``pair_cg``,
+``fallback_clear_cg`` and the points of the window are covergroups,
 because the tests that reach them call ``$assertoff``, and Verilator 5.052 applies
 ``$assertoff`` to every assertion and ``cover property`` of the model, whatever
 scope it names. In release 1.2 only the RO points and ``fault_cg`` had this form.
@@ -1481,9 +1622,10 @@ the statement when lines move. Only code that the design cannot reach, and
 simulation-only code, is excluded. The file holds 11 exclusions. The one added in
 release 1.4 is a constant function of the keystream generator, and none was added
 for the anti-aging logic, the status maps, the RO source, the decoder pair, the
-window check, the masked Keccak unit or the lane refresh. The dispatcher's ``ERR_DECODE``
-arm needs no exclusion. The four-trial block never takes it, but ``regs`` reaches
-it through a behavioural GMD unit that reports a failed decode.
+window check, the masked Keccak unit, the lane refresh or the two-level code. The dispatcher's
+``ERR_DECODE`` arm needs none either. The block takes it on every decode that no
+level-2 trial passes (``top_window``, ``top_gc_agree``, ``top_agree``), and ``regs``
+reaches it through a behavioural GMD unit that reports a failed decode.
 
 .. list-table::
    :header-rows: 1
@@ -1629,15 +1771,15 @@ A ``prove`` task with ``abc pdr`` is unbounded. A ``prove`` task with ``smtbmc``
 a k-induction, and the depth given is k, so it is unbounded as well once it passes.
 A ``cover`` task is a bounded search and states its depth. Every harness resets the
 design in its first cycle and leaves reset free afterwards unless the table says
-otherwise. ``make formal`` holds 37 tasks in 17 proofs. The count was made as
-``formal/run.py`` finds the tasks, not from a run: every task that ``sby
---dumptasks`` lists for a proof file (one for a file without tasks) and every task
-script of a structural check. Release 1.4 added ``keccak_chi`` with one task and
-split ``key_cone`` into three. The run times of ``keccak_chi``, ``key_cone`` and
-``vault_zeroize`` come from ``make formal
+otherwise. ``make formal`` holds 37 tasks in 17 proofs on the release 2.0 tree. The
+count was made as ``formal/run.py`` finds the tasks, not from a run: every task that
+``sby --dumptasks`` lists for a proof file (one for a file without tasks) and every
+task script of a structural check. Release 2.0 added no proof and no task, and it
+changed the harnesses of the decoder proofs, the pair proofs, the AHB manager, the
+helper, the work RAM mux and the key cone, whose run times are not given here. The
+run times of ``keccak_chi`` and ``vault_zeroize`` come from ``make formal
 FORMAL_ONLY=keccak_chi,key_cone,vault_zeroize JOBS=2`` on the release 1.4 RTL, in
-which all six tasks passed. The run times of the pair proofs come from ``make formal
-FORMAL_ONLY=pair_lockstep,ct_pair,key_cone`` on the release 1.3 RTL. In release 1.2
+which all six tasks passed. In release 1.2
 one ``make formal`` with ``JOBS=4`` ran the 29 tasks of that release in 110 s while
 other jobs loaded the 8-core build machine, and the run time of the off-time proof
 comes from that run. The run times of the other information flow and ordering proofs
@@ -1648,96 +1790,101 @@ Constant time
 ~~~~~~~~~~~~~
 
 Each constant-time proof places two copies of a unit in one harness. The copies
-share the clock, reset, clear, start and valid inputs. Every data input is a
-separate free input for each copy: the RM spectrum bits and classes, the
-syndromes, erasure positions and erasure count, the received symbols and their
-margins, and the read index of the decoded word. The proof shows that every
-handshake and timing output is equal in both copies in every cycle after the first
-reset. Pass, fail and the trial pass flags are data and are not compared, nor are
-the symbols, margins and candidate symbols.
+share the clock, reset, clear, start, valid and level inputs. Every data input is a
+separate free input for each copy: the RM block bits and classes, the level-1
+symbol that a level-2 block is correlated with, the syndromes, erasure positions
+and erasure count, the received symbols and their margins, and the read index of
+the decoded words. The proof shows that every handshake and timing output is equal
+in both copies in every cycle after the first reset, at both levels. Pass, fail,
+the binary flag and the trial pass flags are data and are not compared, nor are the
+symbols, bits, margins, reliabilities and candidate symbols.
+
+The small size is RM(1,4), and RS over GF(2^4) with ``POLY`` 19, N = 12, T = 2 and
+three GMD trials of erasure step 2. The full size is the block's own, RM(1,6) and
+RS(47,39) over GF(2^6) with five GMD trials of erasure step 2.
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 22 18 20 10 20
+   :widths: 10 24 20 22 24
 
    * - Proof
      - Unit and size
      - Outputs compared
      - Engine, mode and bound
-     - Run time
      - Leaves out
    * - ``ct_rmdec``
      - ``igp_rm_dec`` with 8 butterflies, at RM(1,4) (``small``, ``cover``) and
-       RM(1,7) (``full``)
+       RM(1,6) (``full``). The level is shared and held while a block is in
+       flight, and each copy has its own level-1 symbol
      - ``o_busy``, ``o_feed_ready``, ``o_sym_valid``, ``o_fsm_err``
-     - ``abc pdr``, prove, unbounded. Cover with smtbmc and Yices, depth 16.
-     - 3 s, 18 s and 8 s
-     - ``o_sym``, ``o_margin``, the decoder's own assertions, and at RM(1,7) the
+     - ``abc pdr``, prove, unbounded. Cover with smtbmc and Yices, depth 16,
+       reaches symbols that differ between the copies at each level and a block
+       that leaves as the next arrives at each level.
+     - ``o_sym``, ``o_margin``, the decoder's own assertions, and at RM(1,6) the
        restated schedule
    * - ``ct_rsdec``
-     - ``igp_rs_dec``, GF(2^4) with N = 12 and T = 2 (``small``, ``cover``), and
-       GF(2^8) with N = 44 and T = 6 (``full``)
+     - ``igp_rs_dec`` with its binary check, at the small size (``small``,
+       ``cover``) and at RS(47,39) over GF(2^6) (``full``)
      - ``o_busy``, ``o_cand_valid``, ``o_done``, ``o_fsm_err``
-     - ``abc pdr``, prove, unbounded. Cover with smtbmc and Yices, depth 36.
-     - 19 s, 52 s and 13 s
-     - ``o_pass``, ``o_cand_sym``, and at full size the schedule assertions
+     - ``abc pdr``, prove, unbounded. Cover with smtbmc and Yices, depth 36,
+       reaches a pass flag that differs between the copies and a codeword that
+       only one copy finds binary.
+     - ``o_pass``, ``o_binary``, ``o_cand_sym``, and at full size the schedule
+       assertions
    * - ``ct_gmd``
-     - ``igp_gmd`` with its RS decoder, at the RS decoder's two sizes with 3
-       trials of erasure step 2 (``small``, ``cover``) and 4 trials of step 4
-       (``full``)
-     - ``o_busy``, ``o_done``, ``o_fsm_err``
-     - ``abc pdr``, prove, unbounded. Cover with smtbmc and Yices, depth 115.
-     - 33 s, 55 s and 62 s
-     - ``o_fail``, ``o_trial_pass``, ``o_cand_symbol``. At the small size the
-       decoder's schedule assertions, which ``ct_rsdec`` proves. At full size all
-       schedule assertions and the rank's sorting assertions.
+     - ``igp_gmd`` with its RS decoder over both levels, at the small size
+       (``small``) and the full size (``full``). The cover task reads a smaller
+       code, GF(2^4) with N = 6, T = 1 and two trials of erasure step 1, so that
+       a whole two-level decode fits its depth
+     - ``o_busy``, ``o_level_done``, ``o_done``, ``o_fsm_err``, with the state,
+       position, trial and level registers of the copies as lemmas
+     - ``abc pdr``, prove, unbounded. Cover with smtbmc and Yices, depth 100,
+       reaches a trial that passes in one copy only at each level and the end of
+       each level.
+     - ``o_fail``, ``o_trial_pass``, ``o_cand_symbol``, ``o_cand_bit``. At the
+       small size the decoder's schedule assertions, which ``ct_rsdec`` proves.
+       At full size all schedule assertions and the rank's sorting assertions.
    * - ``ct_pair``
      - Two ``igp_dec_pair`` at the small size of the decoder pair proofs below,
        sharing the clock, reset, clear, feed valid, feed index, GMD start,
        candidate index and candidate read, each with its own masked words and
        classes
-     - ``o_feed_ready``, ``o_rm_busy``, ``o_gmd_busy``, ``o_gmd_done``,
-       ``o_rm_clk_req``, ``o_gmd_clk_req``, ``o_lockstep_err``, ``o_rm_fsm_err``,
-       ``o_gmd_fsm_err``, and the control registers of copy A and of the pair as
-       lemmas
-     - smtbmc with Bitwuzla, prove, k-induction, k = 4. Cover, depth 24,
-       reaches a symbol that differs between the pairs.
-     - 50 s and 101 s
-     - ``o_gmd_fail``, ``o_trial_pass``, ``o_cand_symbol``. The lockstep lemmas of
-       each pair are assumed, as ``pair_lockstep`` proves them under the same
-       input rules.
-
-The run times are those of ``make formal FORMAL_ONLY=ct_rmdec,ct_rsdec,ct_gmd
-JOBS=2``, in the order of the tasks named in the table.
+     - ``o_feed_ready``, ``o_rm_busy``, ``o_gmd_busy``, ``o_pass_done``,
+       ``o_level_done``, ``o_gmd_done``, ``o_rm_clk_req``, ``o_gmd_clk_req``,
+       ``o_lockstep_err``, ``o_rm_fsm_err``, ``o_gmd_fsm_err``, and the control
+       registers of copy A and of the pair as lemmas
+     - smtbmc with Bitwuzla, prove, k-induction, k = 4. Cover, depth 24, with any
+       feed index, so that a level-2 block comes soon, reaches a symbol that
+       differs between the pairs at each level.
+     - ``o_gmd_fail``, ``o_trial_pass``, ``o_cand_symbol``, ``o_cand_bit``. The
+       lockstep lemmas of each pair are assumed, as ``pair_lockstep`` proves them
+       under the same input rules.
 
 Each harness keeps to the unit's input rules, which the unit's own assertions
-state. The RS decoder is started only when it is idle or cleared, with at most 2T
-erasures, and the GMD sequencer gets at most N symbols in a word. The cover tasks
-show that these rules still allow whole decodes with different results in the two
-copies. They reach an RM symbol that differs between the copies, an RS pass flag
-that differs, a GMD trial that passes in one copy only, and the end of a GMD word.
+state. The RM decoder's level holds while a block is in flight, the RS decoder is
+started only when it is idle or cleared, with at most 2T erasures, and the GMD
+sequencer gets at most N symbols in each level's word. The cover tasks show that
+these rules still allow whole decodes with different results in the two copies.
 
 At the small size the RS decoder and GMD sequencer are read with their
 simulation-only assertion blocks, so the proofs also prove the units' assertions in
-both copies, except those the table names. Among them are
-the single-copy schedule assertions, which give each timing output from the
-control inputs alone. At the small size the RS decoder raises ``o_done`` 31 cycles
-after ``i_start`` (``a_done_schedule``) and streams candidates 19 to 30 cycles
-after it. The GMD sequencer launches each trial one cycle after the last symbol of
-the word or after the previous trial's done, and raises ``o_done`` one cycle after
-the last trial's done (``a_launch_schedule``, ``a_done_schedule``). A word
-therefore ends 97 cycles after its last symbol. The GMD harness also asserts that
-the control registers of the two copies match. These lemmas are proven with the
-outputs and let the proof close in under a minute.
+both copies, except those the table names. Among them are the single-copy schedule
+assertions, which give each timing output from the control inputs alone. The GMD
+sequencer launches each trial one cycle after the last symbol of a level's word or
+after the previous trial's done, and raises ``o_level_done`` and ``o_done`` one
+cycle after the last trial of their level (``a_launch_schedule``,
+``a_level_schedule``, ``a_done_schedule``). The GMD harness also asserts that the control registers of
+the two copies match. These lemmas are proven with the outputs.
 
 The formal reader refuses the sequence operators in the RM decoder's assertion
 block, so the RM harness restates the three schedule assertions
-(``a_fixed_latency``, ``a_feed_ready_schedule``, ``a_busy_schedule``) for one copy
-and proves them. At RM(1,4) a symbol leaves 11 cycles after it is accepted, and the
-feed is ready again 4 cycles after it.
+(``a_fixed_latency``, ``a_feed_ready_schedule``, ``a_busy_schedule``) for copy A at
+both levels and proves them. At RM(1,4) a level-1 block leaves 11 cycles after it
+is accepted and the feed is ready again 4 cycles after it, and a level-2 block
+leaves after 4 cycles with the feed ready again after 1.
 
-On copies of the RTL in which busy, done or a state change was made to depend on a
-data input, the ``small`` and ``full`` tasks of each proof failed with a
+On copies of the release 1.x RTL in which busy, done or a state change was made to
+depend on a data input, the ``small`` and ``full`` tasks of each proof failed with a
 counterexample.
 
 The two-copy property is proven at both sizes. The schedule assertions are proven
@@ -1761,8 +1908,9 @@ Decoder pair
 
 The pair proofs read ``igp_dec_pair`` at the small size, with ``PAIR_DELAY`` 2. The
 RM decoder is RM(1,4) with ``VALUE_W`` 8 and ``MARGIN_BITS`` 7, and the GMD
-sequencer works over GF(2^4) with ``POLY`` 19, N = 12, T = 2, 3 trials of erasure
-step 2 and ``INDEX_W`` 4. The RM clock, the GMD clock and the flag clock are one
+sequencer works over GF(2^4) with ``POLY`` 19, N = 12, T = 2, 3 trials a level of
+erasure step 2 and ``INDEX_W`` 4. The feed index has 5 bits, enough for the 24
+transfers of both passes (12 x pass + block). The RM clock, the GMD clock and the flag clock are one
 ungated clock. The harness resets the pair in its first cycle and leaves reset and
 clear free afterwards. It states these input rules as assumptions:
 
@@ -1792,11 +1940,13 @@ Lockstep (``pair_lockstep``)
    * - Property
      - ``nofault``: under the input rules the lockstep flag never leaves
        ``CODE_GOOD``. The proof carries lemmas that copy B holds the state of
-       copy A two cycles back (register by register, for the RM decoder, the GMD
-       sequencer, its RS decoder and the index check), that the delay lines and
-       compare stages hold the inputs and copy A outputs of the last two cycles,
-       and that both copies stay at their reset values after a clear until copy B
-       takes its first delayed input. ``sticky``: with the feed index free and the
+       copy A two cycles back (register by register, for the RM decoder with its
+       level-2 registers, the GMD sequencer, its RS decoder and the index check),
+       that each copy's level register and pass pulse are those of copy A two
+       cycles back and that copy A's level is its RM decoder's level, that the
+       delay lines and compare stages hold the inputs and copy A outputs of the
+       last two cycles, and that both copies stay at their reset values after a
+       clear until copy B takes its first delayed input. ``sticky``: with the feed index free and the
        compare's difference signal cut to a free input, so that the flag can be
        set at any time, the flag stays set until reset, whatever the clear does.
        This task also proves the pair's ``a_flag_sticky``, ``a_flag_reset_only``
@@ -1804,10 +1954,9 @@ Lockstep (``pair_lockstep``)
    * - Engine
      - smtbmc with Bitwuzla
    * - Mode and bound
-     - Prove, k-induction, k = 4, for both tasks. Cover, depth 24, reaches a
-       copy B symbol that passes the compare and a flag set by a wrong feed index.
-   * - Run time
-     - 38 s, 10 s and 28 s
+     - Prove, k-induction, k = 4, for both tasks. Cover, depth 24, with any feed
+       index, reaches a copy B symbol that passes the compare at each level and a
+       flag set by a wrong feed index.
    * - Leaves out
      - The clock gates. Every side runs on one clock, so the proof says nothing
        about the clock requests keeping copy B running, which the ``igp_top``
@@ -1853,7 +2002,7 @@ Information flow, zeroize and ordering
 The claim that no key or response bit reaches ``o_prdata`` or ``o_hwdata`` is proved
 in three steps. The cone check on the whole block shows that no register holding a
 key, response bit, share, codeword, decoder value, entropy word, keystream state or
-Keccak state is in the input cone of the APB outputs, once the five outcomes that
+Keccak state is in the input cone of the APB outputs, once the six outcomes that
 the specification makes readable are cut. It is structural, so it cannot miss a
 path, but it says nothing about what the cut outcomes and the control registers in
 the cone carry. For the AHB write data the check also cuts the helper's read-ahead
@@ -1881,15 +2030,16 @@ Key and response cone (``key_cone``)
    * - Property
      - Three tasks share one setup script, which reads the block, checks every
        listed register and cut point, and cuts the tag code, the GMD failure, the
-       lockstep error, the PUF status and the health alert where their units drive
-       them. ``apb``: neither the RO read data input ``i_ro_rdata`` nor any of 85
-       listed registers is in the input cone of ``o_prdata``, ``o_pready``,
-       ``o_pslverr`` or ``o_irq``. The list holds both shares of the root and slot
-       keys, the vault's lane registers, both Keccak state shares, both chi cross
-       terms, the Keccak key and message shares and the tag register, the keystream
-       state, the codeword, the encoder's skid buffer, lane shares, feed and
-       candidate symbol, the RM decoder feed and FHT buffers and the GMD and RS
-       decoder values of both decoder copies, the pair's feed and compare delay
+       lockstep error, the keystream check, the PUF status and the health alert
+       where their units drive them. ``apb``: neither the RO read data input
+       ``i_ro_rdata`` nor any of 101 listed registers is in the input cone of
+       ``o_prdata``, ``o_pready``, ``o_pslverr`` or ``o_irq``. The list holds both
+       shares of the root and slot keys, the vault's lane registers, both Keccak
+       state shares, both chi cross terms, the Keccak key and message shares and
+       the tag register, the keystream state, the codewords of both levels, the
+       encoder's skid buffers, lane shares, masked word and feed, the RM decoder
+       feed, FHT and level-2 correlation registers and the GMD and RS decoder
+       values with both decoded words of both decoder copies, the pair's feed and compare delay
        registers, the PUF readout and shares with their ones count and classes, the
        enrollment counts, response and lane shares, the entropy word, the mask
        generator, the work RAM read register, and the RO front end's counts,
@@ -1910,10 +2060,8 @@ Key and response cone (``key_cone``)
      - Yosys ``select`` on the flattened design
    * - Mode and bound
      - Structural, unbounded
-   * - Run time
-     - 43 s (``apb``), 41 s (``puf``) and 45 s (``ahb``)
    * - Leaves out
-     - What the five cut outcomes carry (each is a result code or alert cause of
+     - What the six cut outcomes carry (each is a result code or alert cause of
        the specification), timing that reaches the outputs through control registers
        (the cone holds the control registers of every unit, and the constant-time
        proofs cover the decoders), the sideload key ports, which carry keys by
@@ -1983,19 +2131,18 @@ Helper write data (``helper_hwdata``)
      - Full size, read-ahead depth 4
    * - Property
      - Both copies get the same inputs except the work RAM read data, which is
-       equal only in the cycle after a granted read of rows 0 to 267 and free in
+       equal only in the cycle after a granted read of rows 0 to 147 and free in
        every other cycle. Both then drive the same ``o_hwdata``, ``o_haddr``,
        ``o_htrans``, ``o_hwrite``, ``o_hburst`` and work RAM requests, and every read
-       the helper makes is of a row from 0 to 267.
+       the helper makes is of a row from 0 to 147, as is every row it writes, and
+       every NVM word it addresses lies in the 296-word record.
    * - Engine
      - smtbmc with Yices
    * - Mode and bound
      - Prove, k-induction, k = 3. Cover, depth 20, reaches a store beat with
        non-zero data and a fetched row written to the work RAM.
-   * - Run time
-     - 16 s and 5 s
    * - Leaves out
-     - What rows 0 to 267 hold when a store starts. Enrollment builds the record in
+     - What rows 0 to 147 hold when a store starts. Enrollment builds the record in
        place over the count rows, and ``top_enroll`` compares the stored record bit
        for bit with the model.
 
@@ -2094,12 +2241,12 @@ Work RAM mux (``wram_mux``)
    * - Unit
      - ``igp_wram`` with the array replaced by a stand-in with free read data
    * - Size
-     - Four clients, 512 rows
+     - Four clients, 256 rows
    * - Property
      - At most one grant per cycle, only to a requester, and the lowest requesting
        client wins. No grant during a full or ranged wipe, and a grant whenever a
        client requests outside one. A full wipe starts in the cycle after its
-       request, writes zeros under a full mask to rows 0 to 511 in order, one per
+       request, writes zeros under a full mask to rows 0 to 255 in order, one per
        cycle, and ends. A ranged wipe writes zeros to the rows from its first to its
        last in the same way, reads its last row once and ends, and a full wipe
        request takes over from it. Only the granted client reaches the RAM port, and
@@ -2108,9 +2255,7 @@ Work RAM mux (``wram_mux``)
      - ``abc pdr``
    * - Mode and bound
      - Prove, unbounded. There is no cover task, because the wipe after reset takes
-       512 cycles before any grant.
-   * - Run time
-     - 19 s
+       256 cycles before any grant.
    * - Leaves out
      - The array and its read data (``wram_macro`` and the top-level wipe checks).
 
@@ -2122,7 +2267,7 @@ AHB-Lite manager (``ahb_mgr``)
    * - Unit
      - ``igp_ahb_mgr``
    * - Size
-     - Full record, 33 INCR16 bursts and one INCR8
+     - Full record of 296 words, 18 INCR16 bursts and one INCR8
    * - Property
      - A data phase runs only behind an accepted address, until ``i_hready``.
        ``o_htrans``, ``o_haddr``, ``o_hburst`` and ``o_hwrite`` hold while
@@ -2131,15 +2276,14 @@ AHB-Lite manager (``ahb_mgr``)
        its own burst type, and each SEQ beat steps by one word within the burst
        length. BUSY never appears. A burst is restarted at most ``BUS_RETRY.limit``
        times, a transfer fails only after one more ERROR, and a transfer that ends
-       without error moved all 34 bursts. Write data is non-zero only in the data
+       without error moved all 19 bursts. Every address phase lies in the 296-word
+       record. Write data is non-zero only in the data
        phase of a write, and is zero for every beat accepted after a clear.
    * - Engine
      - smtbmc with Yices
    * - Mode and bound
      - Prove, k-induction, k = 4. Cover, depth 40, reaches a restart after two
        ERRORs, a failed transfer, the second burst and a drained write.
-   * - Run time
-     - 1 s and 1 s
    * - Leaves out
      - Progress under wait states, since a subordinate may hold ``i_hready`` low
        for ever. The harness assumes a subordinate that answers IDLE at once and
