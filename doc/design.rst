@@ -50,14 +50,14 @@ Units
        lockstep, the feed index checks, the comparator and the lockstep flag
    * - Keccak unit
      - ``igp_keccak``
-     - Keccak-f[1600] at one round per cycle, SHA3-256, SHAKE256,
-       HMAC-SHA3-256
+     - Keccak-f[1600] in two shares at one round per six cycles, SHA3-256,
+       SHAKE256, HMAC-SHA3-256
    * - Key vault
      - ``igp_vault``
      - Root key, eight slots, derive message, sideload ports, zeroize clear
    * - Work RAM
      - ``igp_wram``
-     - 512 x 64 single-port macro wrapper, client mux, wipe
+     - 256 x 64 single-port macro wrapper, client mux, wipe
    * - Entropy port
      - ``igp_entropy``
      - Entropy client mux and the share mask generator
@@ -91,7 +91,7 @@ A client raises ``o_ram_req`` with ``o_ram_we``, address, data and bit mask and
 holds them until ``i_ram_gnt``. A granted read returns its row on ``i_ram_rdata`` in
 the cycle after the grant. The mux grants one client per cycle by fixed priority
 (PUF sequencer, enrollment engine, encoder, helper manager), and grants nothing
-while a wipe runs. A wipe writes zeros to all 512 rows, one per cycle. It starts by
+while a wipe runs. A wipe writes zeros to all 256 rows, one per cycle. It starts by
 itself when reset ends and on request. A ranged wipe writes zeros to the rows from
 ``i_range_first`` to ``i_range_last``, one per cycle, and then reads its last row
 back so that the read data register holds zeros. A full wipe request takes over
@@ -530,8 +530,8 @@ is listed here, with its name below ``igp_top``.
        ``u_enroll.buffer_r``, ``u_enroll.response_r``, ``u_enroll.tie_r``,
        ``u_enroll.lane_a_r``, ``u_enroll.lane_b_r``
      - Shares of a word pair, the pair rebuilt and its count carry, the five
-       count planes of half a symbol, r of half a symbol, the tie words, the
-       refreshed lane shares (r XOR u, u)
+       count planes of a block, r of a block, the tie words, the refreshed lane
+       shares (r XOR u, u)
    * - Encoder
      - ``u_encoder.u_rs_enc.codeword_r``, ``u_encoder.u_binary_enc.codeword_r``
      - c during an enroll, c_m during a reconstruct
@@ -1134,7 +1134,7 @@ outputs.
    * - ``o_sym_valid``, ``o_sym``, ``o_margin``
      - 1, 6, 9
      - One-cycle result. Level 1 gives the index u and its margin, level 2 the
-       received bit in ``o_sym[0]`` (the other bits zero) and |v_b|
+       received bit in ``o_sym[0]`` (the other bits zero) and \|v_b\|
    * - ``o_busy``, ``o_fsm_err``
      - 1, 1
      - A block is in flight, and the one-hot check
@@ -1624,7 +1624,7 @@ Lane refresh
 The encoder, the enrollment engine and the vault load their lane registers
 (``lane_a_r``, ``lane_b_r``) with one fresh refresh word in both shares. Without it
 lane A of the rebuild is r XOR RM(c_m), whose mask is an affine function of the
-seven bits of a block. The mean toggle count of the lane register is then
+six bits of a position in the block. The mean toggle count of the lane register is then
 independent of r, but its variance is not. The refresh makes both lane registers
 uniform, and the XOR of a lane pair is unchanged. A lane register loads only in a
 cycle in which the generator steps, so no two lanes take the same word.
