@@ -192,7 +192,7 @@ bind igp_dispatch_seq igp_cover_window u_cover_window (
     .i_lockstep_err (i_lockstep_err),
     .i_in_window    (in_window),
     .i_window_end   (window_end),
-    .i_stage4       (state_r[S_R_CHECK]),
+    .i_check_step   (state_r[S_R_CHECK]),
     .i_tag_code     (i_hlp_tag_code),
     .i_schedule_code(u_window.schedule_nxt),
     .i_fault_code   (u_window.fault_nxt)

@@ -8,7 +8,7 @@ module igp_cover_window
     input logic       i_lockstep_err,
     input logic       i_in_window,
     input logic       i_window_end,
-    input logic       i_stage4,
+    input logic       i_check_step,
     input logic [1:0] i_tag_code,
     input logic [1:0] i_schedule_code,
     input logic [1:0] i_fault_code
@@ -33,7 +33,7 @@ module igp_cover_window
     lockstep_new_r <= i_rst_n && i_lockstep_err && !lockstep_r;
     in_window_r <= i_in_window;
     post_r <= i_rst_n && i_window_end;
-    forced_r <= i_rst_n && i_window_end && !i_stage4;
+    forced_r <= i_rst_n && i_window_end && !i_check_step;
     tag_code_r <= i_tag_code;
     schedule_code_r <= i_schedule_code;
     fault_code_r <= i_fault_code;
@@ -50,7 +50,7 @@ module igp_cover_window
 
   // The end count reached outside stage 4 closes the window by itself
   covergroup forced_close_cg @(posedge i_clk);
-    forced: coverpoint forced_r iff (armed_r) {bins outside_stage4 = {1'b1};}
+    forced: coverpoint forced_r iff (armed_r) {bins outside_check = {1'b1};}
   endgroup
 
   // Decision codes that the post at the end count sees
