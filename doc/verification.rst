@@ -852,7 +852,9 @@ outside it.
      - The toggles of each lane register (``lane_a_r``, ``lane_b_r``) from one lane
        transfer to the next, at each of the 47 lanes (94 tests)
      - Welch's t of the centred square of the toggle count, centred on the mean of
-       both groups. This is a second-order test at one register and lane position
+       both groups. This is a second-order test at one register and lane position.
+       Beside it, the refresh word that each lane A carries over the model's share
+       must be non-zero and differ from every earlier word of the run
    * - ``top_derive_leak``
      - The whole block, 500 derives of slot 5 from slot 4, whose key the derive
        before it makes from a fixed or a random label (see the testbench guide)
@@ -893,11 +895,15 @@ run that does not is counted and fails the test once the statistics are printed.
 ``keccak_leak`` and ``encoder_leak`` are shown to fail on planted leaks. Mutant rows
 M67 and M68 tie one chi random bit to zero and load share A of the key register with
 both shares, and ``keccak_leak`` fails on both. M69 and M70 leave the refresh word
-out of the encoder's lane shares and keep one refresh word for a whole rate block,
-and ``encoder_leak`` fails on both. M85 puts the plain parent key into the vault's
+out of the encoder's lane shares and keep one refresh word for a whole rate block.
+At RM(1,6) a lane without its refresh word holds a random RM(1,6) codeword plus the
+response, whose toggle count has the same mean and variance for every response, so
+the statistic of ``encoder_leak`` cannot see a missing word. The test's direct
+check of every lane's refresh word flags a word that is missing (M69) or used
+before (M70). M85 puts the plain parent key into the vault's
 lane A and leaves lane B zero, and ``top_derive_leak`` fails on it. ``python3
-dv/mutants/run.py`` caught all five in the simulator, and the mutant guide gives
-their figures. ``top_derive_leak`` also fails when a lane register never toggles in
+dv/mutants/run.py`` caught all five in the simulator on release 1.4, and the
+mutant guide gives their figures. ``top_derive_leak`` also fails when a lane register never toggles in
 a run, so that a probe that reads a constant cannot pass.
 
 ``top_derive_leak`` finds a vault lane register whose toggles depend on the parent
@@ -939,11 +945,11 @@ It does not look at the label and policy lanes.
        because the test seeds it from the testbench's words
    * - ``encoder_leak``
      - A lane register of the rebuild whose toggle count depends on the response at
-       second order, such as a lane without its refresh word (M69) or one refresh
-       word kept for a whole rate block (M70)
-     - Leakage in the encoder's feed path and its other registers, which it does
-       not sample, and refresh words that are not random, because the testbench
-       drives them
+       second order, and, through its direct check, a lane without its refresh word
+       (M69) or one refresh word kept for a whole rate block (M70)
+     - A missing refresh word through its statistic alone, leakage in the
+       encoder's feed path and its other registers, which it does not sample, and
+       refresh words that are not random, because the testbench drives them
    * - ``top_derive_leak``
      - A vault lane register whose toggles depend on the parent key, such as lane A
        carrying the plain key (M85)
