@@ -1623,10 +1623,12 @@ Lane refresh
 
 The encoder, the enrollment engine and the vault load their lane registers
 (``lane_a_r``, ``lane_b_r``) with one fresh refresh word in both shares. Without it
-lane A of the rebuild is r XOR RM(c_m), whose mask is an affine function of the
-six bits of a position in the block. The mean toggle count of the lane register is then
-independent of r, but its variance is not. The refresh makes both lane registers
-uniform, and the XOR of a lane pair is unchanged. A lane register loads only in a
+lane A of the rebuild is r XOR RM(c_m), whose mask is one of the 128 words of
+RM(1,6), an affine function of the six bits of a position in the block, so the lane
+register does not hold a uniform value. The mean and the variance of its toggle
+count are still the same for every r, which is why the encoder's leakage test
+checks the refresh word of every lane directly. The refresh makes both lane
+registers uniform, and the XOR of a lane pair is unchanged. A lane register loads only in a
 cycle in which the generator steps, so no two lanes take the same word.
 
 Share joins
