@@ -203,6 +203,12 @@ Limits of the tests
   proof and ``a_chi_shares`` check that the output shares XOR to the right value,
   which also holds with every random bit tied to zero or one bit fed to two ANDs.
   The first-order leakage test catches a tied bit (mutant row M67).
+* The second-order statistic of ``encoder_leak`` cannot see a rebuild lane without
+  its refresh word. At RM(1,6) such a lane holds a random RM(1,6) codeword plus the
+  response, whose toggle count has the same mean and variance for every response.
+  The test checks instead that every lane carries a non-zero refresh word not used
+  before in the run, which shows that a word is there and fresh, not that it is
+  random.
 * Some assertions of the masked path restate the assignment they check and cannot
   fail on their own: ``a_req_in_draw`` in the keystream generator, the random-bit
   part of ``a_rand_in_form`` in the Keccak unit, and the ``ks_step`` term of
