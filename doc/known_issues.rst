@@ -244,9 +244,6 @@ Limits of the tests
   ``top_derive_leak``, with its assertions on, and in the ``vault_zeroize`` proof.
 * The top-level testbench checks the number of entropy words drawn only for commands
   that end with ``OK`` or ``ERR_LOCKED``.
-* The register front end test leaves the dispatcher's response clear and ranged
-  wipe outputs unchecked. Their effect is checked at the top level by ``top_wipe``
-  and by the wipe assertions in ``igp_top``, in the dispatcher and in the units.
 * The testbench files are not part of ``make lint``. Verilator ``-Wall`` reports width
   and unused-signal warnings on them.
 * In Verilator, the fault test's ``$assertoff`` of one dispatcher assertion switches
