@@ -467,8 +467,10 @@ Features
        bound on, the lane share registers of the encoder and the enrollment engine
        included. ``top_window_done``: the same bounds in every run that stops or
        delays a done of the KDF, the HMAC or the tag check, a stopped and a delayed
-       rebuild done included. ``enroll``: a clear leaves no share, raw word or write data in the
-       sequencer
+       rebuild done included. ``regs``: exactly one ranged wipe with the response
+       clear, of rows 148 to 255 in a working enroll and of rows 148 to 241 in
+       every reconstruct, before the next unit start. ``enroll``: a clear leaves no
+       share, raw word or write data in the sequencer
      - ``a_busy_clear_faults``, ``a_range_once``, ``a_clear_in_time``,
        ``a_clear_with_wipe``, ``a_clear_units_idle``,
        ``a_range_in_time``, ``a_store_after_wipe``, ``a_secret_clear_in_kdf``,
