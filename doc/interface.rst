@@ -488,18 +488,18 @@ signed.
   tie word (see Entropy order).
 * The class of bit p is 0 when S = 0. Otherwise it is the number of thresholds
   T1, T2 and T3 (``RO_THRESH_LO`` and ``RO_THRESH_HI``) for which
-  |S| x 2^16 >= T x 2^e. The comparison is exact.
+  \|S\| x 2^16 >= T x 2^e. The comparison is exact.
 
 The thresholds are unsigned numbers with 16 fraction bits, in counts per gate
 cycle summed over the 16 measurements. The class of an SRAM bit with a one-count n
-stands for a range of bit error probability, with boundaries at d = |n - 8| of 1.5,
+stands for a range of bit error probability, with boundaries at d = \|n - 8\| of 1.5,
 3.5 and 6.5, that is p_e of 6.5/16, 4.5/16 and 1.5/16. An RO bit has error
-probability Phi(-|f_a - f_b| / (sqrt(2) sigma_NOISE)) (Section 3.2.2, eq. 3.19, and
+probability Phi(-\|f_a - f_b\| / (sqrt(2) sigma_NOISE)) (Section 3.2.2, eq. 3.19, and
 Section 3.2.3, eq. 3.23), so boundary p_e lies at
 
-    |f_a - f_b| = sqrt(2) x sigma_NOISE x Phi^-1(1 - p_e)
+    \|f_a - f_b\| = sqrt(2) x sigma_NOISE x Phi^-1(1 - p_e)
 
-and the threshold is T = round(16 x |f_a - f_b| / 80 x 2^16). Each RO class thus
+and the threshold is T = round(16 x \|f_a - f_b\| / 80 x 2^16). Each RO class thus
 stands for the same range of error probability as the SRAM class of the same
 number, and both sources use the same class weights.
 
@@ -1066,7 +1066,7 @@ significant position.
 
 Enrollment reads the SRAM 16 times and counts the ones n (0 to 16) of every bit.
 The majority bit is 1 for n > 8 and 0 for n < 8. For n = 8 it is a fresh entropy bit
-(see Entropy order). The reliability class depends only on d = |n - 8|:
+(see Entropy order). The reliability class depends only on d = \|n - 8\|:
 
 .. list-table::
    :header-rows: 1
@@ -1181,14 +1181,14 @@ Every F(u) fits in 10 bits signed, and every margin and reliability in 9 bits
 unsigned.
 
 In the level-1 pass the received symbol of block b is the u with the largest
-|F(u)|, and among equal magnitudes the smallest u. Its margin is |F(u)| minus the
-largest |F(u')| over all u' other than u, and is zero on a tie. The level-1 pass
+\|F(u)\|, and among equal magnitudes the smallest u. Its margin is \|F(u)\| minus the
+largest \|F(u')\| over all u' other than u, and is zero on a tie. The level-1 pass
 decides no sign.
 
 The level-2 pass runs after the level-1 decode below. Let a'_b be symbol b of the
 decoded level-1 word. The correlation of block b is v_b = F(a'_b), formed from the
 same 64 bits and classes. The received bit is 1 when v_b < 0 and 0 when v_b >= 0,
-so a zero correlation gives 0, and its reliability is |v_b|.
+so a zero correlation gives 0, and its reliability is \|v_b\|.
 
 GMD trials
 ~~~~~~~~~~
@@ -1196,7 +1196,7 @@ GMD trials
 Each level runs five GMD trials on its received word of 47 symbols. At level 1 the
 symbols are the received 6-bit symbols and the reliabilities their margins. At
 level 2 the symbols are the received bits, read as the elements 0 and 1 of
-GF(2^6), and the reliabilities are |v_b|. The blocks are ranked by reliability,
+GF(2^6), and the reliabilities are \|v_b\|. The blocks are ranked by reliability,
 smallest first, and equal reliabilities by block position, smallest first. Trial i
 (0 to 4) erases the first 2i positions of this ranking, so the trials erase 0, 2,
 4, 6 and 8 symbols.
