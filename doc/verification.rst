@@ -2422,3 +2422,98 @@ mutants`` and every row with ``make mutants-all``, and ``python3 dv/mutants/run.
 that moved, left or survived and the results of each release are kept in
 ``dv/mutants/README.rst``. The directed rows of the leakage tests are described
 under Leakage tests above.
+
+Each row runs its test in the simulator first and counts as caught there when a check
+fails at a simulation time. Otherwise the test runs in Verilator, and a failure there
+catches the row. A row that survives both needs a new check or a proof that it is
+equivalent to the design, and at most two rows may be waived. You prove a row with
+``python3 dv/mutants/prove.py ROW``, which runs the row's miter from
+``dv/mutants/equiv`` on a copy of the tree that holds the design and the mutated
+module side by side.
+
+Release 2.0 moved 30 rows, and 10 left the table because their lines were rewritten
+for the two-level code or for the dispatcher's step register. Twenty rows (M87 to
+M106), ten of them in control logic, were drawn over the lines of the two-level code,
+the keystream check and the registered step decode. ``make mutants JOBS=3`` ran all
+92 rows in 11 min 35 s on the shared 8-core machine. Four rows survived that run.
+M69 and M70 are now caught by the direct refresh word check of ``encoder_leak``, and
+M105 by the ranged wipe check of ``regs``. M97 sets the reset value of a flag that
+every start and clear overwrites before it is read, and its miter proves it
+equivalent in 40 s.
+
+.. list-table:: Mutant results of release 2.0
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Rows
+     - Count
+   * - In the table
+     - 92
+   * - Caught in the simulator
+     - 90
+   * - Caught only in Verilator
+     - 0
+   * - Waived as equivalent (M22, M97)
+     - 2
+   * - Not caught
+     - 0
+
+.. list-table:: What catches each row
+   :header-rows: 1
+   :widths: 18 44 38
+
+   * - Test
+     - Rows
+     - Caught by
+   * - ``regs``
+     - M01, M09, M10, M11, M14, M31, M54, M55, M57, M58, M63, M64, M82, M83, M84,
+       M92, M93, M94, M95, M104, M105
+     - Start sequences, results, the window and wipe checks, ``a_step_change_ends``
+       (M57), ``a_lockstep_cause`` (M64), ``a_quiet_when_idle`` (M84),
+       ``a_secret_clear_in_kdf`` (M92) and ``a_one_stage`` (M93 to M95)
+   * - ``enroll``
+     - M02, M03, M13, M20, M23, M25, M26, M28, M33 to M40, M46, M48, M49, M51, M52,
+       M90, M98, M99, M101
+     - Lanes and timing against the model, the cycle watchdog (M03, M38, M48) and
+       the sequencer and engine assertions, such as ``a_hold_no_wrap`` (M25, M35,
+       M90) and ``a_pads_written`` (M99)
+   * - ``encoder``
+     - M74, M75, M88, M96, M102, M103
+     - Codewords and lanes against the model, ``a_last_valid`` (M74), the
+       testbench's ``a_ent_hold`` (M96) and the cycle watchdog (M102)
+   * - ``encoder_leak``
+     - M69, M70
+     - The refresh word check of every lane
+   * - ``keccak``, ``keccak_leak``
+     - M04, M07, M76, M80, and M67, M68
+     - ``a_chi_shares`` (M76, M80), the working cycle count and the t-test
+   * - ``keystream``
+     - M73, M77, M78, M89
+     - The flag checks and ``a_seed_words_max`` (M73)
+   * - ``helper``
+     - M21, M50, M62, M65
+     - The tag and header checks and ``a_data_phase_in_burst`` (M21)
+   * - ``pair``
+     - M59, M60
+     - ``a_flag_on_difference`` (M59) and the fault-free lockstep check (M60)
+   * - ``puf_ro_small``
+     - M42, M43, M44
+     - The state and word checks and ``a_slot_zero`` (M43)
+   * - ``rmdec``, ``rsdec``, ``gmd``
+     - M19, M32, M87, and M12, M27, M100, M106, and M91
+     - Results against the model, ``a_load_stage`` (M32), ``a_wait_behind`` (M87)
+       and ``a_clear_zeroes`` (M106)
+   * - ``top_reconstruct``, ``top_policy``, ``top_zeroize``, ``top_wipe``
+     - M05, M24, and M17, M72, and M71, and M53
+     - ``a_gnt_progress`` (M05), the entropy stream running out (M24), the fatal
+       alert check (M17), ``a_lane_in_stream`` (M72), ``a_zeroize_no_ack_key`` (M71)
+       and ``a_idle_zero`` (M53)
+   * - ``wram_macro``
+     - M29
+     - The macro model's pin check
+   * - ``top_derive_leak``, ``top_derive_refresh``
+     - M85, M86
+     - The toggle check of lane B and the repeated share words
+   * - ``regs``, ``encoder``
+     - M22, M97
+     - Not caught. Both are waived as equivalent, with the reasons in the table.
