@@ -2439,7 +2439,8 @@ the keystream check and the registered step decode. ``make mutants JOBS=3`` ran 
 M69 and M70 are now caught by the direct refresh word check of ``encoder_leak``, and
 M105 by the ranged wipe check of ``regs``. M97 sets the reset value of a flag that
 every start and clear overwrites before it is read, and its miter proves it
-equivalent in 40 s.
+equivalent in 40 s. With those checks in, ``make mutants JOBS=3`` ran all 92 rows in
+3 min 33 s.
 
 .. list-table:: Mutant results of release 2.0
    :header-rows: 1
