@@ -1524,12 +1524,24 @@ class igp_top_test;
     end
   endtask
 
-  // Window of the reconstruct that fetched from log entry first: last record beat to result
+  // Window of the reconstruct that fetched from log entry first: last record beat to
+  // result. A burst restarted after an ERROR reads its first beats again, so the
+  // record is counted by its words, and the last beat must be the record's last word.
   function automatic int unsigned window_length(string name, int unsigned first);
-    int unsigned reads = 0;
-    for (int unsigned i = first; i < env.nvm.log.size(); i++)
-      if (!env.nvm.log[i].write && !env.nvm.log[i].error) reads++;
-    igp_check::equal({name, ": record beats before the window"}, reads, SPEC_RECORD_WORDS);
+    bit words[logic [31:0]];
+    int unsigned outside = 0;
+    logic [31:0] last = '0;
+    for (int unsigned i = first; i < env.nvm.log.size(); i++) begin
+      if (env.nvm.log[i].write || env.nvm.log[i].error) continue;
+      last = env.nvm.log[i].addr;
+      if (last < env.nvm_base || last >= env.nvm_base + 4 * SPEC_RECORD_WORDS) outside++;
+      else words[last] = 1'b1;
+    end
+    igp_check::equal({name, ": record words read before the window"}, words.num(),
+                     SPEC_RECORD_WORDS);
+    igp_check::equal({name, ": NVM reads outside the record"}, outside, 0);
+    igp_check::equal({name, ": address of the last record beat"}, last,
+                     env.nvm_base + 4 * (SPEC_RECORD_WORDS - 1));
     igp_check::require({name, ": result after the last record beat"},
                        env.irq_rise_cycle > env.nvm.last_read_cycle);
     return env.irq_rise_cycle - env.nvm.last_read_cycle;
