@@ -31,6 +31,9 @@ export MACRO_PLACEMENT_TCL = $(PNR_DIR)/macro.tcl
 export MACRO_PLACE_HALO = 20 20
 export PDN_TCL = $(PNR_DIR)/pdn.tcl
 
+# Keep the gated key share nets through timing repair
+export PRE_FLOORPLAN_TCL = $(PNR_DIR)/share_nets.tcl
+
 # Pad hold repair beyond the clock uncertainty
 export HOLD_SLACK_MARGIN = 0.2
 
