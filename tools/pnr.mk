@@ -199,3 +199,5 @@ equiv-routed: equiv-synth
 	@cp $(EQ_ROUTED) $(EQ_OUT)/equiv-routed/net/igp_top.v
 	@echo "equiv-routed: proving $(EQ_ROUTED) against $(PNR_SYN)/igp_top.v (budget $(EQ_BUDGET_S) s)"
 	$(call EQ_RUN,equiv-routed,EQ_ROUTED_JOB,$(PNR_WORK)/rtl.sha256)
+
+include tools/signoff.mk
