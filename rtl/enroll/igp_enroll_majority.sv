@@ -225,7 +225,7 @@ module igp_enroll_majority
   assign o_write_step = write_step_r;
   assign o_write_pad = pad_write;
   assign o_compute = compute;
-  assign o_cw_index = SYM_INDEX_W'(fetch_block_r);
+  assign o_cw_index = fetch_block_r;
   assign o_tie_high = tie_count_r[0];
   assign o_release = res_complete;
   assign o_lane_valid = res_valid_r && !lane_sent_r;
