@@ -42,8 +42,8 @@ $(eval $(call top_test,age_abort,900000))
 $(eval $(call top_test,status_fault,400000))
 
 # Decoder pair, window check and unit status flips. Each fault is followed by a
-# reset and a reconstruct that loads the root. The runs end near 69,000, 186,000,
-# 161,000, 304,000 and 366,000 cycles, the last with five enrolls.
+# reset and a reconstruct that loads the root. The runs end near 105,000, 158,000,
+# 140,000, 329,000 and 279,000 cycles, the last with five enrolls.
 $(eval $(call top_test,pair_fault,200000))
 $(eval $(call top_test,pair_idle,400000,,+idle_clocks))
 $(eval $(call top_test,window_code,400000))
