@@ -70,4 +70,14 @@ if {[llength $gate_pins] > 0} {
 }
 report_checks -path_delay min -digits 3 > $out/hold_paths_no_uncertainty.txt
 close $channel
+
+# List the endpoints that still fail hold. A path that ends at exactly zero passes.
+set hold_channel [open $out/hold_endpoints_no_uncertainty.txt w]
+foreach path [find_timing_paths -path_delay min -slack_max 0 -group_path_count 1000000 \
+    -endpoint_path_count 1] {
+  if {[get_property $path slack] < 0} {
+    puts $hold_channel [get_full_name [get_property $path endpoint]]
+  }
+}
+close $hold_channel
 puts "sta: wrote $out/figures.txt"
