@@ -7,6 +7,7 @@ import sys
 from pathlib import Path
 
 CORNERS = ("slow", "fast")
+BIT = re.compile(r"\[\d+\]$")
 HOLD_KEYS = (
     "hold_wns",
     "hold_tns",
@@ -112,6 +113,26 @@ def parse_hold(text):
     return values
 
 
+def group_hold_endpoints(text):
+    """Endpoints that fail hold without the uncertainty, by pin group: a bus of a macro
+    pin, or the data pins of flip-flops."""
+    groups = {}
+    for line in text.splitlines():
+        endpoint = line.strip()
+        if not endpoint:
+            continue
+        if "/" not in endpoint:
+            group = f"port {BIT.sub('', endpoint)}"
+        else:
+            instance, pin = endpoint.rsplit("/", 1)
+            if re.fullmatch(r"D|GATE", pin) or "$" in instance:
+                group = f"flip-flop or gate pin {pin}"
+            else:
+                group = f"{instance}/{BIT.sub('', pin)}"
+        groups[group] = groups.get(group, 0) + 1
+    return groups
+
+
 def parse_gate_figures(text):
     """Pin count and gating slacks of the integrated clock gates, if there are any."""
     pins = int(find(r"^clock_gate_pins (\d+)$", text, "'clock_gate_pins' in the hold figures").group(1))
@@ -205,6 +226,9 @@ def main():
             register_paths[corner] = {path: parse_path(text, path) for path in args.path}
         hold_text = read(args.dir / "hold" / "figures.txt")
         hold = parse_hold(hold_text)
+        hold_groups = group_hold_endpoints(read(args.dir / "hold" / "hold_endpoints_no_uncertainty.txt"))
+        if sum(hold_groups.values()) != int(hold["hold_failing_endpoints_no_uncertainty"]):
+            raise ReportError("the list of endpoints that fail hold without the uncertainty does not match its count")
         gates = parse_gate_figures(hold_text)
         unchecked = read(args.dir / "hold" / "check_setup.txt").strip()
         port_paths = parse_port_paths(read(args.dir / "hold" / "port_paths.txt"))
@@ -270,6 +294,8 @@ def main():
         f"{name}:   without the hold uncertainty: worst {hold['hold_wns_no_uncertainty']:.3f} ns, "
         f"{int(hold['hold_failing_endpoints_no_uncertainty'])} endpoints fail"
     )
+    for group, count in sorted(hold_groups.items()):
+        print(f"{name}:     {count} at {group}")
     if gates["pins"]:
         print(
             f"{name}: fast corner clock-gate enables, ideal clock: setup {gates['clock_gate_setup']:.3f} ns, "
