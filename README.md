@@ -172,33 +172,35 @@ clock gate for synthesis and layout.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Reconstruction failure probability at mean p_b 0.15 | at most 1e-9 | 6.5e-20 (no RM symbol error in 20,000 symbols, 95% bound 3/20,000) | `make py-reliability` |
-| RO reconstruction failure probability at lambda 0.0378, 16-measurement enroll | at most 1e-9 | 6.5e-20 at e = 12 and at e = 10 (no RM symbol error in 20,000 model symbols, 95% bound); at the stressed lambda 0.8273 (mean bit error 0.228), 2 symbol errors and 1.2e-17, a figure and not a target | `make py-reliability` |
-| Timed window, last record beat to posted result | at most 6,000 cycles, constant | 4,487 cycles for every response, record and outcome tried, and for every fault of the decoder pair, window check and status tests, each of which ends at that length with `ERR_FAULT` | `make run-top_window`, `make run-top_pair_fault`, `make run-top_window_done` |
-| Window count upset | never `OK` | one upset of each of the 13 count bits, and bits 0 and 12 again early and late: 17 runs, every one `ERR_FAULT`, windows of 391 to 8,583 cycles as the specification gives | `make run-top_window_count` |
-| Window of every agreement reconstruct | one length, at most 6,000 cycles | 4,487 cycles in all 750 | `make run-top_agree` |
-| Window of RO reconstructs | the SRAM window, one length | 4,487 cycles for the five SRAM and four RO reconstructs of `top_window` (two pass, two end `ERR_TAG`) and for the 28 RO reconstructs of `top_ro_agree` | `make run-top_window`, `make run-top_ro_agree` |
-| RO agreement of RTL and model | 500 responses at mean bit error 0.22, 100 at lambda 0.0378 and 100 enrolled at lambda 0.0378 and reconstructed at lambda 1.70, gate e = 10 | in CI, 28 responses from three devices agree on status, key, vault, first passing GMD trial and the 176 compare words of each reconstruct, the 8 noisy ones passing at trials 0 to 2 (3, 1 and 1) or ending `ERR_TAG` (3), as the model says, every window 4,487 cycles. The other 672 run outside CI (on RTL revision `80e697a`, which differs from the final RTL only in assertion antecedents) and all agree on status, key, first passing trial and compare words, every window 4,487 cycles: the 92 noisy ones pass at trials 0 to 3 in 63, 3, 9 and 1 cases and 16 end `ERR_TAG`, and the 580 stressed and nominal ones pass at trial 0, as in release 1.3 | `make run-top_ro_agree` (CI), `make ro-agree` |
-| RTL and model agreement | 500 responses at p_b 0.22 | 500 at 0.22 and 250 drifted to mean p_b 0.36, every status and key equal. First pass at GMD trial 0 to 3 in 552, 28, 12 and 6 responses, 152 decodes wrong and ended `ERR_TAG`, as the model says and as in release 1.3 | `make run-top_agree` |
+| Reconstruction failure probability at mean p_b 0.15 | at most 1e-9 | 2.3e-13, the sum of the RS tail bounds (n = 47, t = 4) of both levels, with no wrong level-1 index and no wrong level-2 sign in 20,000 model blocks (95% bound 3/20,000 each); a run of 200,000 blocks gave 11 wrong indices, no wrong sign and 9.6e-15 | `make py-reliability` |
+| RO reconstruction failure probability at lambda 0.0378, 16-measurement enroll | at most 1e-9 | 2.3e-13 at e = 12 and at e = 10 (no wrong index or sign in 20,000 model blocks, 95% bound); at the stressed lambda 0.8273 (mean bit error 0.228), 376 wrong indices and 2.7e-3 with the reset thresholds, 2.8e-8 with thresholds recomputed for that noise, figures and not targets | `make py-reliability` |
+| Timed window, last record beat to posted result | at most 6,000 cycles, constant | 3,468 cycles for every response, record and outcome tried (`OK`, `ERR_TAG` and `ERR_DECODE`, SRAM and RO), and for every fault of the decoder pair, window check and status tests, each of which ends at that length with `ERR_FAULT` | `make run-top_window`, `make run-top_pair_fault`, `make run-top_window_done` |
+| Window count upset | never `OK` | 16 upsets of the 12 count bits spread over the seven stages, every one `ERR_FAULT`, windows of 1,420 to 5,516 cycles as the specification gives | `make run-top_window_count` |
+| Window of every agreement reconstruct | one length, at most 6,000 cycles | 3,468 cycles in all 750 of `top_agree` and all 25 of `top_gc_agree` | `make run-top_agree`, `make run-top_gc_agree` |
+| Window of RO reconstructs | the SRAM window, one length | 3,468 cycles for the nine reconstructs of `top_window` (SRAM and RO, passing, `ERR_TAG` and `ERR_DECODE`) and for the 28 RO reconstructs of `top_ro_agree` | `make run-top_window`, `make run-top_ro_agree` |
+| RO agreement of RTL and model | 500 responses at mean bit error 0.22, 100 at lambda 0.0378 and 100 enrolled at lambda 0.0378 and reconstructed at lambda 1.10, gate e = 10 | in CI, 28 responses from three devices agree on status, key, vault, the pass flags of all ten trials and the compare words of each reconstruct: the 20 at lambda 0.0378 and 0.8273 pass at trial 0, and of the 8 noisy ones 2, 1 and 1 pass at level-1 trials 0, 1 and 3 and 4 end `ERR_TAG` or `ERR_DECODE`, as the model says, every window 3,468 cycles. The other 672 (`make ro-agree`) were not run on release 2.0 | `make run-top_ro_agree` (CI) |
+| RTL and model agreement | 500 responses at p_b 0.22 | 500 at 0.22 and 250 drifted to mean p_b 0.30, every status, key and trial pass flag equal. At 0.22 all 500 pass at trial 0 of both levels. Of the drifted 250, level 1 passes at trials 0 to 4 in 85, 8, 9, 5 and 1, 142 decode a wrong level-1 word, 70 of them end `ERR_DECODE` and 72 `ERR_TAG`, and 108 pass, as the model says | `make run-top_agree` |
+| Agreement with injected errors | failures at level 1 and level 2 and `ERR_DECODE`, each predicted by the model | 21 SRAM and 4 RO reconstructs from fixed readouts with errors placed at both levels: first passes at level-1 trials 0 to 4 in 9, 1, 1, 3 and 2 and at level-2 trials 0 to 4 in 9, 1, 2, 2 and 2, 2 tau + delta = 8 at every trial of each level, a wrong index corrected at level 1, wrong level-1 words ending `ERR_TAG` and level-2 failures ending `ERR_DECODE`, every status, level and trial as the model says | `make run-top_gc_agree` |
 | Keccak unit function | SHA3-256, SHAKE256 and HMAC-SHA3-256 with random shares and seeds | 64 digests, KDFs, HMACs and derives equal to Python's `hashlib`, `hmac` and the `cryptography` package, with random input shares, generator seeds and reseeds; every permutation 144 cycles | `make run-keccak` |
-| First-order leakage of the Keccak unit | no (flip-flop, cycle) test past the bound for a family-wise error of 10^-3 | 1,000 fixed and 1,069 random runs, 3,048,576 tests over the 7,369 listed bits in a KDF and an HMAC, bound 6.28, largest |t| 5.77; with 10,000 runs a group, largest |t| 5.82. A copy with one chi random bit tied to zero and one that loads a key share with both shares fail it | `make run-keccak_leak`, `make keccak-leak`, `make mutants` (M67, M68) |
-| Second-order leakage of the lane registers | no lane test past the bound for a family-wise error of 10^-3 | encoder: 300 rebuilds a group, 176 tests, bound 4.621, largest |t| 2.79 in the simulator and 2.92 in Verilator; vault: 500 derives, 18 tests, bound 4.102, largest |t| 1.77. An encoder copy without the refresh word and one that keeps it over a block fail the encoder test, and a vault copy with the plain key in lane A fails the vault test. A vault copy without its refresh word passes the vault test, a known weakness, and fails `top_derive_refresh`, whose 21 derives from one stored parent must never repeat a parent key share word at its lane | `make run-encoder_leak`, `make run-top_derive_leak`, `make run-top_derive_refresh`, `make mutants` (M69, M70, M85, M86) |
+| First-order leakage of the Keccak unit | no (flip-flop, cycle) test past the bound for a family-wise error of 10^-3 | 1,000 fixed and 1,069 random runs, 3,048,576 tests over the 7,371 listed bits in a KDF and an HMAC, bound 6.28, largest \|t\| 5.77 in the simulator and 5.31 in Verilator. A copy with one chi random bit tied to zero and one that loads a key share with both shares fail it | `make run-keccak_leak`, `make mutants` (M67, M68) |
+| Second-order leakage of the lane registers | no lane test past the bound for a family-wise error of 10^-3 | encoder: 600 rebuilds, 94 tests, bound 4.480, largest \|t\| 2.32 in the simulator and 2.48 in Verilator, and every rebuild lane checked to carry a refresh word of its own; vault: 500 derives, 18 tests, bound 4.102, largest \|t\| 1.81. Encoder copies without the refresh word or keeping it over a block fail the encoder test, a vault copy with the plain key in lane A fails the vault test, and a vault copy without its refresh word fails `top_derive_refresh`, whose 21 derives from one stored parent must never repeat a parent key share word at its lane | `make run-encoder_leak`, `make run-top_derive_leak`, `make run-top_derive_refresh`, `make mutants` (M69, M70, M85, M86) |
 | Keystream seed draw | before any secret reaches the Keccak unit, never inside the window | 6 seed words in every enroll, reconstruct and derive, in the specification's entropy order, an acknowledge withheld during each draw, and the generator warmed up 18 cycles after the last word | `make run-top_derive_seed`, `make run-keystream` |
+| Keystream check | a zero generator state or a dropped seeded flag never ends `OK` | in an enroll's KDF and in a derive: `o_alert_fatal` 2 cycles after the deposit, `ALERT_CAUSE` 0x00100000, no result, an empty vault; inside a reconstruct window: `ERR_FAULT` at 3,468 cycles with causes 0x00140000; quiet in an idle block and until the first busy cycle. A fault in a derive's last two busy cycles behaves as the specification's exception says | `make run-top_keystream`, `make run-top_keystream_end` |
 | Zeroize and reset in mid-permutation | every share, cross term and generator bit zero within the bound, next reconstruct loads the key | zeroize and one-cycle resets in a KDF and in an HMAC permutation; both state shares and the cross terms also zero after every KDF | `make run-top_mask_zero` |
-| Anti-aging stress balance | every cell at its complement at least as long as at its power-up value | 0 of 5,632 cells unbalanced in every readout of an enroll (16 readouts) and of the reconstructs; request high exactly 2H + dwell in every readout (H 551 cycles in a reconstruct, at most 880 in an enroll) | `make run-top_age` |
+| Anti-aging stress balance | every cell at its complement at least as long as at its power-up value | 0 of 3,008 cells unbalanced in every readout of an enroll (16 readouts) and of the reconstructs; request high exactly 2H + dwell in every readout | `make run-top_age` |
 | Off-time after every power-down | next power-up only after `PWR_OFF` cycles with the acknowledge low | kept after a normal end, a falling-acknowledge timeout, a zeroize in the writes and in the dwell, and resets in the writes; every following reconstruct loads the model's root with the SRAM's retention below `PWR_OFF` | `make run-top_age_abort` |
-| Idle flop toggles over 10,000 cycles | under 5% | 0 of 32,485 flop bits, both decoder copies, the Keccak shares and the keystream generator included | `make py-idle_power` |
-| Response wipe after the last response lane of the KDF | registers and rows zero within the bounds of the specification | reconstruct: registers zero from cycle 3, rows from cycle 179, the lane share registers included; enroll: 6 and 250. The bounds also hold when the rebuild's done is stopped or delayed | `make run-top_wipe`, `make run-top_window_done` |
-| RM decoder throughput | 56 cycles per symbol | 56 cycles, back to back | `make run-rmdec` |
-| GMD sequencer, last symbol to done | constant, inside the window | 361 cycles, constant | `make run-gmd` |
-| Decoder pair fault campaign | no silent run, every register flipped in CI and every bit in the separate target | CI: 2,000 runs over all 154 registers, 350 detected, 0 silent (Verilator); both decoder clock requests low in all 14,371 idle cycles of its fault-free decodes, and all 600 deposits of copy A's GMD done in the pauses between candidate reads detected within 3 cycles. Separate target, run on release 1.3, whose decoders differ from release 1.4 only in their assertions: 20,000 runs over all 12,514 flip-flop bits in cycles in which each value is still used, 4,781 detected, 15,219 masked, 0 silent. A detected difference sets the lockstep error at most 3 cycles after copy A's output first differs | `make run-pair`, `make pair-campaign` |
-| Same bit flipped in both copies in the same cycle | a figure, not a target | 86 of 400 detected (21%), 59 changed a copy A output without a lockstep error (release 1.3) | `make pair-campaign` |
-| Lockstep error at the ports | `ERR_FAULT` at the window's end inside it, fatal at once outside | the tested flips of copy A and copy B in a window and a repeated or skipped feed transfer each give `ERR_FAULT` at 4,487 cycles with the `lockstep` cause, an empty vault and refused commands; idle flips of copy B, the last compare stage and the flag raise the fatal alert by the third cycle | `make run-top_pair_fault`, `make run-top_pair_idle` |
+| Idle flop toggles over 10,000 cycles | under 5% | 0 of 27,174 flop bits, both decoder copies, the Keccak shares and the keystream generator included | `make py-idle_power` |
+| Response wipe after the last response lane of the KDF | registers and rows zero within the bounds of the specification | reconstruct: registers zero from cycle 3, rows 148 to 241 from cycle 97; enroll: registers by cycle 4 and rows 148 to 255 by cycle 112 (bounds 6 and 114). The bounds also hold when the rebuild's done is stopped or delayed | `make run-top_wipe`, `make run-top_window_done` |
+| RM decoder throughput | 24 cycles per block at level 1, fixed | 24 cycles per block at level 1 and 4 at level 2, back to back, 48 and 7 cycles from acceptance to result | `make run-rmdec` |
+| GMD sequencer, last block to done | constant, inside the window | 401 cycles at each level, constant | `make run-gmd` |
+| Decoder pair fault campaign | no silent run, every register flipped in CI and every bit in the separate target | CI: 2,000 runs over all 182 registers (7,362 bits), 411 detected, 0 silent, a detected difference at most 3 cycles after copy A's output first differs, both decoder clock requests low in all 33,640 idle request checks, all 384 deposits of copy A's GMD done in the pauses between candidate reads detected. The separate campaign over every bit was not run on release 2.0 | `make run-pair` |
+| Same bit flipped in both copies in the same cycle | a figure, not a target | 88 of 300 detected (29%), 29 changed a copy A output without a lockstep error | `make run-pair` |
+| Lockstep error at the ports | `ERR_FAULT` at the window's end inside it, fatal at once outside | the tested flips of copy A and copy B in a window, and feed transfers skipped, repeated or moved across the pass boundary and inside level 2, each give `ERR_FAULT` at 3,468 cycles with the `lockstep` cause, an empty vault and refused commands; idle flips of copy B, the last compare stage and the flag raise the fatal alert by the third cycle | `make run-top_pair_fault`, `make run-top_pair_idle` |
 | Decision codes, window length check and status codes | never `OK` on a fault, no hang | each tag match, window fault and schedule code bit forced, each window done stopped or delayed, and every bit of both unit status registers flipped at the reconstruct handoffs (one bit at each enroll handoff) gives `ERR_FAULT` | `make run-top_window_code`, `make run-top_window_done`, `make run-top_status_flip` |
-| One-cycle reset in mid-operation | ports quiet, access in the first cycle after, next reconstruct loads the key | in the SRAM reads, complement writes and dwell, in an RO gate and count read, in the RM feed, a GMD trial, the candidate reads of the rebuild and a permutation, with every assertion on | `make run-top_reset_mid`, `make run-top_ro_reset_mid`, `make run-top_reset_decode` |
-| Line and branch coverage of the RTL | at least 90% each | lines 555 of 566 (98.1%), branches 1,059 of 1,060 (99.9%), 166 of 166 cover points hit, the keystream seed draw of each command, a withheld entropy acknowledge, a zeroize in a seed draw and the response clear at the rebuild's scheduled count included | `make coverage` |
-| Formal proofs | every proof passes | 37 proof tasks in 17 proofs pass: constant time of the RM decoder, RS decoder and GMD sequencer (unbounded, small and full size) and of the decoder pair (two pairs, induction, small size), the pair's lockstep flag (never set without a fault, cleared only by reset, induction), the masked chi row (output shares XOR to chi of the input shares for every input and random bit), vault zeroize (both key shares), sideload arbiter, queues, work RAM mux, AHB manager, APB read data with the RO gate bound, helper write data, the power handshake's off-time (induction), the RO measurement rule (induction), the key cone over every register, Keccak shares and generator included (three tasks), and the zeroize wiring checks | `make formal` |
-| Mutants | 30 rows, caught or waived (at most two); later draws only add rows | 81 rows, these being deliberate test bugs on copies: 14 drawn over the masked units, the dispatcher's seed states and the window check's rebuild end (7 in control logic) and five directed leakage rows; 80 caught by their tests (79 in the simulator, M66 only in Verilator), M22 waived as equivalent with its reason. M16 left the table with its line | `make mutants` |
+| One-cycle reset and zeroize in mid-operation | ports quiet, access in the first cycle after, next reconstruct loads the key | resets in the SRAM reads, complement writes and dwell, in an RO gate and count read, in the RM feed, a GMD trial, the candidate reads of the rebuild and a permutation, and a zeroize and a reset in each of the four decode steps, with every assertion on | `make run-top_reset_mid`, `make run-top_ro_reset_mid`, `make run-top_reset_decode`, `make run-top_decode_abort` |
+| Line and branch coverage of the RTL | at least 90% each | lines 583 of 594 (98.1%), branches 1,099 of 1,100 (99.9%), 194 of 194 cover points hit, the first passing trial of each level, `ERR_DECODE`, 2 tau + delta = 8 at each level and the keystream faults of each command included | `make coverage` |
+| Formal proofs | every proof passes | 37 proof tasks pass: constant time of the RM decoder (both levels), RS decoder and GMD sequencer (both levels) at RM(1,4) with RS over GF(2^4) (unbounded), of the decoder pair (two pairs, induction, small size), the pair's lockstep flag, the masked chi row, vault zeroize, sideload arbiter, queues, work RAM mux, AHB manager and helper write data within the 296-word record, APB read data, the power handshake's off-time, the RO measurement rule, the key cone over every register (three tasks, the keystream check's flag cut as readable by design) and the zeroize wiring checks | `make formal` |
+| Mutants | 30 rows, caught or waived (at most two); later draws only add rows | 92 rows, these being deliberate test bugs on copies: 20 drawn over the two-level code, the keystream check and the registered step decode (10 in control logic), and the directed vault refresh row M86; 90 caught in the simulator, M22 and M97 waived as equivalent (M97 by a miter proof). Ten rows left the table with their rewritten lines | `make mutants` |
 | Synthesis, slow corner, before layout | setup not negative | 196,623 cells, setup slack 0.07 ns (layout estimate) and 0.074 ns (ideal clock), 11 clock gates, no latch; Keccak unit 43,302 cells, 5,276 flip-flops, 657,823 um²; keystream generator 15,209 cells, 2,317 flip-flops, 254,931 um²; decoder copies A and B 34,642 cells and 5,657 flip-flops each, none merged across them; the gated key and tag share nets ahead of their XOR in the synthesized, layout and routed netlists, checked by a solver script outside the repository and not by a make target | `make synth` |
 | Layout of the whole block, slow and fast corners | all nets routed, no DRC violation, no negative slack | 251,666 nets routed, 0 DRC and 0 antenna violations; setup 1.079 and 1.919 ns, hold 0.540 and 0.116 ns; die grown to 2,477.8 um square at the same 55% utilization | `make pnr` |
 | Equivalence of netlists and RTL | proved | synthesized netlist equivalent to the RTL, routed netlist equivalent to the synthesized netlist register by register, both from the RTL in the tree by its digest | `make equiv` |
@@ -210,16 +212,20 @@ The block was laid out whole, not at reduced size or unit by unit. `make synth`,
 ## Known issues
 
 The full list, with reasons, is in [doc/known_issues.rst](doc/known_issues.rst). In
-short: `ERR_DECODE` cannot occur with the four GMD trials, the decoder pair does not
+short: level 1 of the code carries most of the reliability risk (at p_b 0.15 its
+wrong-index rate is about a third of the bound it is measured against), a wrong
+level-1 word ends with `ERR_TAG` rather than `ERR_DECODE`, no level-2 word can fail
+every trial on the binary check alone, the decoder pair does not
 cover faults before the feed splits or after copy A's outputs nor faults common to
 both copies on the shared clocks and reset, a lockstep error reveals that a fault
 was detected, an upset of the window count moves the window's end (always with
-`ERR_FAULT`), the PUF write data expose each word's Hamming weight as the health
-test's count already does, the RO front end holds counts and sums unmasked, the RO
-thresholds rest on a stated frequency scale, the masking is first order in a model
-of register toggles without glitches or coupling, the keystream generator's state is
-not masked, the vault's second-order lane test does not fail on a copy without the
-vault's refresh word, the kit's own DRC and LVS decks are not run on the layout, gate-level
-simulation runs without timing annotation, the share mask generator is not a
-cryptographic generator, and some proofs run at small sizes only or leave parts out,
-as the verification guide says.
+`ERR_FAULT`), the keystream check cannot hold back a derive's last two cycles and
+sees only an unseeded generator or an all-zero step, the PUF write data expose each
+word's Hamming weight as the health test's count already does, the RO front end
+holds counts and sums unmasked, the RO thresholds rest on a stated frequency scale,
+the masking is first order in a model of register toggles without glitches or
+coupling, the keystream generator's state is not masked, the kit's own DRC and LVS
+decks are not run on the layout, gate-level simulation runs without timing
+annotation, the share mask generator is not a cryptographic generator, the RO
+agreement run outside CI and the bit-level pair campaign were not run on release
+2.0, and some proofs run at small sizes only or leave parts out, as the verification guide says.
