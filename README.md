@@ -140,8 +140,10 @@ make synth-copies # show that the synthesis check refuses a merged decoder copy 
 make equiv      # synthesized netlist against the RTL, routed against synthesized (not in CI)
 make gate       # gate-level simulation of the synthesized netlist (not in CI)
 make pair-campaign # flip every flip-flop bit of the decoder pair, about 20,000 runs in Verilator (not in CI)
-make ro-agree   # the RO agreement responses that CI leaves out, about two and a half hours in Verilator (not in CI)
+make ro-agree   # the RO agreement responses that CI leaves out, one long Verilator run (not in CI)
 make keccak-leak # first-order leakage test of the Keccak unit with 10,000 runs a group, about 7 minutes (not in CI)
+make share-check # gated share nets in the synthesized, layout and routed netlists, about 6 minutes (not in CI)
+make signoff    # synthesis, unit report, layout, equivalence, gate-level runs and share check on one revision (not in CI)
 ```
 
 CI runs the decoder pair's fault campaign over every register (`pair`, 2,000 runs),
