@@ -22,6 +22,12 @@ Not built or not run yet
   was not measured. Release 1.3 took 26 min 20 s on the otherwise idle machine. The
   masked Keccak tests, the longer window and the leakage tests added the
   difference. A slower or busier machine goes past half an hour.
+* ``make ro-agree`` (the 672 RO agreement responses that CI leaves out) and ``make
+  pair-campaign`` (every flip-flop bit of the decoder pair) were not run on release
+  2.0, because each takes over an hour on one core. Their CI parts ran:
+  ``top_ro_agree`` with 28 responses and the ``pair`` campaign over every register.
+  ``make keccak-leak`` with 10,000 runs a group was not repeated either. The Keccak
+  unit is unchanged apart from its block counts.
 * The kit's KLayout DRC deck has not been run in full on the merged layout (only its
   front-end tables, on an earlier layout), and its LVS not at all. DRC rests on the
   router's own check (``make pnr``).
