@@ -27,7 +27,8 @@ Not built or not run yet
   2.0, because each takes over an hour on one core. Their CI parts ran:
   ``top_ro_agree`` with 28 responses and the ``pair`` campaign over every register.
   ``make keccak-leak`` with 10,000 runs a group was not repeated either. The Keccak
-  unit is unchanged apart from its block counts.
+  unit's RTL is the same as in release 1.4, and the keystream generator only gained
+  its check, so the CI leakage test with 1,000 runs a group stands for it.
 * The kit's KLayout DRC deck has not been run in full on the merged layout (only its
   front-end tables, on an earlier layout), and its LVS not at all. DRC rests on the
   router's own check (``make pnr``).
