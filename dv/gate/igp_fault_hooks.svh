@@ -4,6 +4,7 @@
   // reads, so this file stands in for the one in dv/top. It is found first through
   // the include path. The wipe flag and the response peeks stay unknown, so that no
   // check on them can pass here, and a fault request or a response watch stops the run.
+  // The decode checks of each reconstruct are skipped and counted as skipped.
   igp_fault_if fault (.clk(clk));
 
   always @(negedge clk) begin
@@ -21,6 +22,7 @@
     fault.cand_read = 1'bx;
     fault.datapath_clear = 1'bx;
     fault.flag_state = 'x;
+    fault.decode_peeks = 1'b0;
     if (fault.served != fault.requests) $fatal(1, "fault requests need the RTL, not a netlist");
     if (fault.secret_watch === 1'b1) $fatal(1, "response peeks need the RTL, not a netlist");
   end

@@ -110,6 +110,9 @@ interface igp_fault_if (
   logic [63:0] rows_at_start[256];
   int unsigned gmd_starts;
 
+  // Cleared by the netlist hooks, whose design keeps none of the decode peeks above
+  bit          decode_peeks;
+
   // Idle watch of the decoder clocks, on while clock_watch is set: the decodes seen,
   // the idle stretches closed after their results and the cycles checked in them
   logic        clock_watch;
@@ -182,6 +185,7 @@ interface igp_fault_if (
     feed_index = '0;
     gmd_starts = 0;
     foreach (rows_at_start[row]) rows_at_start[row] = '0;
+    decode_peeks = 1'b1;
     clock_watch = 1'b0;
     clock_decodes = 0;
     clock_stretches = 0;

@@ -113,6 +113,9 @@ class igp_top_test;
     if (fault.clock_watch === 1'b1) check_idle_clocks();
     $display("decode checks: %0d windows, %0d fetched records and %0d trial flag sets checked",
              windows_checked, fetches_checked, decodes_checked);
+    if (decodes_skipped != 0)
+      $display("decode checks: record and trial flags of %0d reconstructs skipped on a netlist",
+               decodes_skipped);
     $display("sideload: %0d acknowledges checked, %0d of them lone, longest wait %0d others",
              env.sl_acks_checked, env.sl_lone_checked, env.sl_longest_wait);
     igp_check::equal("mismatches", igp_check::errors, 0);
@@ -231,6 +234,7 @@ class igp_top_test;
   int unsigned windows_checked = 0;
   int unsigned decodes_checked = 0;
   int unsigned fetches_checked = 0;
+  int unsigned decodes_skipped = 0;
 
   // Note where a command starts, before its push
   function void decode_mark();
@@ -250,6 +254,10 @@ class igp_top_test;
     length = window_length(name, mark_beats);
     igp_check::equal({name, ": window cycles"}, length, igp_spec::window_cycles);
     windows_checked++;
+    if (!fault.decode_peeks) begin
+      decodes_skipped++;
+      return;
+    end
     check_fetch(name);
     if (!exp.has({name, ".passed"})) return;
     passed = exp.get({name, ".passed"});
