@@ -22,15 +22,24 @@ class LogError(Exception):
     pass
 
 
+TESTBENCH = ["dv/top", "dv/gate", "dv/unit/wram"]
+
+
+def last_commit(paths):
+    return subprocess.run(["git", "log", "-1", "--format=%h", "--"] + paths, capture_output=True, text=True,
+                          check=True).stdout.strip()
+
+
 def rtl_state():
-    """Revision of the last commit under rtl/ and any uncommitted change there."""
-    revision = subprocess.run(["git", "log", "-1", "--format=%h", "--", "rtl"], capture_output=True,
-                              text=True, check=True).stdout.strip()
-    changed = subprocess.run(["git", "status", "--porcelain", "--", "rtl"], capture_output=True, text=True,
-                             check=True).stdout.split("\n")
-    if not revision:
-        raise LogError("no commit touches rtl/")
-    lines = [f"revision {revision}"]
+    """Revisions of the RTL and of the gate-level testbench files, and any uncommitted
+    change under them."""
+    revision = last_commit(["rtl"])
+    testbench = last_commit(TESTBENCH)
+    if not revision or not testbench:
+        raise LogError("no commit touches rtl/ or the testbench folders")
+    changed = subprocess.run(["git", "status", "--porcelain", "--", "rtl"] + TESTBENCH, capture_output=True,
+                             text=True, check=True).stdout.split("\n")
+    lines = [f"revision {revision}", f"testbench {testbench}"]
     lines += [f"changed {line[3:]}" for line in changed if line.strip()]
     return "\n".join(lines)
 
@@ -66,13 +75,15 @@ def write_log(args):
     start = read(signoff / "rtl_start.txt")
     end = read(signoff / "rtl_end.txt")
     revision = start[0].split()[1]
+    testbench = start[1].split()[1]
     text = [f"# {args.title}: tool versions and closing lines", ""]
-    if start == end and len(start) == 1:
-        text.append(f"RTL of revision {revision}, the last commit that touches rtl/, with no uncommitted change")
-        text.append("under rtl/ before or after the runs.")
+    if start == end and len(start) == 2:
+        text.append(f"RTL of revision {revision}, the last commit that touches rtl/, and gate-level testbench")
+        text.append(f"files of revision {testbench}, with no uncommitted change under rtl/, {', '.join(TESTBENCH)}")
+        text.append("before or after the runs.")
     else:
         text.append(f"RTL at the start: {', '.join(start)}; at the end: {', '.join(end)}. These runs do not count.")
-        missing.append("one clean RTL revision over the runs")
+        missing.append("one clean revision of the RTL and testbench over the runs")
     text += ["", "## Versions"] + read(signoff / "versions.txt")
 
     failed = []
