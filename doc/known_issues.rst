@@ -166,15 +166,18 @@ Limits of the design
   length makes every reconstruct end with ``ERR_FAULT``. The ``regs`` unit test
   takes its delays from the same constants, so only the top-level tests catch it.
 * The dispatcher's step decode is registered, so the path from its command register
-  into the post state bit, which limited synthesis to 0.07 ns of slack before layout,
-  now has 7.58 ns (``make synth``). The block as a whole still has little slack
-  before layout, because its worst paths start at input ports: the synchronous reset
-  into the decoder copies, timed as data behind the port's 5 ns input delay, and the
-  APB address into the configuration registers, whose write data pass through the
-  read multiplexer. The reset paths moved by 0.8 ns between two builds whose decoder
-  RTL is the same.
-  The figures of the final RTL are in the README and the synthesis guide. After layout
-  the reset is buffered and the block meets setup with margin (``make pnr``).
+  into the post state bit, which limited release 1.4 to 0.07 ns of slack before
+  layout, has several nanoseconds now (``make synth``). The block as a whole still has
+  less than the tenth of the period (1.25 ns) that this change aimed at: on the final
+  RTL the worst setup slack before layout is 0.649 ns by ideal clock and 0.19 ns by
+  the layout estimate, on the synchronous reset from its port into the top-two
+  tracker of each decoder copy, timed as data behind the port's 5 ns input delay. The
+  APB address into the configuration registers comes next. Both start at input
+  ports, and the reset paths moved by 0.8 ns between two release 1.4 builds whose
+  decoder RTL was the same. Registering the reset inside the block would cut them but
+  changes the cycle in which each unit leaves reset, which the specification fixes.
+  After layout the reset is buffered and the block meets setup by 0.164 ns at the
+  slow corner (``make pnr``).
 * The keystream check cannot hold back the end of a derive. The slot is written and
   the result posted in the Keccak unit's last busy cycle and the cycle after it, so
   a fault first seen in those cycles lets the derive complete, and a sideload
