@@ -203,12 +203,13 @@ clock gate for synthesis and layout.
 | Line and branch coverage of the RTL | at least 90% each | lines 583 of 594 (98.1%), branches 1,099 of 1,100 (99.9%), 194 of 194 cover points hit, the first passing trial of each level, `ERR_DECODE`, 2 tau + delta = 8 at each level and the keystream faults of each command included | `make coverage` |
 | Formal proofs | every proof passes | 37 proof tasks pass: constant time of the RM decoder (both levels), RS decoder and GMD sequencer (both levels) at RM(1,4) with RS over GF(2^4) (unbounded), of the decoder pair (two pairs, induction, small size), the pair's lockstep flag, the masked chi row, vault zeroize, sideload arbiter, queues, work RAM mux, AHB manager and helper write data within the 296-word record, APB read data, the power handshake's off-time, the RO measurement rule, the key cone over every register (three tasks, the keystream check's flag cut as readable by design) and the zeroize wiring checks | `make formal` |
 | Mutants | 30 rows, caught or waived (at most two); later draws only add rows | 92 rows, these being deliberate test bugs on copies: 20 drawn over the two-level code, the keystream check and the registered step decode (10 in control logic), and the directed vault refresh row M86; 90 caught in the simulator, M22 and M97 waived as equivalent (M97 by a miter proof). Ten rows left the table with their rewritten lines | `make mutants` |
-| Synthesis, slow corner, before layout | setup not negative | 196,623 cells, setup slack 0.07 ns (layout estimate) and 0.074 ns (ideal clock), 11 clock gates, no latch; Keccak unit 43,302 cells, 5,276 flip-flops, 657,823 um²; keystream generator 15,209 cells, 2,317 flip-flops, 254,931 um²; decoder copies A and B 34,642 cells and 5,657 flip-flops each, none merged across them; the gated key and tag share nets ahead of their XOR in the synthesized, layout and routed netlists, checked by a solver script outside the repository and not by a make target | `make synth` |
-| Layout of the whole block, slow and fast corners | all nets routed, no DRC violation, no negative slack | 251,666 nets routed, 0 DRC and 0 antenna violations; setup 1.079 and 1.919 ns, hold 0.540 and 0.116 ns; die grown to 2,477.8 um square at the same 55% utilization | `make pnr` |
-| Equivalence of netlists and RTL | proved | synthesized netlist equivalent to the RTL, routed netlist equivalent to the synthesized netlist register by register, both from the RTL in the tree by its digest | `make equiv` |
-| Gate-level simulation | one top-level test, known control outputs from X | `top_reconstruct` passes its 606 checks on the synthesized and the routed netlist; every control output known after reset (10,272 checks) | `make gate`, `make gate-routed` |
+| Synthesis, slow corner, before layout | setup not negative | 164,937 cells (196,623 in release 1.4), 26,341 flip-flops, setup slack 0.19 ns (layout estimate) and 0.649 ns (ideal clock), on the reset port into the decoder copies; the dispatcher's command-to-post path, 0.074 ns in release 1.4, is no longer among the worst; 11 clock gates, no latch; decoder copies A and B 19,604 cells and 3,336 flip-flops each (34,707 and 5,657 in release 1.4), none merged across them; the cells of every unit against release 1.4 are in the synthesis guide | `make synth`, `make signoff-base` |
+| Layout of the whole block, slow and fast corners | all nets routed, no DRC violation, no negative slack | 210,353 nets routed, 0 DRC and 0 antenna violations; setup 0.164 and 1.388 ns, hold 0.527 and 0.109 ns; die 2,259.4 um square | `make pnr` |
+| Equivalence of netlists and RTL | proved | synthesized netlist equivalent to the RTL, routed netlist equivalent to the synthesized netlist register by register, both from the RTL in the tree by its digest; the gated key and tag share nets zero while their gate is off and ahead of their XOR in the synthesized, layout and routed netlists (960 nets each) | `make equiv`, `make share-check` |
+| Gate-level simulation | one top-level test, known control outputs from X | `top_reconstruct` passes its 443 checks on the synthesized and the routed netlist, with the record and trial flag peeks of the RTL run skipped; every control output known after reset (10,272 checks) | `make gate`, `make gate-routed` |
 
-The block was laid out whole, not at reduced size or unit by unit. `make synth`,
+The block was laid out whole, not at reduced size or unit by unit, on the final RTL
+(revision `67a0392`; later commits change tests and documents only). `make synth`,
 `make pnr`, `make equiv` and `make gate` are not part of CI.
 
 ## Known issues
