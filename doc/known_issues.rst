@@ -178,6 +178,13 @@ Limits of the design
   changes the cycle in which each unit leaves reset, which the specification fixes.
   After layout the reset is buffered and the block meets setup by 0.164 ns at the
   slow corner (``make pnr``).
+* The pass of ``make synth`` depends on its keep list. Release 2.0 keeps every large
+  unit whole so that each unit's cells can be reported. With the keep list of release
+  1.4 the same RTL misses the layout estimate by 0.28 ns (0.169 ns of slack by ideal
+  clock) on the APB address into the RO threshold register, because every
+  configuration register takes its write data through the whole read multiplexer.
+  Merging each write with the register's own value would remove that path. It was
+  not done in this release, so the estimate before layout has no margin either way.
 * The keystream check cannot hold back the end of a derive. The slot is written and
   the result posted in the Keccak unit's last busy cycle and the cycle after it, so
   a fault first seen in those cycles lets the derive complete, and a sideload
