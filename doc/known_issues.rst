@@ -10,18 +10,14 @@ Not built or not run yet
 * Gate-level simulation runs without timing annotation. Only ``top_reconstruct``
   and the reset test run on the netlists (``make gate``, ``make gate-routed``),
   because the fault test reaches names that a netlist does not keep.
-* CI is past its half-hour aim. A whole ``.ci/run`` on a clean clone of the final
-  release 1.4 RTL took 32 min 22 s on the otherwise idle 8-core build machine, 23 min
-  2 s of it in ``make test``, whose longest single run is the Verilator run of
-  ``top_ro_agree`` (13 min). Earlier runs of the same tests took 30 min 15 s with one
-  other single-core job beside them, 34 min 36 s with a layout run as well, and
-  36 min 33 s with a one-core solver run beside ``make ro-agree``. The whole run
-  used 154 min of processor time, most of it in ``make test`` on eight cores, so
-  ``make test`` is bound by its total work more than by its longest run. No test was moved out of CI. Moving a long run such as that one
-  to a separate target would shorten the run by about its share of the total, which
-  was not measured. Release 1.3 took 26 min 20 s on the otherwise idle machine. The
-  masked Keccak tests, the longer window and the leakage tests added the
-  difference. A slower or busier machine goes past half an hour.
+* CI has little margin under its half-hour aim. A whole ``.ci/run`` on a clean clone
+  of the release 2.0 main with an empty HOME took 28 min 59 s on the 8-core build
+  machine, with a two-core equivalence run beside it for its first ten minutes and no
+  other job after that: about 20 min in ``make test``, 5 min in ``make formal`` and
+  4 min in ``make mutants``. It was not measured on a machine idle from the start.
+  Release 1.4 took 32 min 22 s on the otherwise idle machine, and a clean clone of it
+  took 13 min 54 s on another idle machine of the same kind, so the figure depends on
+  the machine more than on the release. No test was moved out of CI.
 * ``make ro-agree`` (the 672 RO agreement responses that CI leaves out) and ``make
   pair-campaign`` (every flip-flop bit of the decoder pair) were not run on release
   2.0, because each takes over an hour on one core. Their CI parts ran:

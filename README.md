@@ -156,11 +156,12 @@ three separate targets above.
 coverage, formal and mutants. Its `make test` builds the Verilator models with the
 coverage points, so `make coverage` only reads those runs, and each mutant runs in
 the simulator first and in Verilator only when the simulator does not catch it. A
-whole run on a clean clone of the final release 1.4 RTL took 32 min 22 s on the
-otherwise idle 8-core build machine, 2 min 22 s past the half-hour aim (`.ci/run`).
-Earlier runs of the same tests took 30 min 15 s with the one-core `make ro-agree`
-beside it, 34 min 36 s with a layout run as well, and 36 min 33 s with a one-core
-solver run beside `make ro-agree`. The team's own simulator, synthesis, layout and
+whole run on a clean clone of the release 2.0 main with an empty HOME took 28 min
+59 s on the 8-core build machine, with a two-core equivalence run beside it for its
+first ten minutes and no other job after that (`.ci/run`): about 1 min of set-up,
+lint and elab, 20 min of `make test`, 5 min of `make formal` and 4 min of
+`make mutants`. Every test runs in CI as in release 1.4, and no run was moved to a
+separate target. The team's own simulator, synthesis, layout and
 equivalence tools are reached only through `tools/`, which also lists their
 versions ([tools/README.rst](tools/README.rst)). Python packages are listed in
 `dv/requirements.txt`.
