@@ -27,20 +27,13 @@ CI (``.ci/run``) runs ``make lint``, ``make elab``, ``make test`` with the cover
 points in its Verilator builds, ``make coverage`` over those runs, ``make formal``
 and ``make mutants``. ``make test`` runs all its simulator and Verilator runs as one
 make graph, the longest first, so a test's two runs go on in parallel and each
-Verilator run waits only for its own build. On a clean clone of the release 1.4
-RTL before its last assertion changes, with an empty home folder, on the 8-core build machine with only the one-core
-``make ro-agree`` beside it, the whole run took 30 min 15 s: 42 s for set-up, lint
-and elab, 20 min 52 s for ``make test``, 4 s for ``make coverage``, 4 min 55 s for
-``make formal`` and 3 min 41 s for ``make mutants``. The step times are read from
-the times of the files each step writes. An earlier run of the same tests, with a
-layout run on four cores beside it as well, took 34 min 36 s. The last run, on a clean
-clone of the final RTL with ``make ro-agree`` and a one-core solver run beside it,
-passed in 36 min 33 s: 48 s for set-up, lint and elab, 26 min 29 s for ``make
-test``, and 9 min 16 s for coverage, formal and mutants together. A run on a clean
-clone of the final commit, on the otherwise idle machine, passed in 32 min 22 s:
-54 s for set-up, lint and elab, 23 min 2 s for ``make test``, 3 s for ``make
-coverage``, 4 min 49 s for ``make formal`` and 3 min 34 s for ``make mutants``. That
-is 2 min 22 s past the half-hour aim, and the known issues say so.
+Verilator run waits only for its own build. On a clean clone of the release 2.0
+main, with an empty home folder, on the 8-core build machine with a two-core
+equivalence run beside it for its first ten minutes, the whole run passed in 28 min
+59 s: about 1 min for set-up, lint and elab, 20 min 11 s for ``make test``, a few
+seconds for ``make coverage``, about 5 min for ``make formal`` and about 4 min for
+``make mutants``. The step times are read from the times of the files each step
+writes. Release 1.4 took 32 min 22 s on the otherwise idle machine.
 
 The ``regs`` unit test is built in Verilator without C++ optimization (``-O0``),
 because the C++ of its long straight-line test sequence took most of the build.
