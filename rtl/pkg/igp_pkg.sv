@@ -139,7 +139,10 @@ package igp_pkg;
     OP_ENROLL      = 4'd1,
     OP_RECONSTRUCT = 4'd2,
     OP_DERIVE      = 4'd3,
-    OP_LOCK        = 4'd4
+    OP_LOCK        = 4'd4,
+    OP_ATTEST_KEY  = 4'd5,
+    OP_ATTEST_SIGN = 4'd6,
+    OP_MEASURE     = 4'd7
   } opcode_e;
 
   localparam logic [3:0] PARENT_ROOT = 4'd8;
@@ -157,7 +160,8 @@ package igp_pkg;
     ST_ERR_SLOT_LOCKED = 8'h08,
     ST_ERR_PARENT   = 8'h09,
     ST_ERR_LOCKED   = 8'h0a,
-    ST_ERR_FAULT    = 8'h0b
+    ST_ERR_FAULT    = 8'h0b,
+    ST_ERR_RETRY    = 8'h0c
   } status_e;
 
   // Slot policy
@@ -210,6 +214,8 @@ package igp_pkg;
   localparam logic [11:0] REG_RO_THRESH_HI = 12'h088;
   localparam logic [11:0] REG_RO_WINDOW_MIN = 12'h08c;
   localparam logic [11:0] REG_RO_WINDOW_MAX = 12'h090;
+  localparam logic [11:0] REG_MEASURE0     = 12'h0a0;
+  localparam logic [11:0] REG_ATTEST_OUT0  = 12'h0c0;
 
   localparam logic [31:0] ID_VALUE = 32'h4947_5001;
 
@@ -280,7 +286,9 @@ package igp_pkg;
     UNIT_POWER  = 4'b0011,
     UNIT_HEALTH = 4'b0110,
     UNIT_BUS    = 4'b1001,
-    UNIT_HEADER = 4'b1010
+    UNIT_HEADER = 4'b1010,
+    UNIT_RETRY  = 4'b1100,
+    UNIT_CHECK  = 4'b1111
   } unit_status_e;
 
   // Decision codes of the timed window and the lockstep flag, two complementary bits.
@@ -302,23 +310,26 @@ package igp_pkg;
     CG_KECCAK  = 7,
     CG_VAULT   = 8,
     CG_WRAM    = 9,
-    CG_ENTROPY = 10
+    CG_ENTROPY = 10,
+    CG_PKA     = 11
   } cg_unit_e;
-  localparam int unsigned NUM_CG = 11;
+  localparam int unsigned NUM_CG = 12;
 
   // Work RAM clients, lowest index wins
   localparam int unsigned WC_PUF = 0;
   localparam int unsigned WC_ENROLL = 1;
   localparam int unsigned WC_ENCODER = 2;
   localparam int unsigned WC_HELPER = 3;
-  localparam int unsigned NUM_WRAM_CLIENTS = 4;
+  localparam int unsigned WC_PKA = 4;
+  localparam int unsigned NUM_WRAM_CLIENTS = 5;
 
   // Entropy clients, lowest index wins
   localparam int unsigned EC_ENCODER = 0;
   localparam int unsigned EC_ENROLL = 1;
   localparam int unsigned EC_RO = 2;
   localparam int unsigned EC_KEYSTREAM = 3;
-  localparam int unsigned NUM_ENT_CLIENTS = 4;
+  localparam int unsigned EC_PKA = 4;
+  localparam int unsigned NUM_ENT_CLIENTS = 5;
 
   // One-hot check sources
   typedef enum int unsigned {
@@ -334,9 +345,10 @@ package igp_pkg;
     FS_ENTROPY = 9,
     FS_WRAM    = 10,
     FS_ALERT   = 11,
-    FS_KEYSTREAM = 12
+    FS_KEYSTREAM = 12,
+    FS_PKA     = 13
   } fsm_source_e;
-  localparam int unsigned NUM_FSM_SRC = 13;
+  localparam int unsigned NUM_FSM_SRC = 14;
 
   // Duplicated FSMs
   localparam int unsigned DUP_DISPATCH = 0;
@@ -344,19 +356,22 @@ package igp_pkg;
   localparam int unsigned NUM_DUP = 2;
 
   // Keccak modes
-  typedef enum logic [1:0] {
-    KM_DIGEST = 2'd0,  // SHA3-256 of the lane stream into the message register
-    KM_KDF    = 2'd1,  // SHAKE256 of the lane stream and the root label, 512 bits out
-    KM_HMAC   = 2'd2,  // HMAC-SHA3-256 of the message register under the key register
-    KM_DERIVE = 2'd3   // SHAKE256 of the lane stream, 256 bits out
+  typedef enum logic [2:0] {
+    KM_DIGEST = 3'd0,  // SHA3-256 of the lane stream into the message register
+    KM_KDF    = 3'd1,  // SHAKE256 of the lane stream and the root label, 512 bits out
+    KM_HMAC   = 3'd2,  // HMAC-SHA3-256 of the message register under the key register
+    KM_DERIVE = 3'd3,  // SHAKE256 of the lane stream, 256 bits out
+    KM_HASH   = 3'd4,  // SHA3-256 of the lane stream, 4 lanes out on the output port
+    KM_XOF    = 3'd5   // SHAKE256 of the lane stream, 6 lanes out on the output port
   } keccak_mode_e;
 
   // Keccak lane clients
-  typedef enum logic [1:0] {
-    KC_ENROLL  = 2'd0,
-    KC_ENCODER = 2'd1,
-    KC_HELPER  = 2'd2,
-    KC_VAULT   = 2'd3
+  typedef enum logic [2:0] {
+    KC_ENROLL  = 3'd0,
+    KC_ENCODER = 3'd1,
+    KC_HELPER  = 3'd2,
+    KC_VAULT   = 3'd3,
+    KC_PKA     = 3'd4
   } keccak_client_e;
 
   // Vault key destination for the Keccak key bus
@@ -382,6 +397,56 @@ package igp_pkg;
     HLP_TAG_CHECK = 3'd4,  // compare the Keccak tag with rows 0 to 3
     HLP_STORE     = 3'd5   // write the record to NVM
   } helper_op_e;
+
+  // Attestation key pair on NIST P-256
+  localparam int unsigned P256_W = 256;
+  localparam int unsigned OUT_W = 2 * P256_W;
+  localparam int unsigned MEASURE_W = 256;
+  localparam int unsigned HASH_LANES = 4;
+  localparam int unsigned XOF_LANES = 6;
+  localparam int unsigned LADDER_BITS = 320;
+  localparam int unsigned ATTEST_KEY_WORDS = 12;
+  localparam int unsigned ATTEST_SIGN_WORDS = 36;
+
+  // "Igil-PUF attest key" and "Igil-PUF attest nonce", zero-padded, byte 0 in bits 7:0
+  localparam logic [LABEL_W-1:0] ATTEST_KEY_LABEL = {
+    104'h0, 8'h79, 8'h65, 8'h6b, 8'h20, 8'h74, 8'h73, 8'h65, 8'h74, 8'h74, 8'h61, 8'h20,
+    8'h46, 8'h55, 8'h50, 8'h2d, 8'h6c, 8'h69, 8'h67, 8'h49
+  };
+  localparam logic [LABEL_W-1:0] ATTEST_NONCE_LABEL = {
+    88'h0, 8'h65, 8'h63, 8'h6e, 8'h6f, 8'h6e, 8'h20, 8'h74, 8'h73, 8'h65, 8'h74, 8'h74,
+    8'h61, 8'h20, 8'h46, 8'h55, 8'h50, 8'h2d, 8'h6c, 8'h69, 8'h67, 8'h49
+  };
+
+  // Public-key engine operations and Keccak transfers
+  typedef enum logic [1:0] {
+    PKA_DRAW = 2'd0,  // draw the engine's entropy words
+    PKA_HASH = 2'd1,  // source the tail lanes of one Keccak operation and take its output
+    PKA_RUN  = 2'd2   // run the program of the command
+  } pka_step_e;
+
+  typedef enum logic [2:0] {
+    PH_D1      = 3'd0,  // tail: attest key label; output c_d, first copy
+    PH_D2      = 3'd1,  // tail: attest key label; output c_d, second copy
+    PH_E       = 3'd2,  // lanes: M || D; output e
+    PH_K1      = 3'd3,  // tail: nonce label || e || nonce entropy; output c_k, first copy
+    PH_K2      = 3'd4,  // tail: nonce label || e || nonce entropy; output c_k, second copy
+    PH_MEASURE = 3'd5   // lanes: M || label; output the next M
+  } pka_hash_e;
+
+  // Engine checks, each a two-bit code
+  typedef enum int unsigned {
+    CK_D      = 0,  // both copies of d equal
+    CK_K      = 1,  // both copies of k equal
+    CK_SCALAR = 2,  // executed scalar equals the second copy plus m n
+    CK_BASE   = 3,  // base point on the curve
+    CK_CURVE  = 4,  // ladder result on the curve
+    CK_Z      = 5,  // ladder result Z not zero
+    CK_LADDER = 6,  // R1 equals R0 + G
+    CK_S      = 7,  // both computations of s equal
+    CK_OUT    = 8   // output register checked from its own contents
+  } pka_check_e;
+  localparam int unsigned NUM_PKA_CHECKS = 9;
 
   /* verilator lint_on UNUSEDPARAM */
 
