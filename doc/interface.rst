@@ -7,7 +7,9 @@ APB registers and never reads a key. An enroll command reads the SRAM 16 times a
 writes a helper record to external NVM. A reconstruct command reads the SRAM once,
 fetches the record, decodes it in a fixed number of cycles, checks the record's tag
 and only then loads the root key. Derive commands fill eight key slots, and crypto
-engines fetch exportable slot keys over four sideload ports.
+engines fetch exportable slot keys over four sideload ports. The block also
+signs attestation statements with an ECDSA P-256 key derived from the root key,
+over a measurement register that boot code extends.
 
 This document is the reference for the RTL, the transaction-level model and the
 tests. Every convention that the model shares with the RTL is stated here once.
@@ -759,6 +761,17 @@ Every register is 32 bits wide. Unlisted bits read as zero. The C header
      - RW
      - 0x00080000
      - [19:0] highest count per gate cycle (8.0)
+   * - 0x0A0 to 0x0BC
+     - ``MEASURE0`` to ``MEASURE7``
+     - RO
+     - 0
+     - Measurement register M, ``MEASUREi`` holds M bits 32i+31 to 32i
+   * - 0x0C0 to 0x0FC
+     - ``ATTEST_OUT0`` to ``ATTEST_OUT15``
+     - RO
+     - 0
+     - Output of the last attest command that ended with ``OK``, x and y of Q or
+       r and s, each as eight big-endian words (see Attestation output)
 
 The configuration registers are ``NVM_BASE``, ``BUS_RETRY``, ``PWR_TIMEOUT``,
 ``PWR_SETTLE``, ``PWR_OFF``, ``HEALTH_HW``, ``HEALTH_STUCK``, ``AGE_CTRL`` and the
@@ -768,7 +781,8 @@ of an enroll included, runs with the same values. ``STATUS.busy`` shows when a
 command runs. It is set from the start of a command until the block is ready for
 the next one, which after an enroll or a reconstruct includes the wipe of the work
 RAM that follows the result (about 260 cycles). No register returns a key, response, one-count,
-share, decoder value or Keccak state bit.
+share, decoder value or Keccak state bit. ``ATTEST_OUT`` returns only the public key
+Q or a signature.
 
 ``INTR_STATE.result`` is set when a result is posted, ``zeroize_done`` when a
 zeroize completes and ``alert`` when a recoverable cause is newly set. If a set
@@ -805,11 +819,25 @@ empty, and such a read pops nothing.
      - Fill ``slot`` from ``parent`` with ``policy`` and the staged label
    * - 4
      - LOCK
-     - Refuse every later enroll, reconstruct and derive until reset
+     - Refuse every later enroll, reconstruct, derive and MEASURE until reset
+   * - 5
+     - ATTEST_KEY
+     - Derive the attestation key pair from the root key and place the public key Q
+       in ``ATTEST_OUT``
+   * - 6
+     - ATTEST_SIGN
+     - Sign M || D, D being the staged label, with the attestation key and place
+       the signature (r, s) in ``ATTEST_OUT``
+   * - 7
+     - MEASURE
+     - Extend the measurement register M with the staged label
 
 A push is refused with ``o_pslverr`` when the queue is full, during a zeroize, after
-a fatal alert, or when the opcode is not 1 to 4 or a derive names a parent other
-than 0 to 7 or 8 (the root). A refused push leaves the queue unchanged.
+a fatal alert, or when the opcode is not 1 to 7 or a derive names a parent other
+than 0 to 7 or 8 (the root). A refused push leaves the queue unchanged. A push of
+ATTEST_KEY, ATTEST_SIGN or MEASURE captures the staged label as a derive does (the
+digest D of ATTEST_SIGN, the extend value of MEASURE, unused by ATTEST_KEY) and
+ignores the slot, parent and policy fields.
 
 The ``policy`` field holds [1:0] consumer port, [2] exportable and [3] lock.
 
@@ -843,7 +871,7 @@ The ``policy`` field holds [1:0] consumer port, [2] exportable and [3] lock.
      - Record tag mismatch
    * - 0x07
      - ``ERR_NO_ROOT``
-     - Derive from the root with no valid root
+     - Derive from the root, ATTEST_KEY or ATTEST_SIGN with no valid root
    * - 0x08
      - ``ERR_SLOT_LOCKED``
      - Derive into a locked slot
@@ -858,14 +886,20 @@ The ``policy`` field holds [1:0] consumer port, [2] exportable and [3] lock.
      - A hardware fault was detected: a unit reported a status outside its
        defined set, or, inside the timed window, a stage ended off its count, a
        decision code held neither of its values, the decoder copies differed
-       or the keystream check failed (see Timed window and Keystream check). The result is posted and the fatal cause ``fault`` is
+       or the keystream check failed (see Timed window and Keystream check), or
+       a check of an attest command failed (see Engine checks). The result is posted and the fatal cause ``fault`` is
        set, so the block zeroizes and refuses commands until reset
+   * - 0x0C
+     - ``ERR_RETRY``
+     - ATTEST_SIGN gave r = 0 or s = 0. Nothing is written to ``ATTEST_OUT``, and
+       the command can be pushed again (see Attest commands)
 
 A command refused with ``ERR_LOCKED`` changes nothing. A reconstruct that runs
 first clears the root key. It ends with ``OK`` and a valid root key,
 or with an error and no root key. Slots are not changed by a reconstruct. A derive
 is checked in this order: ``ERR_LOCKED``, ``ERR_SLOT_LOCKED``, ``ERR_PARENT``,
 ``ERR_NO_ROOT``. A failed derive changes no slot. LOCK always ends with ``OK``.
+MEASURE, ATTEST_KEY and ATTEST_SIGN have one check each (see Attest commands).
 
 Derive
 ~~~~~~
@@ -881,14 +915,15 @@ Zeroize
 ~~~~~~~
 
 Writing 1 to ``ZEROIZE`` (or a fatal alert) starts a zeroize. It does not queue and
-posts no result. In its first cycle both shares of the root key and of all eight slots are cleared,
+posts no result. In its first cycle both shares of the root key and of all eight slots,
+the public-key engine's registers and ``ATTEST_OUT`` are cleared,
 and from then until the zeroize ends no key is loaded into the vault. The zeroize
 then ends the running command without a result, empties the command queue, records
 the number of discarded commands in ``DISCARDED``, drops the PUF SRAM and RO
 power requests and the entropy request, clears both Keccak state shares, the cross
 terms, the key and message shares, the keystream generator and the decoder
-registers, and wipes the work RAM. It ends with ``INTR_STATE.zeroize_done``. The lock and the
-result queue are kept. An AHB burst in flight completes its remaining beats, with
+registers, and wipes the work RAM. It ends with ``INTR_STATE.zeroize_done``. The lock, the
+measurement register M and the result queue are kept. An AHB burst in flight completes its remaining beats, with
 read data discarded and write data driven as zero. A second zeroize request while
 one runs is ignored. Sideload requests during a zeroize get error acknowledges.
 
@@ -1341,6 +1376,392 @@ discards both keys. A reconstruct computes the same values from the decoded
 response, and the root key becomes valid only when all 224 tag bits match. The tag
 comparison always covers every bit.
 
+Attestation
+-----------
+
+The block holds an ECDSA key pair on the NIST P-256 curve (FIPS 186-5), derived
+from the root key each time it is needed and never stored. You read the public key
+Q once with ATTEST_KEY, for the device certificate. For each attestation statement
+(a verifier's challenge, for example) you stage its 32-byte digest D in ``LABEL0``
+to ``LABEL7`` and push ATTEST_SIGN. The block signs the 64-byte message M || D,
+where M is the measurement register, so the signature is a standard ECDSA
+signature with SHA3-256 that any verifier checks with Q, M and D. The private key d
+never leaves the public-key engine, and no register returns it or any value
+derived from it other than Q and the signature.
+
+Measurement register
+~~~~~~~~~~~~~~~~~~~~
+
+M has 256 bits and reads in ``MEASURE0`` to ``MEASURE7``, ``MEASUREi`` holding
+M[32i+31:32i]. As a message, M byte i is M[8i+7:8i], which is byte i mod 4 of
+``MEASURE`` word i div 4, the convention of the labels. Reset sets M to zero.
+
+MEASURE extends M with the label V staged at its push:
+
+.. code-block:: text
+
+   M = SHA3-256(M || V)
+
+The message is the 32 bytes of M followed by the 32 bytes of V, and digest byte i
+becomes M byte i. M changes only in the cycle in which a MEASURE posts ``OK``. A
+MEASURE that ends without a result leaves it unchanged, and a read of ``MEASURE0``
+to ``MEASURE7`` during the command returns the old value.
+
+After LOCK, MEASURE ends with ``ERR_LOCKED``, so M is frozen until reset. A
+zeroize and a fatal alert keep M, and only reset clears it, so software cannot
+clear M and extend it again to a value of its choice. Boot code is expected to
+extend M with the digest of each stage before that stage runs and to push LOCK
+when the last trusted stage is done. A verifier recomputes M from the list of
+extend values V_1 to V_j, starting from M_0 = 0, M_i = SHA3-256(M_(i-1) || V_i).
+
+Attest commands
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 30 32
+
+   * - Command
+     - Check
+     - Results
+     - ``ATTEST_OUT``
+   * - MEASURE
+     - ``ERR_LOCKED`` after LOCK
+     - ``OK``, ``ERR_LOCKED``
+     - Unchanged
+   * - ATTEST_KEY
+     - ``ERR_NO_ROOT`` without a valid root key
+     - ``OK``, ``ERR_NO_ROOT``, ``ERR_FAULT``
+     - Cleared at the start, Q on ``OK``
+   * - ATTEST_SIGN
+     - ``ERR_NO_ROOT`` without a valid root key
+     - ``OK``, ``ERR_NO_ROOT``, ``ERR_RETRY``, ``ERR_FAULT``
+     - Cleared at the start, (r, s) on ``OK``
+
+As for every command, a unit status outside its defined set also gives
+``ERR_FAULT``. LOCK refuses neither attest command, because runtime firmware still
+has to attest after the key hierarchy and M are frozen. A command that its check
+refuses draws no entropy and changes nothing other than ``ATTEST_OUT``, which every
+ATTEST_KEY and ATTEST_SIGN clears in its first cycle, whatever its outcome.
+
+``ERR_RETRY`` means that r or s came out zero, which happens with a probability of
+about 2^-256. Nothing is written to ``ATTEST_OUT``, no alert is raised and the root
+key stays valid, so you push ATTEST_SIGN again and its fresh entropy gives a new
+nonce. ``ERR_FAULT`` means that a check of the engine failed (see Engine checks).
+It takes precedence over ``ERR_RETRY`` and follows the rules of every ``ERR_FAULT``
+result (see Zeroize).
+
+Attestation output
+~~~~~~~~~~~~~~~~~~
+
+``ATTEST_OUT0`` to ``ATTEST_OUT15`` hold 512 bits. Words 0 to 7 hold the first
+value (x of Q, or r) and words 8 to 15 the second (y of Q, or s), each big-endian:
+
+.. code-block:: text
+
+   ATTEST_OUTi     = first[255-32i : 224-32i]     (i = 0 to 7)
+   ATTEST_OUT(8+i) = second[255-32i : 224-32i]
+
+Read as big-endian 32-bit words in register order, they give the 64-byte string
+x || y, which is the SEC 1 uncompressed point without its leading 0x04 byte, or
+r || s. For Q = G, for example, ``ATTEST_OUT0`` reads 0x6B17D1F2 and
+``ATTEST_OUT15`` reads 0x37BF51F5.
+
+``ATTEST_OUT`` is cleared in the first cycle of every ATTEST_KEY and ATTEST_SIGN, by
+a zeroize in its first cycle and by reset. It is written only in the cycle in which
+an attest command posts ``OK``, so it reads zero while an attest command runs and
+after ``ERR_NO_ROOT``, ``ERR_RETRY`` and ``ERR_FAULT``. Once ``RESULT`` has returned
+an ``OK`` result of an attest command, ``ATTEST_OUT`` holds that command's output
+until the next ATTEST_KEY or ATTEST_SIGN starts. Other commands leave it unchanged.
+
+Note that an attest command clears the output of the one before it when it starts.
+Read ``ATTEST_OUT`` after each attest result and before you push the next attest
+command. If two attest commands are queued back to back, the first one's output may
+be gone before you read it.
+
+Curve
+~~~~~
+
+The curve is y^2 = x^3 - 3x + b over GF(p), with a prime number n of points and the
+base point G = (x_G, y_G):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Value
+     - Hex
+   * - p
+     - FFFFFFFF 00000001 00000000 00000000 00000000 FFFFFFFF FFFFFFFF FFFFFFFF
+   * - n
+     - FFFFFFFF 00000000 FFFFFFFF FFFFFFFF BCE6FAAD A7179E84 F3B9CAC2 FC632551
+   * - b
+     - 5AC635D8 AA3A93E7 B3EBBD55 769886BC 651D06B0 CC53B0F6 3BCE3C3E 27D2604B
+   * - x_G
+     - 6B17D1F2 E12C4247 F8BCE6E5 63A440F2 77037D81 2DEB33A0 F4A13945 D898C296
+   * - y_G
+     - 4FE342E2 FE1A7F9B 8EE7EB4A 7C0F9E16 2BCE3357 6B315ECE CBB64068 37BF51F5
+
+Key derivation
+~~~~~~~~~~~~~~
+
+The attestation labels are 32 bytes each, an ASCII text padded with zero bytes
+like the root label:
+
+* Key label: ``Igil-PUF attest key`` followed by 13 zero bytes.
+* Nonce label: ``Igil-PUF attest nonce`` followed by 11 zero bytes.
+
+c_d is the first 48 bytes of SHAKE256(K_root || key label), read as a big-endian
+integer (byte 0 most significant). The message is the 32 bytes of the root key, in
+the order of Keys and tag, followed by the 32 label bytes. The private key is
+
+.. code-block:: text
+
+   d = (c_d mod (n - 1)) + 1
+
+which lies in 1 to n - 1 (the method of FIPS 186-5, Appendix A.2.1, with the KDF
+output as its random bits), and the public key is Q = dG. c_d is the same in every
+command, so the engine does not reduce it as it is. It reduces the 448-bit value
+c_d + rho (n - 1), with rho a fresh 64-bit entropy value, and adds 1. The residue
+is the same, so d is the same in every command, but no two commands reduce the same
+value.
+
+Signature
+~~~~~~~~~
+
+ATTEST_SIGN hashes the message:
+
+.. code-block:: text
+
+   e = SHA3-256(M || D)
+
+M is the value that the register holds when the command runs, after every command
+pushed before it. D is the label staged at the push, label byte i being byte i mod
+4 of ``LABEL`` word i div 4. e is the digest read as a big-endian integer, its
+leftmost 256 bits as FIPS 186-5 takes them. The arithmetic uses e mod n, formed by
+one conditional subtraction, because e can be n or more.
+
+The nonce is hedged. c_k is the first 48 bytes of
+
+.. code-block:: text
+
+   SHAKE256(K_root || nonce label || e bytes || nonce entropy bytes)
+
+read big-endian, and k = (c_k mod (n - 1)) + 1. The message has 128 bytes, so it
+takes one block. The e bytes are the 32 digest bytes as the hash gave them, and the
+nonce entropy bytes are the eight nonce words, byte 4i + j being bits 8j+7:8j of
+word i. c_k is reduced as it is, without blinding. If the entropy source fails, the
+nonce becomes deterministic but is still secret and different for every message
+(as in RFC 6979). While the source works, a message signed twice gets two nonces
+and two signatures.
+
+The signature is
+
+.. code-block:: text
+
+   R = kG,  r = x_R mod n
+   s = (beta k)^-1 ((beta r) d + beta e) mod n
+
+with x_R the affine x of R. x_R is below p, which is below 2n, so r takes one
+conditional subtraction. s equals k^-1 (e + r d) mod n. The blinding value beta
+makes sure that d is only ever multiplied by a fresh random factor, never by the
+known r. The engine computes s twice: s_1 from the first copies of d and k with
+beta_1, and s_2 from the second copies with beta_2. The result is ``ERR_RETRY``
+when r = 0 or s = 0, and ``OK`` with r and s in ``ATTEST_OUT`` otherwise. Every
+inverse modulo n is x^(n-2), by Fermat's theorem.
+
+Scalar multiplication
+~~~~~~~~~~~~~~~~~~~~~
+
+Both attest commands compute one point, R = kG for ATTEST_SIGN and Q = dG for
+ATTEST_KEY. Below, k stands for either scalar. The engine runs a Montgomery
+ladder over exactly 320 bits of the blinded scalar
+
+.. code-block:: text
+
+   k' = k + m n
+
+with m a fresh 64-bit entropy value. k' is below 2^320 and k'G = kG.
+
+The ladder works on projective points (X : Y : Z) of Y^2 Z = X^3 - 3 X Z^2 + b Z^3,
+which stand for the affine point (X / Z, Y / Z), with Z = 0 for the point at
+infinity. It starts from
+
+.. code-block:: text
+
+   R0 = (0 : lambda : 0)
+   R1 = (lambda x_G : lambda y_G : lambda)
+
+with lambda a fresh random value from 1 to p - 1. Each step takes one bit b of k',
+from bit 319 down to bit 0:
+
+1. If b = 1, R0 and R1 are swapped.
+2. R1 becomes R0 + R1 by Algorithm 4 and R0 becomes 2 R0 by Algorithm 6 of Renes,
+   Costello and Batina, "Complete addition formulas for prime order elliptic
+   curves" (2016), the formulas for a = -3, both computed from the points left
+   by step 1.
+3. If b = 1, R0 and R1 are swapped back.
+
+The formulas are complete on a curve of prime order, so the point at infinity and
+the leading zero bits of k' take the same sequence as every other value. The
+coordinates after each step are exactly those that the two algorithms give
+(Algorithm 6 gives the same coordinates as Algorithm 4 with two equal inputs). After
+the last step R0 = k'G and R1 = R0 + G. The swap is a masked select on the data,
+never a RAM address or a branch that depends on b, and the 320 swap bits form the
+executed scalar, which equals k'.
+
+The affine result is x = X Z^(p-2) mod p and y = Y Z^(p-2) mod p, again by
+Fermat's theorem.
+
+Blinding values
+~~~~~~~~~~~~~~~
+
+An attest command draws its blinding values as whole words from the entropy port
+(see Entropy order). A value of several words takes word 0 as its least
+significant 32 bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Value
+     - Use
+   * - m
+     - Scalar blinding, k' = k + m n, m from 0 to 2^64 - 1
+   * - lambda
+     - Projective start point, lambda = (L mod (p - 1)) + 1 with L the 256-bit
+       value of its words
+   * - rho
+     - Reduction of c_d + rho (n - 1), rho from 0 to 2^64 - 1
+   * - Nonce entropy
+     - 32 message bytes of the nonce (see Signature)
+   * - beta_1, beta_2
+     - Blinding of the two s computations, beta_j = (B_j mod (n - 1)) + 1 with
+       B_j the 256-bit value of its words
+
+None of these values changes Q or a signature except the nonce entropy, which
+changes the nonce.
+
+Keccak operations
+~~~~~~~~~~~~~~~~~
+
+Every hash of a MEASURE or an attest command runs in the masked Keccak unit, in
+this order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 60
+
+   * - Command
+     - Operations
+     - Message and output
+   * - MEASURE
+     - One SHA3-256
+     - M || V, 64 bytes. Output: the next M
+   * - ATTEST_KEY
+     - Two SHAKE256
+     - K_root || key label, 64 bytes each. Output: c_d, once for each copy of d
+   * - ATTEST_SIGN
+     - Two SHAKE256, one SHA3-256, two SHAKE256
+     - K_root || key label twice, giving c_d for each copy of d. M || D, giving
+       e. K_root || nonce label || e bytes || nonce entropy bytes twice, 128
+       bytes each, giving c_k for each copy of k
+
+The root key enters each derive in its two shares, as it does in a derive from the
+root (see Masking). The keystream generator is seeded once per command, from the
+six seed words, before the command's first Keccak operation. Every operation of the
+command then runs in that one seeded session, with no unit clear between
+operations, and the generator is cleared after the last one. The keystream check
+therefore never meets an unseeded generator in a working block.
+
+Engine checks
+~~~~~~~~~~~~~
+
+A fault that still leaves a valid point or a consistent signature is the dangerous
+one. A biased nonce, a stuck bit of d or a flipped swap in one ladder step each
+reveal d from a few signatures. Every value that the output depends on is therefore
+computed twice or checked against an invariant of its own. The first copies of d and
+k feed the ladder and s_1, and the second copies the executed scalar check and s_2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 18 64
+
+   * - Check
+     - Commands
+     - Condition
+   * - d
+     - Both
+     - The two copies of d are equal in all 256 bits
+   * - k
+     - ATTEST_SIGN
+     - The two copies of k are equal in all 256 bits
+   * - Executed scalar
+     - Both
+     - The 320 swap bits, taken where the select uses them, equal k_2 + m n (or
+       d_2 + m n), formed from the second copy
+   * - Base point
+     - Both
+     - The base point from the engine's constant table is on the curve, checked
+       before the ladder
+   * - Curve
+     - Both
+     - R0 after the ladder satisfies Y^2 Z = X^3 - 3 X Z^2 + b Z^3
+   * - Z
+     - Both
+     - Z of R0 after the ladder is not zero, which the curve check alone does not
+       show, because the point at infinity satisfies the equation
+   * - Ladder
+     - Both
+     - R1 = R0 + G after the ladder, compared in projective form
+   * - s
+     - ATTEST_SIGN
+     - s_1 = s_2 in all 256 bits
+   * - Output
+     - Both
+     - The engine's output register, checked from its own contents after it is
+       loaded: its r and s equal the engine's r and s_2 (ATTEST_SIGN), or its
+       (x, y) satisfies y^2 = x^3 - 3x + b (ATTEST_KEY)
+
+A check that does not apply to a command holds its good value. Each result is held
+as two complementary bits, like the decision codes of the timed window, and the
+command can post ``OK`` or ``ERR_RETRY`` only when every check holds its good
+value. Otherwise, or when the engine reports a status outside its defined set, the
+command posts ``ERR_FAULT`` at its usual cycle, nothing is written to
+``ATTEST_OUT``, and the fatal cause ``fault`` and the zeroize follow as for every
+``ERR_FAULT``.
+
+Timing
+~~~~~~
+
+The count of an attest command or a MEASURE runs from the cycle in which the
+acknowledge of its last entropy word is taken to the cycle in which ``RESULT`` first
+shows its result. The count is one constant per opcode, at most 2,500,000 cycles:
+CYCLES_ATTEST_KEY for ATTEST_KEY, CYCLES_ATTEST_SIGN for ATTEST_SIGN and
+CYCLES_MEASURE for MEASURE. It is the same for every root key, M, D and entropy
+value, and for ``OK``, ``ERR_RETRY`` and ``ERR_FAULT``. The entropy source may
+withhold an acknowledge for any number of cycles before the count starts, and
+sideload requests and APB accesses do not change the count. The engine's
+instruction sequence and every work RAM address it uses are the same for every
+value.
+
+Clearing
+~~~~~~~~
+
+When an attest command posts its result, every work RAM row that the engine used,
+the work RAM's read data register and every register of the engine other than its
+output register read zero. This covers c_d, c_k, d, k, k', e, the blinding values,
+the ladder's points, the ALU's operands and the executed scalar, and it holds for
+every result. All of them are cleared before ``ATTEST_OUT`` is loaded, and
+``ATTEST_OUT`` is loaded from the output register alone, which holds the checked r
+and s or the affine Q and nothing else. The output register is cleared at the end
+of the command, before the next command starts.
+
+A zeroize, a fatal alert or a reset in the middle of an attest command ends it
+without a result. The engine's registers and ``ATTEST_OUT`` are cleared in the
+zeroize's first cycle, and the work RAM is wiped as in every zeroize (see Zeroize).
+M is kept by a zeroize and a fatal alert and cleared by reset.
+
 Masking
 -------
 
@@ -1357,13 +1778,13 @@ The Keccak unit computes chi with domain-oriented masking. Each of the two
 cross-share products of an AND is combined with one fresh random bit and registered
 before it is added to its own share. The random bits come from a keystream
 generator of eight Trivium instances with distinct initialization vectors, seeded
-from the entropy port at the start of every enroll, reconstruct and derive (see
-Entropy order). After its warm-up the generator steps once in every cycle in which
+from the entropy port at the start of every enroll, reconstruct, derive, MEASURE
+and attest command (see Entropy order). After its warm-up the generator steps once in every cycle in which
 the Keccak unit is busy and in no other. Every random bit masks one AND of chi, in
 both of its cross terms, or one lane, in both of its shares, and no bit serves two
 ANDs, two lanes or two cycles. Its state is zero after reset,
 after the unit clear at the end of an enroll or reconstruct, after a zeroize, and
-after a derive.
+after a derive, a MEASURE or an attest command.
 
 Each lane that carries response or key shares takes one fresh 64-bit word u of the
 generator into both shares before the lane registers. The encoder's rebuild lanes
@@ -1389,8 +1810,8 @@ only reset clears, like the lockstep error, and it is a fatal event with the cau
 ``ALERT_CAUSE.keystream``. Where it is seen decides when the alert rises, as for the
 lockstep error:
 
-* Outside a timed window (an enroll, a derive, or a reconstruct before its decode
-  starts), ``ALERT_CAUSE.keystream`` and ``o_alert_fatal`` are set at the latest in
+* Outside a timed window (an enroll, a derive, a MEASURE, an attest command, or a
+  reconstruct before its decode starts), ``ALERT_CAUSE.keystream`` and ``o_alert_fatal`` are set at the latest in
   the fourth cycle after the faulty cycle, and a zeroize starts as for any fatal
   alert. The running command ends without a result, and no key or slot is loaded.
   A derive is the one exception, at its end: the slot is written and the result is
@@ -1435,6 +1856,21 @@ The secret is held unmasked at these points only:
      - The port carries the plain key, so the shares meet in its register for the
        acknowledge cycle. Each share is gated by the granted request before the
        two are combined, so they meet only for an acknowledge that carries a key.
+   * - Public-key engine input from the Keccak unit (c_d, c_k, e and the next M)
+     - The engine computes on plain values, so the two output shares are joined
+       at its input.
+   * - d, k, k', c_d, c_k, the blinding values and the point coordinates in the
+       engine's registers and the work RAM
+     - The engine's arithmetic is not masked, so d is held in plain. The fixed
+       instruction sequence protects these values against timing and simple power
+       analysis, and the blinded scalar k + m n, the random projective start
+       point, the blinded reduction of c_d and the blinded mod-n arithmetic
+       against differential power analysis (see Attestation).
+   * - Lanes that the engine sends to the Keccak unit (M, D, the labels, the e
+       bytes and the nonce entropy)
+     - They enter share A with share B zero. All but the nonce entropy are public,
+       and the nonce entropy is hashed together with the root key, so it reveals
+       nothing of k.
 
 The masking protects against an attacker who observes one register at a time.
 Glitches, coupling between wires and combinations of several observations are not
@@ -1478,6 +1914,21 @@ The model must take entropy words in the order the block draws them.
    * - DERIVE
      - 6
      - Seed of the keystream generator, drawn once the derive checks pass
+   * - MEASURE
+     - 6
+     - Seed of the keystream generator, drawn once the lock check passes
+   * - ATTEST_KEY
+     - 6
+     - Seed of the keystream generator, drawn once the root check passes
+   * -
+     - 2, 8, 2
+     - m, lambda and rho (see Blinding values)
+   * - ATTEST_SIGN
+     - 6
+     - Seed of the keystream generator, drawn once the root check passes
+   * -
+     - 2, 8, 2, 8, 8, 8
+     - m, lambda, rho, the nonce entropy, beta_1 and beta_2 (see Blinding values)
 
 An enroll draws its message and seed words, 17 in all, before the first readout. With the PUF
 SRAM it draws its tie words during the majority pass, after all 16 readouts have
@@ -1487,7 +1938,9 @@ enroll that reaches the end of its readout has drawn all 111 words, even one tha
 then fails a health test. A reconstruct draws all 17 words before its readout, so
 no word is drawn inside its timed window. A derive draws its six seed words after
 its checks pass and before the Keccak unit starts, and a derive that its checks
-refuse draws none. LOCK draws no entropy. A command that fails stops drawing at the
+refuse draws none. MEASURE, ATTEST_KEY and ATTEST_SIGN draw every word, 6, 18 and 42
+in all, after their check passes and before their first Keccak operation, and one
+that its check refuses draws none. LOCK draws no entropy. A command that fails stops drawing at the
 point where it fails, so an enroll that fails a readout has drawn 17 words.
 
 The block waits as long as the entropy source withholds an acknowledge, in a seed

@@ -1,6 +1,8 @@
 # P-256 arithmetic against affine arithmetic and cryptography
 
+import os
 import random
+import re
 
 import pytest
 from cryptography.hazmat.primitives.asymmetric import ec
@@ -150,3 +152,14 @@ def test_ladder_start_points():
 def test_scalar_too_wide_is_refused():
     with pytest.raises(ValueError):
         p256.scalar_bits(1 << 320)
+
+
+def test_constants_of_the_specification():
+    path = os.path.join(os.path.dirname(__file__), "..", "..", "..", "doc", "interface.rst")
+    text = open(path).read()
+    section = text[text.index("\nCurve\n~~~~~"):text.index("\nKey derivation\n")]
+    rows = dict(re.findall(r"\* - (\w+)\n\s+- ([0-9A-F ]{71})\n", section))
+    expected = {"p": P, "n": N, "b": p256.B, "x_G": p256.GX, "y_G": p256.GY}
+    assert set(rows) == set(expected)
+    for name, value in expected.items():
+        assert int(rows[name].replace(" ", ""), 16) == value, name
