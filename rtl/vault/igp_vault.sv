@@ -19,6 +19,8 @@ module igp_vault
     input  logic      [  LABEL_W-1:0]               i_derive_label,
     output status_e                                 o_derive_check,
     output logic                                    o_derive_done,
+    input  logic                                    i_root_stream,
+    output logic                                    o_root_stream_done,
     output logic                                    o_lane_valid,
     output logic      [   LANE_W-1:0]               o_lane_a,
     output logic      [   LANE_W-1:0]               o_lane_b,
@@ -45,9 +47,10 @@ module igp_vault
   typedef enum int unsigned {
     VS_IDLE   = 0,
     VS_STREAM = 1,
-    VS_WAIT   = 2
+    VS_WAIT   = 2,
+    VS_ROOT   = 3
   } vault_state_e;
-  localparam int unsigned NUM_VS = 3;
+  localparam int unsigned NUM_VS = 4;
   localparam logic [NUM_VS-1:0] FSM_IDLE = NUM_VS'(1) << VS_IDLE;
 
   // Derive message: parent key, label, then the policy and slot lane
@@ -59,6 +62,7 @@ module igp_vault
   localparam logic [LANE_INDEX_W-1:0] END_LANE = LANE_INDEX_W'(MESSAGE_LANES);
   localparam int unsigned KEY_INDEX_W = $clog2(KEY_LANES);
   localparam int unsigned LABEL_INDEX_W = $clog2(LABEL_LANES);
+  localparam logic [LANE_INDEX_W-1:0] ROOT_END_LANE = LANE_INDEX_W'(KEY_LANES);
 
   logic [NUM_VS-1:0] fsm_a_r;
   logic [NUM_VS-1:0] fsm_a_nxt;
@@ -97,6 +101,8 @@ module igp_vault
   logic lane_valid_nxt;
   logic lane_last_r;
   logic lane_last_nxt;
+  logic root_done_r;
+  logic root_done_nxt;
 
   logic root_load;
   logic slot_key_arrives;
@@ -104,6 +110,7 @@ module igp_vault
   logic [NUM_SLOTS-1:0] slot_locked;
   logic lane_load;
   logic lane_pop;
+  logic root_last;
   logic key_lane;
   logic [KEY_W-1:0] parent_key_a;
   logic [KEY_W-1:0] parent_key_b;
@@ -120,11 +127,14 @@ module igp_vault
   // Next control state of one copy
   function automatic logic [NUM_VS-1:0] next_state(input logic [NUM_VS-1:0] state,
                                                    input logic start, input logic last_lane,
-                                                   input logic key_arrives, input logic zeroize);
+                                                   input logic key_arrives, input logic root_start,
+                                                   input logic root_last_lane, input logic zeroize);
     logic [NUM_VS-1:0] next;
     next = '0;
     if (state[VS_IDLE] && start) begin
       next[VS_STREAM] = 1'b1;
+    end else if (state[VS_IDLE] && root_start) begin
+      next[VS_ROOT] = 1'b1;
     end else if (state[VS_IDLE]) begin
       next[VS_IDLE] = 1'b1;
     end
@@ -138,6 +148,11 @@ module igp_vault
     end else if (state[VS_WAIT]) begin
       next[VS_WAIT] = 1'b1;
     end
+    if (state[VS_ROOT] && root_last_lane) begin
+      next[VS_IDLE] = 1'b1;
+    end else if (state[VS_ROOT]) begin
+      next[VS_ROOT] = 1'b1;
+    end
     if (zeroize) begin
       next = FSM_IDLE;
     end
@@ -146,10 +161,22 @@ module igp_vault
 
   // Two copies of the control state, compared every cycle
   assign fsm_a_nxt = next_state(
-      fsm_a_r, i_derive_start, lane_pop && lane_last_r, slot_key_arrives, i_zeroize
+      fsm_a_r,
+      i_derive_start,
+      lane_pop && lane_last_r,
+      slot_key_arrives,
+      i_root_stream,
+      root_last,
+      i_zeroize
   );
   assign fsm_b_nxt = next_state(
-      fsm_b_r, i_derive_start, lane_pop && lane_last_r, slot_key_arrives, i_zeroize
+      fsm_b_r,
+      i_derive_start,
+      lane_pop && lane_last_r,
+      slot_key_arrives,
+      i_root_stream,
+      root_last,
+      i_zeroize
   );
 
   igp_flop #(
@@ -266,10 +293,13 @@ module igp_vault
     end
   end
 
-  // Latch the destination at the start and count the loaded lanes
+  // Latch the destination at the start and count the loaded lanes. A root stream takes
+  // the parent key path with the root as parent and stops after the key lanes.
   assign lane_pop = lane_valid_r && i_lane_ready;
-  assign lane_load = fsm_a_r[VS_STREAM] && (lane_index_r != END_LANE) &&
-      (!lane_valid_r || lane_pop) && i_refresh_valid;
+  assign lane_load = ((fsm_a_r[VS_STREAM] && (lane_index_r != END_LANE)) ||
+      (fsm_a_r[VS_ROOT] && (lane_index_r != ROOT_END_LANE))) && (!lane_valid_r || lane_pop) &&
+      i_refresh_valid;
+  assign root_last = fsm_a_r[VS_ROOT] && lane_pop && (lane_index_r == ROOT_END_LANE);
 
   always_comb begin
     derive_slot_nxt = derive_slot_r;
@@ -280,6 +310,9 @@ module igp_vault
       derive_slot_nxt = i_derive_slot;
       derive_policy_nxt = i_derive_policy;
       derive_parent_nxt = i_derive_parent;
+      lane_index_nxt = '0;
+    end else if (fsm_a_r[VS_IDLE] && i_root_stream) begin
+      derive_parent_nxt = PARENT_ROOT;
       lane_index_nxt = '0;
     end else if (lane_load) begin
       lane_index_nxt = lane_index_r + 1'b1;
@@ -340,7 +373,16 @@ module igp_vault
       lane_valid_nxt = 1'b1;
       lane_last_nxt = (lane_index_r == LAST_LANE);
     end
+
+    // Zero the lane register after the last root lane, which would otherwise stay there
+    // until the next derive
+    if (root_last) begin
+      lane_a_nxt = '0;
+      lane_b_nxt = '0;
+    end
   end
+
+  assign root_done_nxt = root_last && !i_zeroize;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_zeroize) begin
@@ -348,11 +390,13 @@ module igp_vault
       lane_b_r <= '0;
       lane_valid_r <= 1'b0;
       lane_last_r <= 1'b0;
+      root_done_r <= 1'b0;
     end else begin
       lane_a_r <= lane_a_nxt;
       lane_b_r <= lane_b_nxt;
       lane_valid_r <= lane_valid_nxt;
       lane_last_r <= lane_last_nxt;
+      root_done_r <= root_done_nxt;
     end
   end
 
@@ -361,6 +405,7 @@ module igp_vault
   assign o_lane_b = lane_b_r;
   assign o_lane_last = lane_valid_r && lane_last_r;
   assign o_derive_done = slot_key_arrives;
+  assign o_root_stream_done = root_done_r;
 
   // Sideload ports
   igp_vault_sideload u_sideload (
@@ -399,6 +444,7 @@ module igp_vault
   logic [NUM_SLOTS-1:0][SLOT_BITS-1:0] slot_contents;
   logic shares_zero;
   logic vault_empty;
+  logic [2*KEY_W+1:0] root_contents;
 
   always_comb begin
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
@@ -409,6 +455,7 @@ module igp_vault
   end
   assign shares_zero = (root_key_a_r == '0) && (root_key_b_r == '0) && (slot_key_a_r == '0) &&
       (slot_key_b_r == '0) && (lane_a_r == '0) && (lane_b_r == '0);
+  assign root_contents = {root_key_a_r, root_key_b_r, root_pending_r, root_valid_r};
   assign vault_empty = shares_zero && !root_pending_r && !root_valid_r && (slot_contents == '0);
 
   // At most one acknowledge per cycle
@@ -487,7 +534,33 @@ module igp_vault
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       lane_pop && lane_last_r |-> (lane_index_r == END_LANE));
   a_lane_in_stream :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) lane_valid_r |-> fsm_a_r[VS_STREAM]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      lane_valid_r |-> fsm_a_r[VS_STREAM] || fsm_a_r[VS_ROOT]);
+
+  // A root stream starts only from idle, alone, and with a valid root key
+  a_root_stream_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_root_stream |-> fsm_a_r[VS_IDLE] && !i_derive_start && root_valid_r);
+
+  // A root stream keeps the root and every slot and carries no last flag
+  a_root_stream_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && fsm_a_r[VS_ROOT] && !i_zeroize |=> $stable(
+      root_contents
+  ) && $stable(
+      slot_contents
+  ));
+  a_root_stream_no_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fsm_a_r[VS_ROOT] |-> !o_lane_last);
+
+  // Root stream done follows the fourth lane, with the lane register empty
+  a_root_stream_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_root_stream_done |-> fsm_a_r[VS_IDLE] && (lane_index_r == ROOT_END_LANE) &&
+      !lane_valid_r && (lane_a_r == '0) && (lane_b_r == '0));
+  a_root_stream_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && o_root_stream_done |=> !o_root_stream_done);
 
   // No sideload key leaves the vault during a zeroize, and every acknowledge is an error
   a_no_key_in_zeroize :
