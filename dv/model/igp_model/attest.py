@@ -113,6 +113,18 @@ def nonce_message(root, e_bytes, nonce_words):
     return as_bytes(root) + NONCE_LABEL + bytes(e_bytes) + words_bytes(nonce_words)
 
 
+def value_lanes(value, count):
+    """Keccak output lanes of a big-endian hash value of `count` lanes."""
+    return lanes(value.to_bytes(8 * count, "big"))
+
+
+def measure_trace(m, label):
+    """Lanes of a MEASURE: the 8 message lanes and the 4 output lanes."""
+    next_m = measure_hash(m, label)
+    return {"hash_lanes": lanes(as_bytes(m) + as_bytes(label)), "out_lanes": lanes(next_m),
+            "measure": next_m}
+
+
 def private_key(c_d):
     """d = (c_d mod (n - 1)) + 1."""
     return p256.reduce_plus_one(c_d, N)
@@ -242,7 +254,8 @@ def attest_key_trace(root, entropy_words):
     values.update(seed=seed, c_d=c_d, c_d_blinded=blinded_input(c_d, values["rho"]), d=d,
                   d_blinded=p256.blinded_scalar(d, values["m"]), ladder=run, q=(x, y),
                   out=out_value(x, y), out_words=out_words(x, y),
-                  key_lanes=lanes(KEY_LABEL), entropy_used=entropy.used)
+                  key_lanes=lanes(KEY_LABEL), c_d_lanes=value_lanes(c_d, 6),
+                  entropy_used=entropy.used)
     return values
 
 
@@ -264,7 +277,9 @@ def attest_sign_trace(root, m, digest, entropy_words):
                   ladder=sig["ladder"], point=sig["point"], r=sig["r"], s1=sig["s1"],
                   s2=sig["s2"], first=sig["first"], second=sig["second"], retry=sig["retry"],
                   key_lanes=lanes(KEY_LABEL), hash_lanes=lanes(hash_message),
-                  nonce_lanes=lanes(tail), entropy_used=entropy.used)
+                  nonce_lanes=lanes(tail), c_d_lanes=value_lanes(c_d, 6),
+                  e_lanes=lanes(e_bytes), c_k_lanes=value_lanes(c_k, 6),
+                  entropy_used=entropy.used)
     values["out"] = out_value(sig["r"], sig["s2"])
     values["out_words"] = out_words(sig["r"], sig["s2"])
     return values

@@ -289,3 +289,21 @@ def test_hedged_nonce():
     assert again[0] == again[1]
     other = attest.attest_sign(root, m, bytes(32), fixed)["out_words"]
     assert other[:8] != again[0][:8]
+
+
+def test_output_lanes():
+    rng = random.Random(34)
+    root, m, digest = random_bytes(rng), random_bytes(rng), random_bytes(rng)
+    trace = attest.attest_sign(root, m, digest, random_words(rng, SIGN_WORDS))["trace"]
+    mask = (1 << 64) - 1
+    for name, value, bits in [("c_d_lanes", trace["c_d"], 384), ("c_k_lanes", trace["c_k"], 384),
+                              ("e_lanes", trace["e"], 256)]:
+        for j, lane in enumerate(trace[name]):
+            reversed_lane = int.from_bytes(lane.to_bytes(8, "little"), "big")
+            assert reversed_lane == (value >> (bits - 64 - 64 * j)) & mask, name
+    out = crypto_shake(root + attest.KEY_LABEL, 48)
+    assert trace["c_d_lanes"] == attest.lanes(out)
+
+    steps = attest.measure_trace(m, digest)
+    assert steps["hash_lanes"] == attest.lanes(m + digest)
+    assert steps["out_lanes"] == attest.lanes(hashlib.sha3_256(m + digest).digest())
