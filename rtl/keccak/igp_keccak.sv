@@ -21,6 +21,9 @@ module igp_keccak
     output logic         [     KEY_W-1:0] o_key_a,
     output logic         [     KEY_W-1:0] o_key_b,
     output logic         [     TAG_W-1:0] o_tag,
+    output logic                          o_out_valid,
+    output logic         [    LANE_W-1:0] o_out_a,
+    output logic         [    LANE_W-1:0] o_out_b,
     output logic                          o_fsm_err
 );
 
@@ -33,11 +36,26 @@ module igp_keccak
   localparam int unsigned LABEL_INDEX_W = $clog2(LABEL_LANES);
   localparam int unsigned KEY_INDEX_W = $clog2(KEY_LANES);
   localparam int unsigned COLUMNS = 5;
+  localparam int unsigned OUT_LANES = (HASH_LANES > XOF_LANES) ? HASH_LANES : XOF_LANES;
 
   // A quarter of the state is exactly one chi step's random bits
   if ($bits(quarter_t) != CHI_RAND_W) begin : g_quarter_width
     $error("quarter_t must be CHI_RAND_W bits wide");
   end
+
+  // Every output lane must lie in the rate
+  if (OUT_LANES > RATE_LANES) begin : g_out_lanes
+    $error("output lanes must lie in the rate");
+  end
+
+  // Output modes and their lane counts
+  function automatic logic output_mode_of(input keccak_mode_e mode);
+    return (mode == KM_HASH) || (mode == KM_XOF);
+  endfunction
+
+  function automatic logic [LANE_INDEX_W-1:0] out_end_of(input keccak_mode_e mode);
+    return (mode == KM_XOF) ? LANE_INDEX_W'(XOF_LANES) : LANE_INDEX_W'(HASH_LANES);
+  endfunction
 
   logic [NUM_KS-1:0] fsm_r;
   logic [NUM_KS-1:0] fsm_nxt;
@@ -64,6 +82,8 @@ module igp_keccak
   logic done_nxt;
   logic key_valid_r;
   logic key_valid_nxt;
+  logic [OUT_LANES-1:0] out_select_r;
+  logic [OUT_LANES-1:0] out_select_nxt;
   logic [LANE_INDEX_W-1:0] index_r;
   logic [LANE_INDEX_W-1:0] index_nxt;
   logic [LABEL_INDEX_W-1:0] label_index_r;
@@ -87,8 +107,15 @@ module igp_keccak
   logic start;
   logic lane_write;
   logic block_end;
+  logic squeezed;
+  logic output_mode;
+  logic [LANE_INDEX_W-1:0] out_end;
+  logic output_mode_nxt;
+  logic [LANE_INDEX_W-1:0] out_end_nxt;
+  logic out_step;
   logic finish;
   logic inner_finish;
+  logic key_mode;
   logic shake;
   logic clear_state;
   logic tag_load;
@@ -139,9 +166,14 @@ module igp_keccak
   assign lane_write = !permuting_r && (fsm_r[KS_CLIENT] ? i_lane_valid :
       (fsm_r[KS_LABEL] || fsm_r[KS_KEY] || fsm_r[KS_MESSAGE] || fsm_r[KS_PAD]));
   assign block_end = lane_write && ((index_r == LAST_RATE_LANE) || fsm_r[KS_PAD]);
-  assign finish = fsm_r[KS_SQUEEZE] && !permuting_r;
+  assign squeezed = fsm_r[KS_SQUEEZE] && !permuting_r;
+  assign output_mode = output_mode_of(mode_r);
+  assign out_end = out_end_of(mode_r);
+  assign out_step = squeezed && output_mode && (index_r != out_end);
+  assign finish = squeezed && !out_step;
   assign inner_finish = finish && (mode_r == KM_HMAC) && !outer_r;
-  assign shake = (mode_r == KM_KDF) || (mode_r == KM_DERIVE);
+  assign key_mode = (mode_r == KM_KDF) || (mode_r == KM_DERIVE);
+  assign shake = key_mode || (mode_r == KM_XOF);
   assign clear_state = i_clear || start || finish;
 
   // Select the lane to absorb, public lanes into share A only
@@ -310,6 +342,12 @@ module igp_keccak
       if (lane_write) begin
         index_nxt = block_end ? '0 : index_r + 1'b1;
       end
+      if (out_step) begin
+        index_nxt = index_r + 1'b1;
+      end
+      if (finish) begin
+        index_nxt = '0;
+      end
       if (lane_write && fsm_r[KS_LABEL]) begin
         label_index_nxt = label_index_r + 1'b1;
       end
@@ -437,6 +475,7 @@ module igp_keccak
       permuting_r <= 1'b0;
       done_r <= 1'b0;
       key_valid_r <= 1'b0;
+      out_select_r <= '0;
       index_r <= '0;
       label_index_r <= '0;
       outer_r <= 1'b0;
@@ -456,6 +495,7 @@ module igp_keccak
       permuting_r <= permuting_nxt;
       done_r <= done_nxt;
       key_valid_r <= key_valid_nxt;
+      out_select_r <= out_select_nxt;
       index_r <= index_nxt;
       label_index_r <= label_index_nxt;
       outer_r <= outer_nxt;
@@ -468,13 +508,33 @@ module igp_keccak
     end
   end
 
-  // Form done and key valid a cycle ahead from the next state, so that both leave the
-  // unit straight from a flop. The dispatcher's step decode behind them takes most of
-  // the clock period.
+  // Form done, key valid and the output lane select a cycle ahead from the next state, so
+  // that they leave the unit straight from a flop. The dispatcher's step decode behind
+  // them takes most of the clock period.
+  assign output_mode_nxt = output_mode_of(mode_nxt);
+  assign out_end_nxt = out_end_of(mode_nxt);
   assign done_nxt = fsm_nxt[KS_SQUEEZE] && !permuting_nxt &&
-      !((mode_nxt == KM_HMAC) && !outer_nxt);
+      !((mode_nxt == KM_HMAC) && !outer_nxt) && (!output_mode_nxt || (index_nxt == out_end_nxt));
   assign key_valid_nxt = fsm_nxt[KS_SQUEEZE] && !permuting_nxt &&
       ((mode_nxt == KM_KDF) || (mode_nxt == KM_DERIVE));
+
+  always_comb begin
+    for (int lane = 0; lane < OUT_LANES; lane++) begin
+      out_select_nxt[lane] = fsm_nxt[KS_SQUEEZE] && !permuting_nxt && output_mode_nxt &&
+          (index_nxt == LANE_INDEX_W'(lane)) && (index_nxt != out_end_nxt);
+    end
+  end
+
+  // Gate both shares of the output lane by its select, so no state reaches the port
+  // outside a valid cycle
+  always_comb begin
+    o_out_a = '0;
+    o_out_b = '0;
+    for (int lane = 0; lane < OUT_LANES; lane++) begin
+      o_out_a |= {LANE_W{out_select_r[lane]}} & state_a_r[lane];
+      o_out_b |= {LANE_W{out_select_r[lane]}} & state_b_r[lane];
+    end
+  end
 
   // Outputs
   assign o_busy = !fsm_r[KS_IDLE];
@@ -484,6 +544,7 @@ module igp_keccak
   assign o_key_a = {KEY_W{o_key_valid}} & squeeze_low_a;
   assign o_key_b = {KEY_W{o_key_valid}} & squeeze_low_b;
   assign o_tag = tag_r;
+  assign o_out_valid = |out_select_r;
   assign o_fsm_err = !$onehot(fsm_r);
 
 `ifndef SYNTHESIS
@@ -528,7 +589,7 @@ module igp_keccak
   // The registered done and key valid match the state they are formed from
   a_done_formed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (done_r == (finish && !inner_finish)) && (key_valid_r == (finish && shake)));
+      (done_r == (finish && !inner_finish)) && (key_valid_r == (finish && key_mode)));
 
   // Done is a single pulse
   a_done_pulse :
@@ -573,6 +634,50 @@ module igp_keccak
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && clear_state |=> (state_a_r == '0) && (state_b_r == '0) &&
       (cross_a_r == '0) && (cross_b_r == '0));
+
+  // The output select is the decode of the output step and lane position
+  a_out_formed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      out_select_r == ({OUT_LANES{out_step}} & (OUT_LANES'(1) << index_r)));
+
+  // The output port is zero outside its valid cycles
+  a_out_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !o_out_valid |-> (o_out_a == '0) && (o_out_b == '0));
+
+  // Output lanes come only in the output modes, never with a key pulse
+  a_out_mode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_out_valid |-> output_mode && !o_key_valid && !o_done);
+
+  // The first output lane follows the last permutation at once
+  a_out_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      i_rst_n && output_mode && fsm_r[KS_SQUEEZE] && permuting_r && (round_r == LAST_ROUND) &&
+      (step_r == LAST_STEP) |=> out_select_r[0]);
+
+  // Output lanes run without a gap up to done, which comes after the last of them
+  a_out_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      i_rst_n && o_out_valid |=> o_out_valid || o_done);
+  a_out_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_done && output_mode |-> (index_r == out_end));
+
+  // The output modes load no key, message or tag register
+  a_out_no_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && finish && output_mode && !i_clear |=> $stable(
+      key_a_r
+  ) && $stable(
+      key_b_r
+  ) && $stable(
+      message_a_r
+  ) && $stable(
+      message_b_r
+  ) && $stable(
+      tag_r
+  ));
 
   // Clear also zeroes the key, message and tag registers
   a_clear_registers :

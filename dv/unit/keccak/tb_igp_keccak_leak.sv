@@ -65,6 +65,9 @@ module tb_igp_keccak_leak;
   logic [KEY_W-1:0] key_a;
   logic [KEY_W-1:0] key_b;
   logic [TAG_W-1:0] tag;
+  logic out_valid;
+  logic [LANE_W-1:0] out_a;
+  logic [LANE_W-1:0] out_b;
   logic fsm_err;
 
   logic seed = 1'b0;
@@ -101,6 +104,9 @@ module tb_igp_keccak_leak;
       .o_key_a     (key_a),
       .o_key_b     (key_b),
       .o_tag       (tag),
+      .o_out_valid (out_valid),
+      .o_out_a     (out_a),
+      .o_out_b     (out_b),
       .o_fsm_err   (fsm_err)
   );
 

@@ -1,6 +1,6 @@
 TESTS += keccak
 keccak_TOP   := tb_igp_keccak
-keccak_FLIST := rtl/keccak/keccak.f rtl/keystream/keystream.f dv/unit/keccak/tb.f
+keccak_FLIST := rtl/keccak/keccak.f rtl/keystream/keystream.f rtl/vault/vault.f dv/unit/keccak/tb.f
 keccak_GEN   := $(PYTHON) dv/unit/keccak/gen_vectors.py --out $(BUILD)/keccak --seed 1
 keccak_ARGS  := +ops=ops.hex +lanes=lanes.hex
 keccak_SEED  := 1
