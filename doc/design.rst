@@ -51,10 +51,11 @@ Units
    * - Keccak unit
      - ``igp_keccak``
      - Keccak-f[1600] in two shares at one round per six cycles, SHA3-256,
-       SHAKE256, HMAC-SHA3-256
+       SHAKE256, HMAC-SHA3-256, output port for the attestation hashes
    * - Key vault
      - ``igp_vault``
-     - Root key, eight slots, derive message, sideload ports, zeroize clear
+     - Root key, eight slots, derive message, root stream, sideload ports,
+       zeroize clear
    * - Work RAM
      - ``igp_wram``
      - 256 x 64 single-port macro wrapper, client mux, wipe
@@ -106,6 +107,17 @@ last lane of a message. The dispatcher selects the client (``o_kc_client``) and 
 mode before it starts the Keccak unit. Lane A and lane B are the two shares of the
 lane and enter the two state shares. The helper manager's record stream is public
 and drives lane A only, with lane B zero.
+
+The vault also streams the root key alone, for the attestation derivations. A
+one-cycle ``i_root_stream`` pulse, given only with the vault idle and a valid root,
+starts it. The vault then sends the root key's four lanes in both shares, each
+refreshed like a parent key lane of a derive, with ``o_lane_last`` low, zeroes its
+lane register and pulses ``o_root_stream_done``. It changes no slot and no root
+state. Its lane register loads only in cycles in which the generator steps, so you
+start the Keccak unit no later than the root stream. With both started in cycle S and
+the Keccak unit taking every lane at once, the lanes move in cycles S + 2 to S + 5
+and the done comes in cycle S + 6. The dispatcher then hands the lane port to the
+public-key engine, which sends the rest of the message.
 
 RM feed
 ~~~~~~~
@@ -1549,7 +1561,63 @@ The done and key valid outputs come straight from two flops (``done_r``,
 ``key_valid_r``), set a cycle ahead from the next FSM, permutation and mode values,
 so they rise in the same cycle as a decode of the current state would. The
 dispatcher's step decode behind the done takes most of the clock period, and a
-decoded done missed the clock at the slow corner.
+decoded done missed the clock at the slow corner. The output lane select
+(``out_select_r``) is formed the same way.
+
+Output port
+~~~~~~~~~~~
+
+``KM_HASH`` (SHA3-256) and ``KM_XOF`` (SHAKE256) hash the lane stream like
+``KM_DIGEST`` and ``KM_DERIVE``, but hand the result to the client instead of a
+register. After the last permutation the first N state lanes leave on the output
+port in both shares, one per cycle in lane order, and ``o_done`` follows the last of
+them. N is 4 (``HASH_LANES``, the 32 bytes of SHA3-256) or 6 (``XOF_LANES``, 48
+bytes of SHAKE256), and lane j carries output bytes 8j to 8j + 7.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Port
+     - Function
+   * - ``o_out_valid``
+     - High in each cycle that carries an output lane
+   * - ``o_out_a``, ``o_out_b``
+     - Shares A and B of the lane, zero in every other cycle
+
+The port has no ready, so the client must take each lane in its cycle. Each share is
+selected from its state share by the one-hot lane select register and ANDed with it,
+so no state bit reaches the port outside a valid cycle and the shares are never
+combined. These modes drive no key pulse and load neither the key, the message nor
+the tag register.
+
+Take the cycle in which the unit takes the last client lane as cycle L. For a
+message of 1 to 16 lanes the output runs as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cycle
+     - Event
+   * - L + 1
+     - Padding lane written, which ends the block
+   * - L + 2 to L + 145
+     - Last permutation
+   * - L + 146 + j
+     - Output lane j, for j from 0 to N - 1
+   * - L + 146 + N
+     - ``o_done``, the last busy cycle. Both state shares are zeroed at its end
+
+A message of 17k lanes ends a block with its last lane and needs one more
+permutation, which moves the output by 144 cycles.
+
+The message of an attestation derivation comes from two clients in turn. The vault
+streams the root key, and the public-key engine sends the rest with the last flag. The
+unit sees only the handshake, so cycles without a lane between the two clients only
+delay the operation. The unit stays busy in each of them and the generator steps, as
+in any other wait for a lane. With the lanes arriving back to back, the cycle count
+of an operation depends only on its number of lanes.
 
 Keystream generator
 -------------------
