@@ -168,6 +168,8 @@ def main():
         ops.append(record)
         label_text = {RUN: "", CLEAR: " cleared", RESET: " reset"}[kind]
         shares = "" if count == 0 else " (public)" if public else " (two shares)"
+        if root is not None:
+            shares = " (root in two shares, the rest public)"
         source = ""
         if split:
             first = "vault root" if root is not None else "testbench"
