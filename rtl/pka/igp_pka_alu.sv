@@ -1,0 +1,520 @@
+// Engine arithmetic unit
+
+module igp_pka_alu
+  import igp_pkg::*;
+  import igp_pka_pkg::*;
+(
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_clear,
+    input  pka_op_e                     i_op,
+    input  logic                        i_modulus,
+    input  logic                        i_less,
+    input  logic    [    ELEMENT_W-1:0] i_aux,
+    input  logic                        i_load,
+    input  logic    [ LOAD_INDEX_W-1:0] i_load_index,
+    input  logic    [  WRAM_DATA_W-1:0] i_row,
+    input  logic                        i_exec,
+    input  logic    [ STEP_COUNT_W-1:0] i_count,
+    input  logic                        i_take,
+    input  logic                        i_record,
+    input  logic                        i_store,
+    input  logic    [STORE_INDEX_W-1:0] i_store_index,
+    output logic    [  WRAM_DATA_W-1:0] o_row,
+    output logic                        o_equal,
+    output logic                        o_zero,
+    input  logic    [        OUT_W-1:0] i_out,
+    output logic    [        OUT_W-1:0] o_result,
+    output logic                        o_empty
+);
+
+  localparam int unsigned MUL_SLOT_W = $clog2(MUL_SLOTS);
+  localparam int unsigned PHASE_W = $clog2(CHAIN_STEP);
+  localparam logic [PHASE_W-1:0] SELECT_PHASE = PHASE_W'(CHAINS);
+  localparam logic [MUL_SLOT_W-1:0] LAST_SLOT = MUL_SLOT_W'(MUL_SLOTS - 1);
+  localparam logic [STEP_COUNT_W-1:0] MOVE_COUNT = STEP_COUNT_W'(MUL_MOVE);
+  localparam logic [STEP_COUNT_W-1:0] MAD_LAST = STEP_COUNT_W'(MAD_CYCLES - 1);
+
+  // Montgomery issue slots of one iteration
+  localparam logic [MUL_SLOT_W-1:0] SLOT_FACTOR = MUL_SLOT_W'(4);
+  localparam logic [MUL_SLOT_W-1:0] SLOT_FIRST_FOLD = MUL_SLOT_W'(9);
+  localparam logic [MUL_SLOT_W-1:0] SLOT_REDUCE = MUL_SLOT_W'(10);
+  localparam logic [MUL_SLOT_W-1:0] SLOT_LAST_FOLD = MUL_SLOT_W'(18);
+
+  // What the accumulator does with a product as it leaves the multiplier
+  typedef enum logic [2:0] {
+    ACC_NONE   = 3'd0,
+    ACC_T      = 3'd1,  // t_j + product + carry, shift t by a word
+    ACC_DROP   = 3'd2,  // t_0 + m n_0, keep only the carry
+    ACC_CARRY  = 3'd3,  // t_8 + carry, top bit aside
+    ACC_FOLD   = 3'd4,  // t_8 + top + carry into two words
+    ACC_FACTOR = 3'd5,  // m = t_0 n' mod 2^32
+    ACC_WIDE   = 3'd6   // multiply-add into {b, a}
+  } acc_e;
+
+  typedef struct packed {
+    acc_e kind;
+    logic fresh;  // start a carry chain
+    logic low;    // keep the sum as t_0 for the word factor
+  } tag_t;
+
+  // Operands, accumulator and mask
+  logic [P256_W-1:0] a_r;
+  logic [P256_W-1:0] a_nxt;
+  logic [P256_W-1:0] b_r;
+  logic [P256_W-1:0] b_nxt;
+  logic [ACC_W-1:0] acc_r;
+  logic [ACC_W-1:0] acc_nxt;
+  logic top_r;
+  logic top_nxt;
+  logic [WORD_W-1:0] carry_r;
+  logic [WORD_W-1:0] carry_nxt;
+  logic [WORD_W-1:0] low_r;
+  logic [WORD_W-1:0] low_nxt;
+  logic [WORD_W-1:0] factor_r;
+  logic [WORD_W-1:0] factor_nxt;
+  logic extra_r;
+  logic extra_nxt;
+  logic chain_carry_r;
+  logic chain_carry_nxt;
+  logic reduce_carry_r;
+  logic reduce_carry_nxt;
+  logic mask_r;
+  logic mask_nxt;
+  logic [LADDER_BITS-1:0] scalar_r;
+  logic [LADDER_BITS-1:0] scalar_nxt;
+  logic [LADDER_BITS-1:0] executed_r;
+  logic [LADDER_BITS-1:0] executed_nxt;
+
+  // Schedule counters
+  logic [MUL_SLOT_W-1:0] slot_r;
+  logic [MUL_SLOT_W-1:0] slot_nxt;
+  logic [WORD_INDEX_W-1:0] iteration_r;
+  logic [WORD_INDEX_W-1:0] iteration_nxt;
+  logic [PHASE_W-1:0] phase_r;
+  logic [PHASE_W-1:0] phase_nxt;
+
+  // Multiplier and its tags
+  logic [WORD_W-1:0] mul_x;
+  logic [WORD_W-1:0] mul_y;
+  logic [2*WORD_W-1:0] product;
+  tag_t issue_tag;
+  tag_t tag_0_r;
+  tag_t tag_1_r;
+  tag_t tag_2_r;
+
+  logic [P256_W-1:0] modulus_value;
+  logic [P256_W-1:0] reduce_value;
+  logic [WORD_W-1:0] word_factor;
+  logic [WORD_INDEX_W-1:0] operand_word;
+  logic [WORD_INDEX_W-1:0] modulus_word;
+  logic [WORD_INDEX_W-1:0] scale_word;
+  logic mul_issue;
+  logic mad_issue;
+  logic chaining;
+  logic chain_select;
+  logic [P256_W-1:0] chosen;
+  logic choose;
+
+  logic [2*WORD_W-1:0] sum;
+  logic [WORD_W:0] addend;
+  logic [WORD_W-1:0] carry_in;
+
+  logic [CHAIN_W:0] chain_sum;
+  logic [CHAIN_W:0] reduce_sum;
+  logic [CHAIN_W-1:0] chain_a;
+  logic [CHAIN_W-1:0] chain_b;
+  logic [CHAIN_W-1:0] chain_k;
+  logic chain_carry_in;
+  logic reduce_carry_in;
+  logic [CHAIN_INDEX_W-1:0] chain_word;
+
+  // Moduli: the multiplier's, and the even one of the reduction and the multiply-add
+  assign modulus_value = (i_modulus == MODULUS_N) ? P256_N : P256_P;
+  assign reduce_value = {
+    modulus_value[P256_W-1:1], modulus_value[0] & !(i_less || (i_op == PO_RED))
+  };
+  assign word_factor = (i_modulus == MODULUS_N) ? P256_N_FACTOR : P256_P_FACTOR;
+
+  // Issue one product a cycle
+  assign mul_issue = i_exec && (i_op == PO_MUL) && (i_count < STEP_COUNT_W'(MUL_ISSUE));
+  assign mad_issue = i_exec && (i_op == PO_MAD) && (i_count < STEP_COUNT_W'(MAD_ISSUE));
+
+  // Slots 0 to 3 and 5 to 8 take a_j b_i, slots 11 to 17 m n_j
+  assign operand_word = (slot_r < SLOT_FACTOR) ? WORD_INDEX_W'(slot_r) :
+      WORD_INDEX_W'(slot_r - MUL_SLOT_W'(1));
+  assign modulus_word = WORD_INDEX_W'(slot_r - SLOT_REDUCE);
+  assign scale_word = WORD_INDEX_W'(i_count[WORD_INDEX_W:0] - 1'b1);
+
+  always_comb begin
+    mul_x = '0;
+    mul_y = '0;
+    issue_tag = '{kind: ACC_NONE, fresh: 1'b0, low: 1'b0};
+    if (mul_issue) begin
+      if (slot_r == SLOT_FACTOR) begin
+        mul_x = low_r;
+        mul_y = word_factor;
+        issue_tag.kind = ACC_FACTOR;
+      end else if (slot_r < SLOT_FIRST_FOLD) begin
+        mul_x = a_r[WORD_W*operand_word+:WORD_W];
+        mul_y = b_r[WORD_W*iteration_r+:WORD_W];
+        issue_tag.kind = ACC_T;
+        issue_tag.fresh = (slot_r == '0);
+        issue_tag.low = (slot_r == '0);
+      end else if (slot_r == SLOT_FIRST_FOLD) begin
+        issue_tag.kind = ACC_CARRY;
+      end else if (slot_r < SLOT_LAST_FOLD) begin
+        mul_x = modulus_value[WORD_W*modulus_word+:WORD_W];
+        mul_y = factor_r;
+        issue_tag.kind = (slot_r == SLOT_REDUCE) ? ACC_DROP : ACC_T;
+        issue_tag.fresh = (slot_r == SLOT_REDUCE);
+      end else begin
+        issue_tag.kind = ACC_FOLD;
+      end
+    end
+
+    // Multiply-add: scale word 0 against the constant on words 0 to 7 of {b, a},
+    // carries up to word 15, then scale word 1 on words 1 to 8 with its carries
+    if (mad_issue) begin
+      issue_tag.kind = ACC_WIDE;
+      if (!i_count[WORD_INDEX_W+1]) begin
+        issue_tag.fresh = (i_count[WORD_INDEX_W:0] == '0);
+        if (!i_count[WORD_INDEX_W]) begin
+          mul_x = reduce_value[WORD_W*i_count[WORD_INDEX_W-1:0]+:WORD_W];
+          mul_y = acc_r[WORD_W-1:0];
+        end
+      end else begin
+        issue_tag.fresh = (i_count[WORD_INDEX_W:0] == '0);
+        if ((i_count[WORD_INDEX_W:0] != '0) && (i_count[WORD_INDEX_W:0] <= (WORD_INDEX_W + 1)'(WORDS))) begin
+          mul_x = reduce_value[WORD_W*scale_word+:WORD_W];
+          mul_y = acc_r[2*WORD_W-1:WORD_W];
+        end
+      end
+    end
+  end
+
+  igp_pka_mul u_mul (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_clear  (i_clear),
+      .i_x      (mul_x),
+      .i_y      (mul_y),
+      .o_product(product)
+  );
+
+  // Tags travel beside the product
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      tag_0_r <= '0;
+      tag_1_r <= '0;
+      tag_2_r <= '0;
+    end else begin
+      tag_0_r <= issue_tag;
+      tag_1_r <= tag_0_r;
+      tag_2_r <= tag_1_r;
+    end
+  end
+
+  // Accumulate the product that leaves the multiplier
+  always_comb begin
+    case (tag_2_r.kind)
+      ACC_FOLD: addend = {top_r, acc_r[WORD_W-1:0]};
+      ACC_WIDE: addend = {1'b0, a_r[WORD_W-1:0]};
+      default:  addend = {1'b0, acc_r[WORD_W-1:0]};
+    endcase
+  end
+  assign carry_in = tag_2_r.fresh ? '0 : carry_r;
+  assign sum = product + (2 * WORD_W)'(addend) + (2 * WORD_W)'(carry_in);
+
+  // Add chain, one 64-bit word a cycle, then the masked select
+  assign chaining = i_exec && (((i_op == PO_ADD) || (i_op == PO_SUB) || (i_op == PO_RED)) ||
+      ((i_op == PO_MUL) && (i_count > MOVE_COUNT)));
+  assign chain_select = chaining && (phase_r == SELECT_PHASE);
+  assign chain_word = CHAIN_INDEX_W'(phase_r);
+  assign chain_a = a_r[CHAIN_W-1:0];
+  assign chain_b = (i_op == PO_SUB) ? ~b_r[CHAIN_W-1:0] :
+      (i_op == PO_RED) ? a_r[CHAIN_W-1:0] : b_r[CHAIN_W-1:0];
+  assign chain_k = (i_op == PO_SUB) ? reduce_value[CHAIN_W*chain_word+:CHAIN_W] :
+      ~reduce_value[CHAIN_W*chain_word+:CHAIN_W];
+
+  // Carries into word 0: a + b, a - b, or 2r plus the next input bit; then minus the
+  // modulus, or plus it after a subtraction
+  always_comb begin
+    if (phase_r != '0) begin
+      chain_carry_in  = chain_carry_r;
+      reduce_carry_in = reduce_carry_r;
+    end else begin
+      chain_carry_in  = (i_op == PO_SUB) || ((i_op == PO_RED) && acc_r[P256_W-1]);
+      reduce_carry_in = (i_op != PO_SUB);
+    end
+  end
+  assign chain_sum = {1'b0, chain_a} + {1'b0, chain_b} + (CHAIN_W + 1)'(chain_carry_in);
+  assign reduce_sum = {1'b0, chain_sum[CHAIN_W-1:0]} + {1'b0, chain_k} +
+      (CHAIN_W + 1)'(reduce_carry_in);
+
+  // Keep the reduced value unless the sum stayed below the modulus, or a difference
+  // did not borrow. Both values are always formed.
+  always_comb begin
+    case (i_op)
+      PO_SUB:  choose = !chain_carry_r;
+      PO_SEL:  choose = mask_r;
+      default: choose = chain_carry_r || reduce_carry_r || extra_r;
+    endcase
+  end
+  assign chosen = (b_r & {P256_W{choose}}) | (a_r & {P256_W{!choose}});
+
+  // Schedule counters
+  always_comb begin
+    slot_nxt = '0;
+    iteration_nxt = '0;
+    phase_nxt = '0;
+    if (mul_issue) begin
+      slot_nxt = (slot_r == LAST_SLOT) ? '0 : slot_r + 1'b1;
+      iteration_nxt = (slot_r == LAST_SLOT) ? iteration_r + 1'b1 : iteration_r;
+    end
+    if (chaining) begin
+      phase_nxt = (phase_r == SELECT_PHASE) ? '0 : phase_r + 1'b1;
+    end
+  end
+
+  // Registers
+  always_comb begin
+    a_nxt = a_r;
+    b_nxt = b_r;
+    acc_nxt = acc_r;
+    top_nxt = top_r;
+    carry_nxt = carry_r;
+    low_nxt = low_r;
+    factor_nxt = factor_r;
+    extra_nxt = extra_r;
+    chain_carry_nxt = chain_carry_r;
+    reduce_carry_nxt = reduce_carry_r;
+    mask_nxt = mask_r;
+    scalar_nxt = scalar_r;
+    executed_nxt = executed_r;
+
+    // Load a row: the first four into a, or t for a reduction; the next four into b,
+    // or a for a reduction; a ninth into the scale word of the multiply-add
+    if (i_load) begin
+      if (i_load_index[LOAD_INDEX_W-1]) begin
+        acc_nxt[2*WORD_W-1:0] = i_row;
+      end else if (!i_load_index[ROW_INDEX_W] && (i_op == PO_RED)) begin
+        acc_nxt[P256_W-1:0] = {i_row, acc_r[P256_W-1:WRAM_DATA_W]};
+      end else if (!i_load_index[ROW_INDEX_W] || (i_op == PO_RED)) begin
+        a_nxt = {i_row, a_r[P256_W-1:WRAM_DATA_W]};
+      end else begin
+        b_nxt = {i_row, b_r[P256_W-1:WRAM_DATA_W]};
+      end
+    end
+
+    // Take the next scalar bit into the mask
+    if (i_take) begin
+      mask_nxt   = scalar_r[LADDER_BITS-1];
+      scalar_nxt = {scalar_r[LADDER_BITS-2:0], 1'b0};
+    end
+
+    // Accumulate
+    case (tag_2_r.kind)
+      ACC_T: begin
+        acc_nxt   = {sum[WORD_W-1:0], acc_r[ACC_W-1:WORD_W]};
+        carry_nxt = sum[2*WORD_W-1:WORD_W];
+        if (tag_2_r.low) begin
+          low_nxt = sum[WORD_W-1:0];
+        end
+      end
+      ACC_DROP: begin
+        acc_nxt   = {{WORD_W{1'b0}}, acc_r[ACC_W-1:WORD_W]};
+        carry_nxt = sum[2*WORD_W-1:WORD_W];
+      end
+      ACC_CARRY: begin
+        acc_nxt   = {sum[WORD_W-1:0], acc_r[ACC_W-1:WORD_W]};
+        top_nxt   = sum[WORD_W];
+        carry_nxt = '0;
+      end
+      ACC_FOLD: begin
+        acc_nxt   = {sum, acc_r[ACC_W-1:2*WORD_W]};
+        top_nxt   = 1'b0;
+        carry_nxt = '0;
+      end
+      ACC_FACTOR: begin
+        factor_nxt = product[WORD_W-1:0];
+      end
+      ACC_WIDE: begin
+        {b_nxt, a_nxt} = {sum[WORD_W-1:0], b_r, a_r[P256_W-1:WORD_W]};
+        carry_nxt = sum[2*WORD_W-1:WORD_W];
+      end
+      default: begin
+      end
+    endcase
+
+    // Move the Montgomery sum into the add chain, which subtracts the modulus once
+    if (i_exec && (i_op == PO_MUL) && (i_count == MOVE_COUNT)) begin
+      a_nxt = acc_r[P256_W-1:0];
+      b_nxt = '0;
+      extra_nxt = acc_r[P256_W];
+      acc_nxt = '0;
+      low_nxt = '0;
+      factor_nxt = '0;
+      carry_nxt = '0;
+    end
+
+    // Add chain and select
+    if (chaining && !chain_select) begin
+      a_nxt = {chain_sum[CHAIN_W-1:0], a_r[P256_W-1:CHAIN_W]};
+      b_nxt = {reduce_sum[CHAIN_W-1:0], b_r[P256_W-1:CHAIN_W]};
+      chain_carry_nxt = chain_sum[CHAIN_W];
+      reduce_carry_nxt = reduce_sum[CHAIN_W];
+    end
+    if (chain_select) begin
+      a_nxt = chosen;
+      b_nxt = '0;
+      chain_carry_nxt = 1'b0;
+      reduce_carry_nxt = 1'b0;
+      extra_nxt = 1'b0;
+      if (i_op == PO_RED) begin
+        acc_nxt[P256_W-1:0] = {acc_r[P256_W-2:0], 1'b0};
+      end
+    end
+
+    // Single-cycle operations
+    if (i_exec) begin
+      case (i_op)
+        PO_SEL: begin
+          a_nxt = chosen;
+          b_nxt = '0;
+          if (i_record) begin
+            executed_nxt = {executed_r[LADDER_BITS-2:0], mask_r};
+            mask_nxt = 1'b0;
+          end
+        end
+        PO_CMP, PO_TST, PO_OUT: begin
+          a_nxt = '0;
+          b_nxt = '0;
+        end
+        PO_CONST: begin
+          a_nxt = (i_aux < ELEMENT_W'(NUM_CONSTS)) ? CONSTS[i_aux] : '0;
+        end
+        PO_SCALAR: begin
+          scalar_nxt = {b_r[LADDER_BITS-P256_W-1:0], a_r};
+          a_nxt = '0;
+          b_nxt = '0;
+        end
+        PO_EXEC: begin
+          a_nxt = executed_r[P256_W-1:0];
+          b_nxt = P256_W'(executed_r[LADDER_BITS-1:P256_W]);
+          executed_nxt = '0;
+        end
+        PO_OUTGET: begin
+          a_nxt = i_out[OUT_W-1:P256_W];
+          b_nxt = i_out[P256_W-1:0];
+        end
+        default: begin
+        end
+      endcase
+    end
+
+    // The multiply-add ends with its scale words cleared
+    if (i_exec && (i_op == PO_MAD) && (i_count == MAD_LAST)) begin
+      acc_nxt = '0;
+    end
+
+    // Store a row and shift zeros in behind it
+    if (i_store) begin
+      if (!i_store_index[ROW_INDEX_W]) begin
+        a_nxt = {WRAM_DATA_W'(0), a_r[P256_W-1:WRAM_DATA_W]};
+      end else begin
+        b_nxt = {WRAM_DATA_W'(0), b_r[P256_W-1:WRAM_DATA_W]};
+      end
+    end
+
+    // Carries and counters hold nothing between instructions
+    if (!i_exec) begin
+      carry_nxt = '0;
+      top_nxt = 1'b0;
+      low_nxt = '0;
+      factor_nxt = '0;
+      extra_nxt = 1'b0;
+      chain_carry_nxt = 1'b0;
+      reduce_carry_nxt = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      a_r <= '0;
+      b_r <= '0;
+      acc_r <= '0;
+      top_r <= 1'b0;
+      carry_r <= '0;
+      low_r <= '0;
+      factor_r <= '0;
+      extra_r <= 1'b0;
+      chain_carry_r <= 1'b0;
+      reduce_carry_r <= 1'b0;
+      mask_r <= 1'b0;
+      scalar_r <= '0;
+      executed_r <= '0;
+      slot_r <= '0;
+      iteration_r <= '0;
+      phase_r <= '0;
+    end else begin
+      a_r <= a_nxt;
+      b_r <= b_nxt;
+      acc_r <= acc_nxt;
+      top_r <= top_nxt;
+      carry_r <= carry_nxt;
+      low_r <= low_nxt;
+      factor_r <= factor_nxt;
+      extra_r <= extra_nxt;
+      chain_carry_r <= chain_carry_nxt;
+      reduce_carry_r <= reduce_carry_nxt;
+      mask_r <= mask_nxt;
+      scalar_r <= scalar_nxt;
+      executed_r <= executed_nxt;
+      slot_r <= slot_nxt;
+      iteration_r <= iteration_nxt;
+      phase_r <= phase_nxt;
+    end
+  end
+
+  // Outputs
+  assign o_row = i_store_index[ROW_INDEX_W] ? b_r[WRAM_DATA_W-1:0] : a_r[WRAM_DATA_W-1:0];
+  assign o_equal = (a_r == b_r);
+  assign o_zero = (a_r == '0);
+  assign o_result = {a_r, b_r};
+  assign o_empty = (a_r == '0) && (b_r == '0) && (acc_r == '0) && !top_r && (carry_r == '0) &&
+      (low_r == '0) && (factor_r == '0) && !extra_r && !chain_carry_r && !reduce_carry_r &&
+      !mask_r && (scalar_r == '0) && (executed_r == '0) && (product == '0) &&
+      (tag_0_r == '0) && (tag_1_r == '0) && (tag_2_r == '0);
+
+`ifndef SYNTHESIS
+  // Antecedents that span an edge also check the reset, because a reset held low for one
+  // edge only has risen again before the assertions run at that edge
+
+  // Loads, execution and stores never overlap
+  a_phases :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({i_load, i_exec, i_store}));
+
+  // The mask is taken and recorded once in a ladder step
+  a_take_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> !mask_r);
+
+  // The accumulator is idle outside the execute phase, with the multiplier drained
+  a_acc_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_exec |-> (tag_2_r.kind == ACC_NONE) && (issue_tag.kind == ACC_NONE));
+
+  // A Montgomery sum is below twice the modulus when it moves into the chain
+  a_mul_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_exec && (i_op == PO_MUL) && (i_count == MOVE_COUNT) |->
+      (acc_r[ACC_W-1:P256_W+1] == '0) && !top_r);
+
+  // The select cycle of the chain and the schedule counters stay in range
+  a_phase_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_r <= SELECT_PHASE);
+  a_slot_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_r <= LAST_SLOT);
+`endif
+
+endmodule
