@@ -2,6 +2,7 @@ rtl/pkg/igp_pkg.sv
 rtl/keccak/igp_keccak_pkg.sv
 rtl/rsdec/igp_rs_pkg.sv
 rtl/regs/igp_dispatch_pkg.sv
+rtl/pka/igp_pka_pkg.sv
 rtl/common/igp_flop.sv
 rtl/common/igp_sync.sv
 rtl/common/igp_cg_cell.sv
@@ -50,4 +51,9 @@ rtl/keystream/igp_trivium.sv
 rtl/keystream/igp_keystream.sv
 rtl/vault/igp_vault_sideload.sv
 rtl/vault/igp_vault.sv
+rtl/pka/igp_pka_rom.sv
+rtl/pka/igp_pka_mul.sv
+rtl/pka/igp_pka_alu.sv
+rtl/pka/igp_pka_seq.sv
+rtl/pka/igp_pka.sv
 rtl/top/igp_top.sv
