@@ -3,7 +3,10 @@
 module igp_pka
   import igp_pkg::*;
   import igp_pka_pkg::*;
-(
+#(
+    parameter int unsigned LADDER_COUNT = LADDER_BITS,
+    parameter int unsigned EXP_COUNT = EXP_BITS
+) (
     input  logic                                   i_clk,
     input  logic                                   i_rst_n,
     input  logic                                   i_clear,
@@ -420,7 +423,10 @@ module igp_pka
       .o_instr(rom_instr)
   );
 
-  igp_pka_seq u_seq (
+  igp_pka_seq #(
+      .LADDER_COUNT(LADDER_COUNT),
+      .EXP_COUNT   (EXP_COUNT)
+  ) u_seq (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_clear      (wipe),
@@ -487,11 +493,13 @@ module igp_pka
 
   always_comb begin
     code_nxt = code_r;
-    if (code_write && (instr.aux < ELEMENT_W'(NUM_PKA_CHECKS))) begin
-      if (code_good && (!instr.merge || (code_r[instr.aux] == CODE_GOOD))) begin
-        code_nxt[instr.aux] = CODE_GOOD;
-      end else begin
-        code_nxt[instr.aux] = CODE_BAD;
+    for (int unsigned check = 0; check < NUM_PKA_CHECKS; check++) begin
+      if (code_write && (instr.aux == ELEMENT_W'(check))) begin
+        if (code_good && (!instr.merge || (code_r[check] == CODE_GOOD))) begin
+          code_nxt[check] = CODE_GOOD;
+        end else begin
+          code_nxt[check] = CODE_BAD;
+        end
       end
     end
     if (wipe || seq_start) begin

@@ -113,6 +113,7 @@ module igp_pka_alu
   logic mad_issue;
   logic chaining;
   logic chain_select;
+  logic [P256_W-1:0] const_value;
   logic [P256_W-1:0] chosen;
   logic choose;
 
@@ -135,6 +136,8 @@ module igp_pka_alu
     modulus_value[P256_W-1:1], modulus_value[0] & !(i_less || (i_op == PO_RED))
   };
   assign word_factor = (i_modulus == MODULUS_N) ? P256_N_FACTOR : P256_P_FACTOR;
+
+  assign const_value = (i_aux < ELEMENT_W'(NUM_CONSTS)) ? CONSTS[i_aux] : '0;
 
   // Issue one product a cycle
   assign mul_issue = i_exec && (i_op == PO_MUL) && (i_count < STEP_COUNT_W'(MUL_ISSUE));
@@ -392,7 +395,7 @@ module igp_pka_alu
           b_nxt = '0;
         end
         PO_CONST: begin
-          a_nxt = (i_aux < ELEMENT_W'(NUM_CONSTS)) ? CONSTS[i_aux] : '0;
+          a_nxt = const_value;
         end
         PO_SCALAR: begin
           scalar_nxt = {b_r[LADDER_BITS-P256_W-1:0], a_r};
