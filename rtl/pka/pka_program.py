@@ -914,6 +914,7 @@ def main():
     parser.add_argument("--check", type=int, default=0, metavar="RUNS",
                         help="run each command RUNS times and the fault cases")
     parser.add_argument("--report", action="store_true", help="print elements and cycles")
+    parser.add_argument("--listing", action="store_true", help="print every instruction")
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
 
@@ -925,6 +926,12 @@ def main():
         print(f"wrote {os.path.relpath(TABLE, ROOT)}: {len(words)} instructions")
     if args.report:
         report(prog, words)
+    if args.listing:
+        for pc, word in enumerate(prog.code):
+            flags = [name for name in ("shift", "record", "loop_end", "exp_bit", "key_only",
+                                       "sign_only") if word[name]]
+            print(f"{pc:3d} {cycles_of(OPS[word['op']]):5d}  {word['text']}"
+                  + (f"  [{' '.join(flags)}]" if flags else ""))
     if args.check:
         rng = random.Random(args.seed)
         for index in range(args.check):
