@@ -1711,6 +1711,375 @@ of gated nets (``ack_share_a`` and ``ack_share_b``, ``tag_low_a`` and
 ``tag_low_b``) carry keep attributes, so that synthesis does not move the gate
 behind the XOR.
 
+Public-key engine
+-----------------
+
+The public-key engine (``igp_pka``) does the arithmetic of the attestation key pair
+on NIST P-256: the reductions that give d, k, lambda and beta, the scalar
+multiplication, the inversions and the two computations of s. It is built from a
+step controller with the lane source and the output register (``igp_pka``), a
+microcoded sequencer (``igp_pka_seq``) that runs a constant program table
+(``igp_pka_rom``), and an arithmetic unit (``igp_pka_alu``) over a pipelined 32 x 32
+multiplier (``igp_pka_mul``). Field elements live in the work RAM, four 64-bit rows
+per element with row 0 least significant, and the ALU holds only the operands of the
+instruction it runs.
+
+Steps
+~~~~~
+
+The dispatcher runs the engine in three steps, each started by ``i_start`` and ended
+by a one-cycle ``o_done``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Step
+     - Work
+   * - ``PKA_DRAW``
+     - Draws 12 (``ATTEST_KEY``) or 36 (``ATTEST_SIGN``) entropy words and writes each
+       into its half row: word 2i in bits 31:0 and word 2i + 1 in bits 63:32. A word
+       takes at least two cycles, and ``o_done`` comes two cycles after the last
+       acknowledge.
+   * - ``PKA_HASH``
+     - Sources the engine's lanes of one Keccak operation (share B zero), then joins
+       the shares of the output lanes. Lane j of an output holds bytes 8j to 8j + 7
+       of the big-endian integer, so it is written byte-reversed into row 5 - j of a
+       384-bit value or row 3 - j of e, and rows 6 and 7 of a 384-bit value are
+       written zero. A ``PH_MEASURE`` output is passed on as it is on
+       ``o_measure_lane`` and nothing is written. A lane takes three cycles with the
+       Keccak unit ready, and ``o_done`` comes four cycles after the last output lane
+       of a SHAKE256 operation and two after that of a SHA3-256 one.
+   * - ``PKA_RUN``
+     - Runs the program from instruction 0 to its end. ``o_status`` is valid with
+       ``o_done`` and the check codes are held until the clear.
+
+The nonce message of ``PH_K1`` and ``PH_K2`` is the nonce label, the e bytes and the
+nonce entropy. The engine reads the e bytes back from the e rows, byte-reversed, and
+the nonce entropy from its own rows, so the two operations send the same twelve
+lanes.
+
+Arithmetic unit
+~~~~~~~~~~~~~~~
+
+Every instruction loads its operands from the work RAM into ``a_r`` and ``b_r``,
+executes for a fixed number of cycles and stores ``a_r`` (and ``b_r`` for a 512-bit
+result) back, shifting zeros in behind each stored row. The registers therefore hold
+nothing between instructions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - Register
+     - Bits
+     - Use
+   * - ``a_r``, ``b_r``
+     - 256 each
+     - Operands, the add chain's two results, the multiply-add accumulator
+       {``b_r``, ``a_r``}
+   * - ``acc_r``, ``top_r``
+     - 288, 1
+     - Montgomery sum t, the reduction input, the multiply-add scale words
+   * - ``carry_r``, ``low_r``, ``factor_r``
+     - 32 each
+     - Accumulator carry, t_0 of the iteration, Montgomery word factor m
+   * - ``mask_r``
+     - 1
+     - Swap mask of the current ladder step
+   * - ``scalar_r``
+     - 320
+     - Blinded scalar k' = k_1 + m n, shifted left once per ladder step
+   * - ``executed_r``
+     - 320
+     - Swap masks as the select used them, one bit per step
+
+A Montgomery multiplication (R = 2^256, modulo p or n) runs the eight iterations of
+the operand-scanning method, 19 issue slots each: slots 0 to 3 and 5 to 8 issue
+a_j b_i, slot 4 issues m = t_0 n' (n' = -p^-1 or -n^-1 mod 2^32), slot 9 folds the
+carry into t_8, slots 10 to 17 issue m n_j and slot 18 folds the last carry. A product
+leaves the multiplier three cycles after its issue and is added to the head of the
+accumulator with the running carry. After the last product the sum, which is below
+twice the modulus, moves into ``a_r``. The add chain then subtracts the modulus and
+keeps the difference or the sum by a mask, so a multiplication takes 161 execute
+cycles whatever its operands.
+
+The add chain takes one 64-bit word a cycle through two adders in series, the first
+forming a + b, a - b or 2r plus the next input bit, the second subtracting the
+modulus (or adding it after a subtraction). A fifth cycle selects the result by a
+mask from the two carries. The reduction of {``src2``, ``src1``} modulo p - 1 or
+n - 1 runs 256 such steps, one input bit each from ``acc_r``, and needs the high half
+below the modulus. The multiply-add forms the 64-bit row of its third source times
+n or n - 1 plus {``src2``, ``src1``} in 32 issue slots into {``b_r``, ``a_r``}.
+
+Program
+~~~~~~~
+
+The program is generated. ``rtl/pka/pka_program.py`` holds the instruction set, the
+program and an interpreter that runs the table on Python integers. Run
+``python3 rtl/pka/pka_program.py --write`` after you change the program, and commit
+the table with it. ``--check N`` runs each command N times against the model with
+random inputs, checks every code, the output, the retry flag and the signature, and
+runs the fault deposits of each check and both retry cases. ``--report`` prints the
+element map and the cycles, and ``--listing`` prints every instruction.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``op``
+     - 4
+     - Operation (``pka_op_e``)
+   * - ``modulus``
+     - 1
+     - p or n
+   * - ``dst``, ``src1``, ``src2``
+     - 6 each
+     - Elements. A 512-bit result goes to ``dst`` and ``dst`` + 1
+   * - ``aux``
+     - 6
+     - Third source (row 0 only), constant, check code or loop kind
+   * - ``shift``, ``record``
+     - 1 each
+     - Take the next scalar bit into the mask, shift the mask into the executed
+       scalar
+   * - ``loop_end``, ``exp_bit``
+     - 1 each
+     - End of the loop body, run only on a one bit of p - 2 or n - 2
+   * - ``key_only``, ``sign_only``
+     - 1 each
+     - Run in one command only
+   * - ``merge``, ``retry``, ``less``
+     - 1 each
+     - Keep a bad code bad, zero test sets the retry flag, multiply-add by the
+       modulus minus one
+
+Each instruction takes one fetch cycle, its loads and one more cycle for the last
+read, its execute cycles and its stores. A skipped instruction takes its fetch cycle
+only. Whether an instruction is skipped depends on the command and on the public
+exponents, never on a computed value, and no RAM address depends on data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 14 14 14
+
+   * - Operation
+     - Rows loaded
+     - Execute
+     - Rows stored
+     - Cycles
+   * - ``MUL``
+     - 8
+     - 161
+     - 4
+     - 175
+   * - ``ADD``, ``SUB``
+     - 8
+     - 5
+     - 4
+     - 19
+   * - ``SEL``
+     - 8
+     - 1
+     - 4
+     - 15
+   * - ``RED``
+     - 8
+     - 1,280
+     - 4
+     - 1,294
+   * - ``MAD``
+     - 9
+     - 35
+     - 8
+     - 54
+   * - ``CMP``, ``SCALAR``, ``OUT``
+     - 8
+     - 1
+     - 0
+     - 11
+   * - ``TST``
+     - 4
+     - 1
+     - 0
+     - 7
+   * - ``CONST``
+     - 0
+     - 1
+     - 4
+     - 6
+   * - ``EXEC``, ``OUTGET``
+     - 0
+     - 1
+     - 8
+     - 10
+   * - ``CODE``, ``LOOP``, ``END``
+     - 0
+     - 1
+     - 0
+     - 2
+
+The program runs in this order. The ladder takes the 320 bits of k' most significant
+first from R0 = (0 : lambda : 0) and R1 = (lambda x_G : lambda y_G : lambda) in
+Montgomery form. A step selects T = R1 or R0 by the bit, doubles T with Algorithm 6
+and adds R0 and R1 with Algorithm 4 of Renes, Costello and Batina, "Complete addition
+formulas for prime order elliptic curves" (2016), and selects the new R0 and R1 from
+the double and the sum. Inversions use Fermat's theorem by square and multiply over
+the public exponent.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Instructions
+     - Work
+   * - 0 to 8
+     - Constants
+   * - 9 to 15
+     - d_1 and d_2 from c_d + rho (n - 1), compared (``CK_D``)
+   * - 16 to 21
+     - k_1 and k_2, compared (``CK_K``)
+   * - 22 to 26
+     - k_1 + m n and k_2 + m n (d for ``ATTEST_KEY``), the first into ``scalar_r``
+   * - 27 to 43
+     - lambda, the base point check (``CK_BASE``), the start points
+   * - 44 to 130
+     - Ladder, 320 steps of 5,810 cycles
+   * - 131 to 196
+     - ``CK_Z``, ``CK_CURVE``, ``CK_LADDER`` and ``CK_SCALAR``
+   * - 197 to 204
+     - Z^-1 and the affine x and y
+   * - 205 to 217
+     - ``ATTEST_KEY``: output register loaded with (x, y), read back and checked on
+       the curve (``CK_OUT``)
+   * - 218 to 256
+     - ``ATTEST_SIGN``: r, s_1 and s_2 (``CK_S``), output register loaded with
+       (r, s_1) and compared with the r and s_2 rows (``CK_OUT``)
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20
+
+   * - Command
+     - ``PKA_RUN`` cycles
+   * - ``ATTEST_KEY``
+     - 1,938,955
+   * - ``ATTEST_SIGN``
+     - 2,095,111
+
+The count runs from the edge that takes ``i_start`` to the edge that first sees
+``o_done``, for every input.
+
+Work RAM elements
+~~~~~~~~~~~~~~~~~
+
+The program uses elements 0 to 57, rows 0 to 231. The rows the other steps write are
+fixed by ``igp_pka_pkg``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 74
+
+   * - Element
+     - Rows
+     - Contents
+   * - 0
+     - 0
+     - m
+   * - 1
+     - 4 to 7
+     - lambda input L
+   * - 2
+     - 8
+     - rho
+   * - 3
+     - 12 to 15
+     - Nonce entropy
+   * - 4, 5
+     - 16 to 23
+     - beta_1 and beta_2 inputs
+   * - 6 to 9
+     - 24 to 39
+     - c_d, first and second copy, 384 bits each
+   * - 10
+     - 40 to 43
+     - e
+   * - 11 to 14
+     - 44 to 59
+     - c_k, first and second copy
+   * - 15 to 23
+     - 60 to 95
+     - Constants: zero, one, R mod p, R mod n, R^2 mod p, R^2 mod n, x_G, y_G and b
+       in Montgomery form
+   * - 26, 27
+     - 104 to 111
+     - d_1, d_2
+   * - 28, 29
+     - 112 to 119
+     - k_1, k_2
+   * - 30 to 33
+     - 120 to 135
+     - k_1 + m n, k_2 + m n
+   * - 38 to 43
+     - 152 to 175
+     - Ladder points R0 and R1
+   * - 55 to 57
+     - 220 to 231
+     - r, s_1, s_2
+
+The other elements hold intermediate values.
+
+Checks and status
+~~~~~~~~~~~~~~~~~
+
+Each check code sits behind ``igp_flop``, reads ``CODE_BAD`` after a reset, a clear,
+a zeroize and at the start of ``PKA_RUN``, and is written only by the program. A
+merged compare keeps a bad code bad.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Code
+     - Instructions
+   * - ``CK_D``
+     - d_1 = d_2
+   * - ``CK_K``
+     - k_1 = k_2, or set good in ``ATTEST_KEY``
+   * - ``CK_SCALAR``
+     - ``executed_r`` = k_2 + m n (d_2 + m n), both halves
+   * - ``CK_BASE``
+     - y_G^2 = x_G^3 - 3 x_G + b from the constant rows
+   * - ``CK_CURVE``
+     - Y^2 Z = X^3 - 3 X Z^2 + b Z^3 for R0
+   * - ``CK_Z``
+     - Z of R0 not zero
+   * - ``CK_LADDER``
+     - R1 = R0 + G by cross products with the Z coordinates
+   * - ``CK_S``
+     - s_1 = s_2, or set good in ``ATTEST_KEY``
+   * - ``CK_OUT``
+     - The output register, read back into the work RAM, against the r and s_2 rows,
+       or on the curve
+
+The status of ``PKA_RUN`` is ``UNIT_CHECK`` when any code is not good, else
+``UNIT_RETRY`` when r or s_2 is zero, else ``UNIT_OK``. The program end clears the
+ALU and the sequencer, so at ``o_done`` only the output register, the codes and the
+status hold a value. A clear or a zeroize empties every register of the engine,
+these included, in one cycle.
+
+Formal configuration
+~~~~~~~~~~~~~~~~~~~~
+
+The sequencer reads nothing from the ALU, and the ALU's outputs reach only the write
+data, the codes, the retry flag and the output register. You can therefore leave the
+ALU free in a proof of the control. ``igp_pka`` passes ``LADDER_COUNT`` (320) and
+``EXP_COUNT`` (256) to the sequencer, and a proof can replace ``igp_pka_rom`` with a
+short table of its own.
+
 Zeroize
 -------
 
