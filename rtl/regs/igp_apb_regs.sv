@@ -114,18 +114,10 @@ module igp_apb_regs
   logic write_ok;
   command_t push_cmd;
   logic [31:0] read_value;
-  logic [31:0] write_value;
+  logic [31:0] keep_bits;
+  logic [31:0] write_bits;
   logic [NUM_INTR-1:0] intr_set;
   logic [NUM_INTR-1:0] intr_clear;
-
-  function automatic logic [31:0] merge(input logic [31:0] old_value, input logic [31:0] data,
-                                        input logic [3:0] strobe);
-    logic [31:0] value;
-    for (int lane = 0; lane < 4; lane++) begin
-      value[8*lane+:8] = strobe[lane] ? data[8*lane+:8] : old_value[8*lane+:8];
-    end
-    return value;
-  endfunction
 
   assign addr   = {i_paddr[11:2], 2'b00};
   assign access = i_psel && i_penable;
@@ -234,9 +226,16 @@ module igp_apb_regs
     intr_state_nxt = (intr_state_r & ~intr_clear) | intr_set;
   end
 
-  // Register writes, merged per byte with the current value
-  assign write_value = merge(read_value, i_pwdata, i_pstrb);
+  // Byte strobes as bit masks: the bits a write keeps and the bits it sets
+  always_comb begin
+    for (int lane = 0; lane < 4; lane++) begin
+      keep_bits[8*lane+:8] = {8{!i_pstrb[lane]}};
+    end
+    write_bits = i_pwdata & ~keep_bits;
+  end
 
+  // Register writes. Each register merges the write with its own value under its own
+  // address decode, so the write data never pass through the read mux.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       intr_state_r     <= '0;
@@ -266,54 +265,59 @@ module igp_apb_regs
       zeroize_active_r <= i_zeroize_active;
       if (write_ok) begin
         if (addr == REG_INTR_ENABLE) begin
-          intr_enable_r <= write_value[NUM_INTR-1:0];
+          intr_enable_r <= (intr_enable_r & keep_bits[NUM_INTR-1:0]) | write_bits[NUM_INTR-1:0];
         end
         if (addr == REG_NVM_BASE) begin
-          nvm_base_r <= write_value[31:6];
+          nvm_base_r <= (nvm_base_r & keep_bits[31:6]) | write_bits[31:6];
         end
         if (addr == REG_BUS_RETRY) begin
-          bus_retry_r <= write_value[3:0];
+          bus_retry_r <= (bus_retry_r & keep_bits[3:0]) | write_bits[3:0];
         end
         if (addr == REG_PWR_TIMEOUT) begin
-          pwr_timeout_r <= write_value[15:0];
+          pwr_timeout_r <= (pwr_timeout_r & keep_bits[15:0]) | write_bits[15:0];
         end
         if (addr == REG_PWR_SETTLE) begin
-          pwr_settle_r <= write_value[15:0];
+          pwr_settle_r <= (pwr_settle_r & keep_bits[15:0]) | write_bits[15:0];
         end
         if (addr == REG_PWR_OFF) begin
-          pwr_off_r <= write_value[15:0];
+          pwr_off_r <= (pwr_off_r & keep_bits[15:0]) | write_bits[15:0];
         end
         if (addr == REG_HEALTH_HW) begin
-          health_min_r <= write_value[12:0];
-          health_max_r <= write_value[28:16];
+          health_min_r <= (health_min_r & keep_bits[12:0]) | write_bits[12:0];
+          health_max_r <= (health_max_r & keep_bits[28:16]) | write_bits[28:16];
         end
         if (addr == REG_HEALTH_STUCK) begin
-          health_stuck_r <= write_value[7:0];
+          health_stuck_r <= (health_stuck_r & keep_bits[7:0]) | write_bits[7:0];
         end
         if (addr == REG_AGE_CTRL) begin
-          age_enable_r <= write_value[0];
-          age_dwell_r  <= write_value[31:16];
+          age_enable_r <= (age_enable_r & keep_bits[0]) | write_bits[0];
+          age_dwell_r  <= (age_dwell_r & keep_bits[31:16]) | write_bits[31:16];
         end
         if (addr == REG_RO_CTRL) begin
-          ro_source_r     <= write_value[0];
-          ro_gate_r       <= write_value[8+:RO_GATE_W];
-          ro_class0_max_r <= write_value[16+:RO_CLASS0_W];
+          ro_source_r <= (ro_source_r & keep_bits[0]) | write_bits[0];
+          ro_gate_r <= (ro_gate_r & keep_bits[8+:RO_GATE_W]) | write_bits[8+:RO_GATE_W];
+          ro_class0_max_r <= (ro_class0_max_r & keep_bits[16+:RO_CLASS0_W]) |
+              write_bits[16+:RO_CLASS0_W];
         end
         if (addr == REG_RO_THRESH_LO) begin
-          ro_t1_r <= write_value[0+:RO_THRESH_W];
-          ro_t2_r <= write_value[16+:RO_THRESH_W];
+          ro_t1_r <= (ro_t1_r & keep_bits[0+:RO_THRESH_W]) | write_bits[0+:RO_THRESH_W];
+          ro_t2_r <= (ro_t2_r & keep_bits[16+:RO_THRESH_W]) | write_bits[16+:RO_THRESH_W];
         end
         if (addr == REG_RO_THRESH_HI) begin
-          ro_t3_r <= write_value[0+:RO_THRESH_W];
+          ro_t3_r <= (ro_t3_r & keep_bits[0+:RO_THRESH_W]) | write_bits[0+:RO_THRESH_W];
         end
         if (addr == REG_RO_WINDOW_MIN) begin
-          ro_window_min_r <= write_value[0+:RO_WINDOW_W];
+          ro_window_min_r <= (ro_window_min_r & keep_bits[0+:RO_WINDOW_W]) |
+              write_bits[0+:RO_WINDOW_W];
         end
         if (addr == REG_RO_WINDOW_MAX) begin
-          ro_window_max_r <= write_value[0+:RO_WINDOW_W];
+          ro_window_max_r <= (ro_window_max_r & keep_bits[0+:RO_WINDOW_W]) |
+              write_bits[0+:RO_WINDOW_W];
         end
-        if (is_label) begin
-          label_r[{label_index, 5'b0}+:32] <= write_value;
+        for (int unsigned word = 0; word < LABEL_WORDS; word++) begin
+          if (is_label && (label_index == 3'(word))) begin
+            label_r[32*word+:32] <= (label_r[32*word+:32] & keep_bits) | write_bits;
+          end
         end
       end
     end
