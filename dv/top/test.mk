@@ -52,8 +52,8 @@ $(eval $(call top_test,status_flip,800000))
 # Sixteen window count upsets, every count bit at least once, each in its own
 # reconstruct ending with ERR_FAULT, in about 98,000 cycles
 $(eval $(call top_test,window_count,400000))
-# An RO enroll at gate exponent 10 measures 2,816 gates of 1,024 cycles, about
-# 3,000,000 cycles. top_ro runs one with ten reconstructs (two of them at gates 11
+# An RO enroll at gate exponent 10 measures 1,504 gates of 1,024 cycles, about
+# 1,600,000 cycles. top_ro runs one with ten reconstructs (two of them at gates 11
 # and 12) in 5,274,000 cycles, top_ro_health four failing enrolls in about 12,000,000 and
 # top_ro_abort six reconstructs and five aborts in 1,672,000.
 $(eval $(call top_test,ro,7000000))
