@@ -97,7 +97,6 @@ module tb_igp_reset_x;
 
   // Control outputs and their names
   localparam int unsigned NUM_CONTROLS = 17;
-  localparam int unsigned PSLVERR_INDEX = 1;
   localparam string CONTROL_NAMES[NUM_CONTROLS] = '{
       "o_pready",
       "o_pslverr",
@@ -143,8 +142,8 @@ module tb_igp_reset_x;
     endcase
   endfunction
 
-  // Fail on a control output bit that is unknown or floating. In reset, every one
-  // but PSLVERR must also be low, and every sideload key zero.
+  // Fail on a control output bit that is unknown or floating. In reset, every one must
+  // also be low, and every sideload key zero.
   task automatic check_controls(string phase, bit in_reset);
     for (int unsigned index = 0; index < NUM_CONTROLS; index++) begin
       logic [NUM_PORTS-1:0] value;
@@ -153,7 +152,7 @@ module tb_igp_reset_x;
       if ($isunknown(value)) begin
         errors++;
         $error("%s: %s is %b", phase, CONTROL_NAMES[index], value);
-      end else if (in_reset && index != PSLVERR_INDEX && value != '0) begin
+      end else if (in_reset && value != '0) begin
         errors++;
         $error("%s: %s is %b, reset holds it low", phase, CONTROL_NAMES[index], value);
       end
@@ -179,14 +178,15 @@ module tb_igp_reset_x;
       check_controls($sformatf("reset edge %0d", edge_count), 1'b1);
     end
 
-    // Release reset away from the clock edge and watch through the wipe
+    // Release reset away from the clock edge and watch through the wipe. The units leave
+    // reset one cycle after the port, so the first cycle still holds their reset values.
     @(negedge clk);
     rst_n = 1'b1;
     $display("reset_x: reset released, watching %0d cycles", RUN_CYCLES);
     for (cycle = 0; cycle < RUN_CYCLES; cycle++) begin
       @(posedge clk);
       #1;
-      check_controls($sformatf("cycle %0d after reset", cycle + 1), 1'b0);
+      check_controls($sformatf("cycle %0d after reset", cycle + 1), cycle == 0);
     end
 
     if (errors == 0) begin

@@ -70,6 +70,7 @@ class igp_env;
   // Note interrupt edges and check every sideload acknowledge
   task monitor();
     logic irq_before = 1'b0;
+    logic rst_n_before = 1'b0;
     foreach (sl_outstanding[p]) begin
       sl_outstanding[p] = 1'b0;
       sl_drop[p] = 1'b0;
@@ -79,7 +80,11 @@ class igp_env;
       if (ctl.rst_n !== 1'b1) ro_ctrl = RO_CTRL_RESET;
       if (ctl.irq === 1'b1 && irq_before !== 1'b1) irq_rise_cycle = ctl.cycle;
       irq_before = ctl.irq;
-      check_sideload();
+
+      // The block takes the reset one cycle after the port, so the edge after a reset
+      // cycle still finds the arbiter in reset
+      check_sideload(ctl.rst_n !== 1'b1 || rst_n_before !== 1'b1);
+      rst_n_before = ctl.rst_n;
     end
   endtask
 
@@ -88,12 +93,12 @@ class igp_env;
   // first sampled at least two edges before, a lone request acknowledged in the
   // cycle after the edge that follows its first sampling, and at most three other
   // acknowledges while a request waits.
-  function void check_sideload();
+  function void check_sideload(bit in_reset);
     int unsigned edge_index = ctl.cycle;
     int winner = -1;
     int expected = -1;
     int unsigned waiting = 0;
-    if (ctl.rst_n !== 1'b1) begin
+    if (in_reset) begin
       foreach (sl_outstanding[p]) begin
         sl_outstanding[p] = 1'b0;
         sl_drop[p] = 1'b0;

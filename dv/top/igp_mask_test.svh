@@ -160,10 +160,12 @@
     checked_slot({name, ".after"});
   endtask
 
-  // Every share is zero from the first cycle after the reset edge. The peeks of a
-  // cycle are taken at its falling edge and read at the next rising edge.
+  // Every share is zero from the second cycle after the reset edge, because the units
+  // take the internal reset one edge after the port. The peeks of a cycle are taken at
+  // its falling edge and read at the next rising edge.
   task automatic watch_shares_after_reset(string name);
     int unsigned set = 0;
+    @(posedge ctl.clk);
     repeat (MASK_WATCH_CYCLES) begin
       @(posedge ctl.clk);
       if (fault.mask_set !== '0) set++;

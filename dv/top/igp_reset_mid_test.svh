@@ -20,13 +20,12 @@
     MID_DWELL_PHASE
   } mid_phase_e;
 
-  // Outputs seen in the first cycle after the reset edge that are not quiet
+  // Outputs seen in the two cycles after the reset edge that are not quiet
   int unsigned mid_loud = 0;
 
   // Drop i_rst_n at a falling edge, so that exactly one rising edge samples it low and
   // the cycle seen at the port is the one that edge ends. Return at that edge, leaving
-  // the next cycle free for an APB access. No access may run in the half cycle with
-  // i_rst_n low, because o_pready follows it without a register.
+  // the next cycle free for an APB access.
   task automatic reset_one_edge();
     ctl.rst_n <= 1'b0;
     @(posedge ctl.clk);
@@ -36,24 +35,27 @@
     join_none
   endtask
 
-  // Check every output that reset must hold quiet, in the first cycle after the edge
+  // Check every output that reset must hold quiet, in the two cycles after the edge: the
+  // one with the internal reset low and the one in which the units hold their reset values
   task automatic check_quiet_after_reset();
-    int unsigned loud = 0;
-    @(negedge ctl.clk);
-    if (env.puf.vif.pwr_req !== 1'b0 || env.puf.vif.cs !== 1'b0 || env.puf.vif.we !== 1'b0 ||
-        env.puf.vif.wdata !== '0)
-      loud++;
-    if (env.ro.vif.pwr_req !== 1'b0 || env.ro.vif.run !== 1'b0 || env.ro.vif.cs !== 1'b0 ||
-        env.ro.vif.group !== '0 || env.ro.vif.pair !== '0)
-      loud++;
-    if (env.ent.vif.req !== 1'b0 || env.nvm.vif.htrans !== HTRANS_IDLE) loud++;
-    for (int unsigned p = 0; p < NUM_PORTS; p++)
-      if (env.sl.ack[p] !== 1'b0 || env.sl.err[p] !== 1'b0 || env.sl.key[p] !== '0) loud++;
-    if (ctl.irq !== 1'b0 || ctl.alert_fatal !== 1'b0 || ctl.alert_recov !== 1'b0) loud++;
-    if (loud > 0)
-      $display("[%0d] %0d port groups active in the first cycle after the reset edge", ctl.cycle,
-               loud);
-    mid_loud += loud;
+    for (int unsigned after = 1; after <= 2; after++) begin
+      int unsigned loud = 0;
+      @(negedge ctl.clk);
+      if (env.puf.vif.pwr_req !== 1'b0 || env.puf.vif.cs !== 1'b0 || env.puf.vif.we !== 1'b0 ||
+          env.puf.vif.wdata !== '0)
+        loud++;
+      if (env.ro.vif.pwr_req !== 1'b0 || env.ro.vif.run !== 1'b0 || env.ro.vif.cs !== 1'b0 ||
+          env.ro.vif.group !== '0 || env.ro.vif.pair !== '0)
+        loud++;
+      if (env.ent.vif.req !== 1'b0 || env.nvm.vif.htrans !== HTRANS_IDLE) loud++;
+      for (int unsigned p = 0; p < NUM_PORTS; p++)
+        if (env.sl.ack[p] !== 1'b0 || env.sl.err[p] !== 1'b0 || env.sl.key[p] !== '0) loud++;
+      if (ctl.irq !== 1'b0 || ctl.alert_fatal !== 1'b0 || ctl.alert_recov !== 1'b0) loud++;
+      if (loud > 0)
+        $display("[%0d] %0d port groups active in cycle %0d after the reset edge", ctl.cycle, loud,
+                 after);
+      mid_loud += loud;
+    end
   endtask
 
   // The reconstruct pushed after reset waits alone in the queue for the wipe
@@ -419,10 +421,11 @@
       end
       POINT_READ: begin
         what = $sformatf("after candidate read %0d", events);
-        // Reads may come in back-to-back cycles, so the edge can end the next one
-        igp_check::require($sformatf("%s: %0d candidate reads at the reset, %0d or %0d expected",
-                                     run, read_cycles.size(), at, at + 1),
-                           read_cycles.size() == at || read_cycles.size() == at + 1);
+        // Reads may come in back-to-back cycles, and the units take the reset one edge
+        // after the port, so up to two more reads can come before it
+        igp_check::require($sformatf("%s: %0d candidate reads at the reset, %0d to %0d expected",
+                                     run, read_cycles.size(), at, at + 2),
+                           read_cycles.size() >= at && read_cycles.size() <= at + 2);
         igp_check::require({run, ": candidate reads after the GMD done"},
                            gmd_pulses.size() == 1 && gmd_pulses[0] < read_cycles[0]);
       end

@@ -1241,6 +1241,18 @@ class igp_top_test;
     join
     env.wait_wipe();
 
+    // An access whose ready cycle has i_rst_n low completes there, and the reset clears
+    // what it wrote
+    ready_in_reset("ri.write", 1'b1, REG_INTR_ENABLE, 32'h7, 32'h0);
+    apb.read_check("ri.write: INTR_ENABLE after the reset", REG_INTR_ENABLE, 32'h0);
+    ready_in_reset("ri.read", 1'b0, REG_ID, 32'h0, ID_VALUE);
+    env.wait_wipe();
+
+    // An access phase that starts in the first cycle after reset waits one more cycle,
+    // because the register front end leaves reset one cycle after the port
+    late_access();
+    env.wait_wipe();
+
     // Access in the first cycle after reset, wipe before the first command
     env.nvm_base = 32'h0;
     load_record("nvm");
@@ -1293,6 +1305,53 @@ class igp_top_test;
     do_sideload("after_enroll.sideload");
     reset_in_derive();
     reset_in_lock();
+  endtask
+
+  // Cycles of an APB access, setup, access and ready
+  localparam int unsigned APB_ACCESS_CYCLES = 3;
+
+  // Run one access and drop i_rst_n in its ready cycle. It completes in the usual three
+  // cycles without error, and a read returns its value.
+  task automatic ready_in_reset(string name, bit write, logic [11:0] addr, logic [31:0] wdata,
+                                logic [31:0] expected);
+    logic [31:0] data;
+    logic slverr;
+    int unsigned start = ctl.cycle;
+    fork
+      apb.access(write, addr, wdata, 4'hf, 3'b001, data, slverr);
+      begin
+        env.cycles(2);
+        ctl.rst_n <= 1'b0;
+      end
+    join
+    $display("[%0d] %s: access with i_rst_n low in its ready cycle took %0d cycles", ctl.cycle,
+             name, ctl.cycle - start);
+    igp_check::equal({name, ": access cycles"}, ctl.cycle - start, APB_ACCESS_CYCLES);
+    igp_check::equal({name, ": PSLVERR"}, slverr, 1'b0);
+    if (!write) igp_check::equal({name, ": read data"}, data, expected);
+    env.cycles(3);
+    ctl.rst_n <= 1'b1;
+  endtask
+
+  // Start an access in the last cycle with i_rst_n low, so that its access phase starts
+  // in the first cycle after reset
+  task automatic late_access();
+    logic [31:0] data;
+    int unsigned start;
+    ctl.rst_n <= 1'b0;
+    env.cycles(4);
+    start = ctl.cycle;
+    fork
+      apb.read(REG_ID, data);
+      begin
+        @(posedge ctl.clk);
+        ctl.rst_n <= 1'b1;
+      end
+    join
+    $display("[%0d] late access: setup in the last reset cycle, %0d cycles", ctl.cycle,
+             ctl.cycle - start);
+    igp_check::equal("late access: cycles", ctl.cycle - start, APB_ACCESS_CYCLES + 1);
+    igp_check::equal("late access: read data", data, ID_VALUE);
   endtask
 
   // Hold reset for a number of cycles and release it, leaving the next cycle free

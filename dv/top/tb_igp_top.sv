@@ -135,9 +135,16 @@ module tb_igp_top;
     end
   end
 
+  // The block takes i_rst_n one cycle late, so the ports are quiet in the two cycles
+  // after each cycle with it low: the internal reset, then the units' reset values
+  logic [1:0] reset_recent = '0;
+  logic reset_late;
+  always @(posedge clk) reset_recent <= {reset_recent[0], ctl.rst_n !== 1'b1};
+  assign reset_late = |reset_recent;
+
   // APB
   a_apb_reset_ready :
-  assert property (@(posedge clk) disable iff (!started) !ctl.rst_n |-> !apb.pready);
+  assert property (@(posedge clk) disable iff (!started) reset_late |-> !apb.pready && !apb.pslverr);
   a_apb_error_ready :
   assert property (@(posedge clk) disable iff (!started) apb.pslverr |-> apb.pready);
   a_apb_ready_access :
@@ -145,7 +152,7 @@ module tb_igp_top;
 
   // AHB-Lite
   a_ahb_reset_idle :
-  assert property (@(posedge clk) disable iff (!started) $past(!ctl.rst_n) |-> ahb.htrans == HTRANS_IDLE);
+  assert property (@(posedge clk) disable iff (!started) reset_late |-> ahb.htrans == HTRANS_IDLE);
   a_ahb_no_busy :
   assert property (@(posedge clk) disable iff (!started) ahb.htrans != HTRANS_BUSY);
   a_ahb_control :
@@ -178,7 +185,7 @@ module tb_igp_top;
   // PUF SRAM and power switch
   a_puf_reset :
   assert property (@(posedge clk) disable iff (!started)
-    $past(!ctl.rst_n) |-> !puf.pwr_req && !puf.cs && !puf.we && puf.wdata == '0);
+    reset_late |-> !puf.pwr_req && !puf.cs && !puf.we && puf.wdata == '0);
   a_puf_cs_powered :
   assert property (@(posedge clk) disable iff (!started) puf.cs |-> puf.pwr_req && puf.pwr_ack);
   a_puf_we_with_cs :
@@ -198,7 +205,7 @@ module tb_igp_top;
   // Ring-oscillator array and power switch
   a_ro_reset :
   assert property (@(posedge clk) disable iff (!started)
-    $past(!ctl.rst_n) |-> !ro.pwr_req && !ro.run && !ro.cs && ro.group == '0 && ro.pair == '0);
+    reset_late |-> !ro.pwr_req && !ro.run && !ro.cs && ro.group == '0 && ro.pair == '0);
   a_ro_run_cs :
   assert property (@(posedge clk) disable iff (!started) !(ro.run && ro.cs));
   a_ro_cs_powered :
@@ -218,7 +225,7 @@ module tb_igp_top;
 
   // Entropy
   a_ent_reset :
-  assert property (@(posedge clk) disable iff (!started) $past(!ctl.rst_n) |-> !ent.req);
+  assert property (@(posedge clk) disable iff (!started) reset_late |-> !ent.req);
   a_ent_ack_with_request :
   assert property (@(posedge clk) disable iff (!started) ent.ack |-> ent.req);
   a_ent_request_kept :
@@ -231,7 +238,7 @@ module tb_igp_top;
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_sl_check
     a_sl_reset :
     assert property (@(posedge clk) disable iff (!started)
-      $past(!ctl.rst_n) |-> !sl_ack[p] && !sl_err[p] && sl_key[p] == '0);
+      reset_late |-> !sl_ack[p] && !sl_err[p] && sl_key[p] == '0);
     a_sl_key_only_with_ack :
     assert property (@(posedge clk) disable iff (!started) !sl_ack[p] |-> sl_key[p] == '0);
     a_sl_error_key_zero :
@@ -245,7 +252,7 @@ module tb_igp_top;
   // Interrupt and alerts
   a_irq_reset :
   assert property (@(posedge clk) disable iff (!started)
-    $past(!ctl.rst_n) |-> !ctl.irq && !ctl.alert_fatal && !ctl.alert_recov);
+    reset_late |-> !ctl.irq && !ctl.alert_fatal && !ctl.alert_recov);
   a_no_fatal :
   assert property (@(posedge clk) disable iff (!started || fault.fatal_allowed) !ctl.alert_fatal);
 

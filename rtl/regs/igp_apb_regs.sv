@@ -396,7 +396,8 @@ module igp_apb_regs
     end
   end
 
-  assign o_prdata = prdata_r;
+  // Read data only with ready
+  assign o_prdata = i_rst_n ? prdata_r : '0;
 
   // Configuration and interrupt outputs
   always_comb begin

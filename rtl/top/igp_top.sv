@@ -68,6 +68,82 @@ module igp_top
     output logic                               o_alert_recov
 );
 
+  // Internal reset copies, one per unit and one for the port outputs
+  localparam int unsigned RST_REGS = 0;
+  localparam int unsigned RST_ALERT = 1;
+  localparam int unsigned RST_WRAM = 2;
+  localparam int unsigned RST_ENTROPY = 3;
+  localparam int unsigned RST_KEYSTREAM = 4;
+  localparam int unsigned RST_PUF = 5;
+  localparam int unsigned RST_ENROLL = 6;
+  localparam int unsigned RST_ENCODER = 7;
+  localparam int unsigned RST_HELPER = 8;
+  localparam int unsigned RST_PAIR = 9;
+  localparam int unsigned RST_KECCAK = 10;
+  localparam int unsigned RST_VAULT = 11;
+  localparam int unsigned RST_PORTS = 12;
+  localparam int unsigned NUM_RST = 13;
+
+  logic [NUM_RST-1:0] unit_rst_n;
+
+  // Port outputs ahead of the reset gate
+  logic [1:0] htrans;
+  logic puf_cs;
+  logic puf_we;
+  logic [PUF_WORD_W-1:0] puf_wdata;
+  logic puf_pwr_req;
+  logic ro_pwr_req;
+  logic [RO_GROUP_W-1:0] ro_group;
+  logic ro_run;
+  logic ro_cs;
+  logic [RO_PAIR_W-1:0] ro_pair;
+  logic ent_port_req;
+  logic [NUM_PORTS-1:0] sl_ack;
+  logic [NUM_PORTS-1:0] sl_err;
+  logic [NUM_PORTS-1:0][KEY_W-1:0] sl_key;
+  logic irq;
+  logic alert_fatal;
+  logic alert_recov;
+
+  // Register the reset port once, in a separate flop for each unit, so that the port's
+  // input delay never meets a unit's reset tree. Every unit leaves reset one cycle after
+  // the port.
+  for (genvar copy = 0; copy < NUM_RST; copy++) begin : g_rst
+    igp_flop #(
+        .WIDTH      (1),
+        .RESET_VALUE(1'b0)
+    ) u_rst (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_d    (1'b1),
+        .o_q    (unit_rst_n[copy])
+    );
+  end
+
+  // Hold the handshakes, requests, keys and alerts at the ports quiet while the internal
+  // reset is low. The units are reset only at the edge after the port reset is first
+  // sampled, so in the cycle between they still drive their outputs.
+  logic ports_on;
+
+  assign ports_on      = unit_rst_n[RST_PORTS];
+  assign o_htrans      = ports_on ? htrans : 2'b00;
+  assign o_puf_cs      = ports_on && puf_cs;
+  assign o_puf_we      = ports_on && puf_we;
+  assign o_puf_wdata   = ports_on ? puf_wdata : '0;
+  assign o_puf_pwr_req = ports_on && puf_pwr_req;
+  assign o_ro_pwr_req  = ports_on && ro_pwr_req;
+  assign o_ro_group    = ports_on ? ro_group : '0;
+  assign o_ro_run      = ports_on && ro_run;
+  assign o_ro_cs       = ports_on && ro_cs;
+  assign o_ro_pair     = ports_on ? ro_pair : '0;
+  assign o_ent_req     = ports_on && ent_port_req;
+  assign o_sl_ack      = ports_on ? sl_ack : '0;
+  assign o_sl_err      = ports_on ? sl_err : '0;
+  assign o_sl_key      = ports_on ? sl_key : '0;
+  assign o_irq         = ports_on && irq;
+  assign o_alert_fatal = ports_on && alert_fatal;
+  assign o_alert_recov = ports_on && alert_recov;
+
   // Gated clocks
   logic [NUM_CG-1:0] cg_en;
   logic [NUM_CG-1:0] unit_busy;
@@ -256,7 +332,7 @@ module igp_top
   // Register front end and dispatcher
   igp_regs u_regs (
       .i_clk              (unit_clk[CG_REGS]),
-      .i_rst_n            (i_rst_n),
+      .i_rst_n            (unit_rst_n[RST_REGS]),
       .i_psel             (i_psel),
       .i_penable          (i_penable),
       .i_pwrite           (i_pwrite),
@@ -268,7 +344,7 @@ module igp_top
       .o_pready           (o_pready),
       .o_pslverr          (o_pslverr),
       .o_cfg              (cfg),
-      .o_irq              (o_irq),
+      .o_irq              (irq),
       .o_busy             (regs_busy),
       .o_zeroize_req      (zeroize_req),
       .i_zeroize_start    (zeroize_start),
@@ -349,7 +425,7 @@ module igp_top
   // Alerts, zeroize and clock enables
   igp_alert_pwr u_alert_pwr (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (unit_rst_n[RST_ALERT]),
       .i_cg_test_en    (i_cg_test_en),
       .i_unit_busy     (unit_busy),
       .i_unit_wake     (unit_wake),
@@ -370,8 +446,8 @@ module igp_top
       .o_recov_cause   (recov_cause),
       .o_fatal_cause   (fatal_cause),
       .o_recov_new     (recov_new),
-      .o_alert_recov   (o_alert_recov),
-      .o_alert_fatal   (o_alert_fatal),
+      .o_alert_recov   (alert_recov),
+      .o_alert_fatal   (alert_fatal),
       .o_fatal         (fatal),
       .o_fsm_err       (fsm_err[FS_ALERT])
   );
@@ -379,7 +455,7 @@ module igp_top
   // Work RAM
   igp_wram u_wram (
       .i_clk        (unit_clk[CG_WRAM]),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (unit_rst_n[RST_WRAM]),
       .i_wipe       (wram_wipe | zeroize_start),
       .o_wipe_busy  (wram_wipe_busy),
       .i_range_wipe (wram_range_wipe),
@@ -403,9 +479,9 @@ module igp_top
   // Entropy port and share mask generator
   igp_entropy u_entropy (
       .i_clk        (unit_clk[CG_ENTROPY]),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (unit_rst_n[RST_ENTROPY]),
       .i_clear      (unit_clear),
-      .o_ent_req    (o_ent_req),
+      .o_ent_req    (ent_port_req),
       .i_ent_ack    (i_ent_ack),
       .i_ent_data   (i_ent_data),
       .i_req        (ent_req),
@@ -428,7 +504,7 @@ module igp_top
   igp_keystream u_keystream (
       .i_clk      (unit_clk[CG_KECCAK]),
       .i_flag_clk (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_rst_n    (unit_rst_n[RST_KEYSTREAM]),
       .i_clear    (ks_clear),
       .i_seed     (ks_seed),
       .o_seed_done(ks_seed_done),
@@ -447,7 +523,7 @@ module igp_top
   // PUF sequencer
   igp_puf_seq u_puf_seq (
       .i_clk          (unit_clk[CG_PUF]),
-      .i_rst_n        (i_rst_n),
+      .i_rst_n        (unit_rst_n[RST_PUF]),
       .i_cfg          (cfg),
       .i_clear        (datapath_clear),
       .i_start        (puf_start),
@@ -473,19 +549,19 @@ module igp_top
       .o_ent_req      (ent_req[EC_RO]),
       .i_ent_ack      (ent_ack[EC_RO]),
       .i_ent_data     (ent_data),
-      .o_puf_cs       (o_puf_cs),
-      .o_puf_we       (o_puf_we),
+      .o_puf_cs       (puf_cs),
+      .o_puf_we       (puf_we),
       .o_puf_addr     (o_puf_addr),
-      .o_puf_wdata    (o_puf_wdata),
+      .o_puf_wdata    (puf_wdata),
       .i_puf_rdata    (i_puf_rdata),
-      .o_puf_pwr_req  (o_puf_pwr_req),
+      .o_puf_pwr_req  (puf_pwr_req),
       .i_puf_pwr_ack  (i_puf_pwr_ack),
-      .o_ro_pwr_req   (o_ro_pwr_req),
+      .o_ro_pwr_req   (ro_pwr_req),
       .i_ro_pwr_ack   (i_ro_pwr_ack),
-      .o_ro_group     (o_ro_group),
-      .o_ro_run       (o_ro_run),
-      .o_ro_cs        (o_ro_cs),
-      .o_ro_pair      (o_ro_pair),
+      .o_ro_group     (ro_group),
+      .o_ro_run       (ro_run),
+      .o_ro_cs        (ro_cs),
+      .o_ro_pair      (ro_pair),
       .i_ro_rdata     (i_ro_rdata),
       .o_recov_power  (recov_power),
       .o_recov_health (recov_health),
@@ -495,7 +571,7 @@ module igp_top
   // Enrollment engine
   igp_enroll u_enroll (
       .i_clk          (unit_clk[CG_ENROLL]),
-      .i_rst_n        (i_rst_n),
+      .i_rst_n        (unit_rst_n[RST_ENROLL]),
       .i_clear        (datapath_clear),
       .i_start        (enroll_start),
       .i_majority     (enroll_majority),
@@ -534,7 +610,7 @@ module igp_top
   // Encoder
   igp_encoder u_encoder (
       .i_clk          (unit_clk[CG_ENCODER]),
-      .i_rst_n        (i_rst_n),
+      .i_rst_n        (unit_rst_n[RST_ENCODER]),
       .i_clear        (datapath_clear),
       .i_start        (enc_start),
       .i_op           (enc_op),
@@ -575,7 +651,7 @@ module igp_top
   // Helper-data manager
   igp_helper u_helper (
       .i_clk         (unit_clk[CG_HELPER]),
-      .i_rst_n       (i_rst_n),
+      .i_rst_n       (unit_rst_n[RST_HELPER]),
       .i_cfg         (cfg),
       .i_clear       (unit_clear),
       .i_start       (hlp_start),
@@ -597,7 +673,7 @@ module igp_top
       .o_lane_last   (hlp_lane_last),
       .i_lane_ready  (kc_lane_ready && (kc_client == KC_HELPER)),
       .o_haddr       (o_haddr),
-      .o_htrans      (o_htrans),
+      .o_htrans      (htrans),
       .o_hwrite      (o_hwrite),
       .o_hsize       (o_hsize),
       .o_hburst      (o_hburst),
@@ -616,7 +692,7 @@ module igp_top
       .i_rm_clk      (unit_clk[CG_RM]),
       .i_gmd_clk     (unit_clk[CG_GMD]),
       .i_flag_clk    (i_clk),
-      .i_rst_n       (i_rst_n),
+      .i_rst_n       (unit_rst_n[RST_PAIR]),
       .i_clear       (datapath_clear),
       .i_feed_valid  (feed_valid),
       .i_feed_y      (feed_y),
@@ -681,7 +757,7 @@ module igp_top
   // Keccak unit
   igp_keccak u_keccak (
       .i_clk        (unit_clk[CG_KECCAK]),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (unit_rst_n[RST_KECCAK]),
       .i_clear      (unit_clear),
       .i_start      (kc_start),
       .i_mode       (kc_mode),
@@ -703,7 +779,7 @@ module igp_top
   // Key vault
   igp_vault u_vault (
       .i_clk           (unit_clk[CG_VAULT]),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (unit_rst_n[RST_VAULT]),
       .i_zeroize       (zeroize_active),
       .i_key_valid     (key_valid),
       .i_key_a         (key_bus_a),
@@ -727,9 +803,9 @@ module igp_top
       .i_refresh_valid (ks_step),
       .i_sl_req        (i_sl_req),
       .i_sl_slot       (i_sl_slot),
-      .o_sl_ack        (o_sl_ack),
-      .o_sl_err        (o_sl_err),
-      .o_sl_key        (o_sl_key),
+      .o_sl_ack        (sl_ack),
+      .o_sl_err        (sl_err),
+      .o_sl_key        (sl_key),
       .o_root_valid    (root_valid),
       .o_slot_valid    (slot_valid),
       .o_slot_locked   (slot_locked),
@@ -802,23 +878,33 @@ module igp_top
   initial check_armed = 1'b0;
   always @(posedge i_clk) check_armed <= 1'b1;
 
-  // No transfer is offered while the block is in reset
+  // Checks of the units follow the internal reset, which all copies carry alike
+  logic check_rst_n;
+
+  assign check_rst_n = unit_rst_n[RST_REGS];
+
+  // The ports stay quiet while the internal reset is low and in the cycle after it, in
+  // which every unit holds its reset values
   property p_quiet_in_reset;
-    @(posedge i_clk) (check_armed && !i_rst_n && $past(!i_rst_n)) |-> (!o_pready && (o_htrans == 2'b00)
-        && !o_puf_pwr_req && !o_puf_cs && !o_puf_we && (o_puf_wdata == '0) && !o_ro_pwr_req &&
-        !o_ro_run && !o_ro_cs && (o_ro_group == '0) && (o_ro_pair == '0) && !o_ent_req &&
-        (o_sl_ack == '0));
+    @(posedge i_clk) (check_armed && ($past(
+        !i_rst_n
+    ) || $past(
+        !i_rst_n, 2
+    ))) |-> (!o_pready && !o_pslverr && (o_prdata == '0) && (o_htrans == 2'b00) && !o_puf_pwr_req &&
+             !o_puf_cs && !o_puf_we && (o_puf_wdata == '0) && !o_ro_pwr_req && !o_ro_run && !o_ro_cs
+             && (o_ro_group == '0) && (o_ro_pair == '0) && !o_ent_req && (o_sl_ack == '0) &&
+             (o_sl_err == '0) && (o_sl_key == '0) && !o_irq && !o_alert_fatal && !o_alert_recov);
   endproperty
   a_quiet_in_reset : assert property (p_quiet_in_reset);
 
   // Only one power domain is requested at a time
   a_one_domain :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_puf_pwr_req && o_ro_pwr_req));
+  assert property (@(posedge i_clk) disable iff (!check_rst_n) !(o_puf_pwr_req && o_ro_pwr_req));
 
   // Sideload keys are zero outside the acknowledge cycle
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_sl_check
     a_key_only_on_ack :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_sl_ack[port] |-> (o_sl_key[port] == '0));
+    assert property (@(posedge i_clk) disable iff (!check_rst_n) !o_sl_ack[port] |-> (o_sl_key[port] == '0));
   end
 
   // Count the cycles since the first of the KDF's last response lane and the response
@@ -834,7 +920,7 @@ module igp_top
   assign kdf_last_lane = kc_lane_valid && kc_lane_ready && kc_lane_last && (kc_mode == KM_KDF);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || zeroize_active) begin
+    if (!check_rst_n || zeroize_active) begin
       clear_wait_r <= 1'b0;
       since_lane_r <= '1;
     end else begin
@@ -863,7 +949,7 @@ module igp_top
 
   // Note a response clear that found a unit busy, until the window is left
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!check_rst_n) begin
       busy_clear_r <= 1'b0;
     end else begin
       busy_clear_r <= window_in && (busy_clear_r || (secret_clear &&
@@ -876,29 +962,29 @@ module igp_top
   // scheduled end count comes before the rebuild ends. That happens only inside a
   // reconstruct window whose schedule is off, and the window then ends with ERR_FAULT.
   a_clear_in_time :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || zeroize_active)
+  assert property (@(posedge i_clk) disable iff (!check_rst_n || zeroize_active)
       clear_wait_r |-> (since_lane_r <= SINCE_W'(CLEAR_LIMIT)));
   a_clear_with_wipe :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || zeroize_active)
+  assert property (@(posedge i_clk) disable iff (!check_rst_n || zeroize_active)
       secret_clear |-> wram_range_wipe);
   a_clear_units_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!check_rst_n)
       secret_clear && (puf_busy || enroll_busy || enc_busy || rm_busy || gmd_busy) |->
       window_in);
   a_busy_clear_faults :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!check_rst_n)
       busy_clear_r && window_post |-> window_fault);
 
   // The ranged wipe runs once and is over within its bound of the first of the last
   // response lane and the response clear, and before the record goes to the NVM
   a_range_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || zeroize_active)
+  assert property (@(posedge i_clk) disable iff (!check_rst_n || zeroize_active)
       wram_range_wipe |-> !wram_range_busy);
   a_range_in_time :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || zeroize_active)
+  assert property (@(posedge i_clk) disable iff (!check_rst_n || zeroize_active)
       wram_range_busy |-> (since_lane_r <= SINCE_W'(RANGE_LIMIT)));
   a_store_after_wipe :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!check_rst_n)
       o_hwrite && (o_htrans != 2'b00) |-> !wram_range_busy);
 
   // Both copies see every use of a copy A output, so each decoder clock runs in the cycle
@@ -908,23 +994,23 @@ module igp_top
   assign feed_take = feed_valid && feed_ready;
 
   a_rm_clock_at_feed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && feed_take |-> cg_en[CG_RM] ##1 cg_en[CG_RM] [* PAIR_DELAY]);
+  assert property (@(posedge i_clk) disable iff (!check_rst_n)
+      check_rst_n && feed_take |-> cg_en[CG_RM] ##1 cg_en[CG_RM] [* PAIR_DELAY]);
   a_gmd_clock_at_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && gmd_done |-> cg_en[CG_GMD] ##1 cg_en[CG_GMD] [* PAIR_DELAY]);
+  assert property (@(posedge i_clk) disable iff (!check_rst_n)
+      check_rst_n && gmd_done |-> cg_en[CG_GMD] ##1 cg_en[CG_GMD] [* PAIR_DELAY]);
   a_gmd_clock_at_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && cand_read |-> cg_en[CG_GMD] ##1 cg_en[CG_GMD] [* PAIR_DELAY]);
+  assert property (@(posedge i_clk) disable iff (!check_rst_n)
+      check_rst_n && cand_read |-> cg_en[CG_GMD] ##1 cg_en[CG_GMD] [* PAIR_DELAY]);
   a_gmd_clock_at_level :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && level_done |-> cg_en[CG_GMD] ##1 cg_en[CG_GMD] [* PAIR_DELAY]);
+  assert property (@(posedge i_clk) disable iff (!check_rst_n)
+      check_rst_n && level_done |-> cg_en[CG_GMD] ##1 cg_en[CG_GMD] [* PAIR_DELAY]);
 
   // Copy B takes its level-1 symbol through the candidate index delayed on the GMD clock,
   // so that clock runs with every level-2 transfer as well
   a_gmd_clock_at_level2 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && feed_take && (feed_index >= FEED_INDEX_W'(RS_N)) |->
+  assert property (@(posedge i_clk) disable iff (!check_rst_n)
+      check_rst_n && feed_take && (feed_index >= FEED_INDEX_W'(RS_N)) |->
       cg_en[CG_GMD] ##1 cg_en[CG_GMD] [* PAIR_DELAY]);
 
   // The level-2 blocks move only after the level-1 done, and the pass pulse follows the
@@ -932,7 +1018,7 @@ module igp_top
   logic level_seen_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || datapath_clear) begin
+    if (!check_rst_n || datapath_clear) begin
       level_seen_r <= 1'b0;
     end else if (level_done) begin
       level_seen_r <= 1'b1;
@@ -940,17 +1026,17 @@ module igp_top
   end
 
   a_level2_after_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!check_rst_n)
       feed_take && (feed_index >= FEED_INDEX_W'(RS_N)) |-> level_seen_r);
   a_pass_after_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && feed_take && (feed_index == FEED_INDEX_W'(RS_N - 1)) && !datapath_clear |=>
+  assert property (@(posedge i_clk) disable iff (!check_rst_n)
+      check_rst_n && feed_take && (feed_index == FEED_INDEX_W'(RS_N - 1)) && !datapath_clear |=>
       pass_done);
 
   // The response clear never cuts off copy B before it repeats a candidate read
   a_clear_after_reads :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && cand_read |-> ##1 !secret_clear [* PAIR_DELAY]);
+  assert property (@(posedge i_clk) disable iff (!check_rst_n)
+      check_rst_n && cand_read |-> ##1 !secret_clear [* PAIR_DELAY]);
 
   // Nothing is fed to the decoder pair and no GMD start comes in the three cycles after a
   // clear of the pair or a reset, which the pair's lockstep proofs take as given
@@ -959,7 +1045,7 @@ module igp_top
   logic [1:0] pair_settle_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || datapath_clear) begin
+    if (!check_rst_n || datapath_clear) begin
       pair_settle_r <= '0;
     end else if (pair_settle_r != 2'(PAIR_SETTLE)) begin
       pair_settle_r <= pair_settle_r + 1'b1;
@@ -967,40 +1053,40 @@ module igp_top
   end
 
   a_pair_idle_after_clear :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      check_armed && i_rst_n && !datapath_clear && (pair_settle_r != 2'(PAIR_SETTLE)) |->
+  assert property (@(posedge i_clk) disable iff (!check_rst_n)
+      check_armed && check_rst_n && !datapath_clear && (pair_settle_r != 2'(PAIR_SETTLE)) |->
       !feed_valid && !gmd_start);
 
   // The Keccak unit starts only with a seeded generator, and takes every lane in a cycle in
   // which the generator steps, so each lane gets its own refresh word
   a_kc_start_seeded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) kc_start |-> ks_seeded);
+  assert property (@(posedge i_clk) disable iff (!check_rst_n) kc_start |-> ks_seeded);
   a_lane_while_stepping :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!check_rst_n)
       kc_lane_valid && kc_lane_ready |-> ks_step && ks_seeded && !ks_busy);
 
   // Every busy cycle of the Keccak unit steps a seeded generator, so no mask is used twice
   a_busy_steps :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!check_rst_n)
       kc_busy |-> ks_seeded && !ks_busy && !ks_seed);
 
   // The generator state moves only in a Keccak operation, a seed or a clear
   a_keystream_frozen :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && !kc_busy && !ks_busy && !ks_seed && !ks_clear |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!check_rst_n)
+      check_rst_n && !kc_busy && !ks_busy && !ks_seed && !ks_clear |=> $stable(
       u_keystream.state_r
   ));
 
   // The seed done is one pulse
   a_seed_done_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && ks_seed_done |=> !ks_seed_done);
+  assert property (@(posedge i_clk) disable iff (!check_rst_n)
+      check_rst_n && ks_seed_done |=> !ks_seed_done);
 
   // No seed outlives its command
   a_keystream_cleared :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && ks_clear |=> !ks_seeded);
+  assert property (@(posedge i_clk) disable iff (!check_rst_n) check_rst_n && ks_clear |=> !ks_seeded);
   a_idle_unseeded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) dispatch_idle |-> !ks_seeded);
+  assert property (@(posedge i_clk) disable iff (!check_rst_n) dispatch_idle |-> !ks_seeded);
 
   // Keystream check. A busy Keccak cycle without a seeded generator, or a step whose used
   // bits are all zero, is a keystream fault. Outside a timed window it sets
@@ -1012,18 +1098,18 @@ module igp_top
   assign keystream_fault = kc_busy && (!ks_seeded || ((chi_rand == '0) && (refresh == '0)));
 
   a_keystream_alert :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && keystream_fault && !lockstep_defer |->
+  assert property (@(posedge i_clk) disable iff (!check_rst_n)
+      check_rst_n && keystream_fault && !lockstep_defer |->
       ##2 (fatal_cause[FATAL_KEYSTREAM] && o_alert_fatal));
 
   // Inside a window the fault waits for the post at the end count, which then posts
   // ERR_FAULT and loads no root key
   a_keystream_window_fault :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!check_rst_n)
       keystream_err && window_post |-> window_fault);
   a_keystream_no_root :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && keystream_err |=> !root_promote);
+  assert property (@(posedge i_clk) disable iff (!check_rst_n)
+      check_rst_n && keystream_err |=> !root_promote);
 `endif
 
 endmodule
