@@ -69,6 +69,15 @@ for as long as it has work. The PUF sequencer also requests its clock while its
 off-time runs (see PUF sequencer). Every enable is forced on while reset is asserted
 and while a zeroize runs.
 
+The top level registers ``i_rst_n`` on the ungated clock before any unit sees it. The
+register is built from the flop wrapper in thirteen copies (``unit_rst_n``), one for
+each unit and one that gates the port outputs, so that no copy drives more than one
+unit's reset tree and synthesis keeps every copy. Each copy drives its unit's
+``i_rst_n``, so the port's input delay never meets a reset tree. The ports copy holds
+the handshakes, power requests, sideload outputs, interrupt and alerts low in the
+cycle after the port reset is first sampled, in which the units have not been reset
+yet. The register front end gates its own APB outputs with its reset in the same way.
+
 Unit protocols
 --------------
 

@@ -18,16 +18,49 @@ Clock and reset
 The block has one clock (``i_clk``, 80 MHz) and one synchronous active-low reset
 (``i_rst_n``). There is one clock domain, so a reset always resets the whole block.
 
-From the first rising clock edge with ``i_rst_n`` low until reset ends:
+The block registers ``i_rst_n`` once before it uses it. This internal reset is the
+value that ``i_rst_n`` had at the previous rising edge, and it resets every unit and
+holds the port outputs quiet. Every unit therefore enters and leaves reset one cycle
+after the port. In the table, edge R is the first rising edge at which ``i_rst_n`` is
+low and edge F is the first one after it at which ``i_rst_n`` is high again, so F is
+R + 1 for a reset of one cycle.
 
-* ``o_pready`` is low (it is low in every cycle with ``i_rst_n`` low), so an APB
-  access started during reset waits and completes after reset like any other
-  access.
+.. list-table::
+   :header-rows: 1
+
+   * - Rising edge
+     - Units
+     - Ports in the cycle after the edge
+   * - R
+     - take an ordinary step
+     - quiet
+   * - R + 1 to F
+     - are reset
+     - quiet
+   * - F + 1
+     - take their first step after reset
+     - as the units drive them
+
+The cycle that ends at edge R, the first one with ``i_rst_n`` low, is an ordinary
+cycle. The outputs behave as outside reset, and an APB access whose ready cycle it is
+completes with its usual response. The reset then clears whatever that access wrote.
+
+From edge R until edge F + 1, that is, in the cycle after each edge from R to F:
+
+* ``o_pready`` and ``o_pslverr`` are low and ``o_prdata`` is zero.
 * ``o_htrans`` is IDLE, ``o_puf_pwr_req``, ``o_puf_cs``, ``o_puf_we``,
   ``o_ro_pwr_req``, ``o_ro_run``, ``o_ro_cs`` and ``o_ent_req`` are low, and
   ``o_puf_wdata``, ``o_ro_group`` and ``o_ro_pair`` are zero.
 * ``o_sl_ack`` and ``o_sl_err`` are low and ``o_sl_key`` is zero on every port.
 * ``o_irq``, ``o_alert_fatal`` and ``o_alert_recov`` are low.
+
+The register front end registers an access at edge F + 1 at the earliest. An access
+whose setup phase is the cycle that ends at edge F, or a later one, takes the usual
+three cycles. An access whose access phase starts earlier, during reset or in the
+cycle that ends at edge F, is registered at edge F + 1 and completes in the cycle after
+it. If you start the setup phase in the last cycle with ``i_rst_n`` low, the access
+therefore takes one cycle more than usual. No input port reaches an output port
+through logic alone, ``i_rst_n`` included.
 
 Reset clears every register, the command and result queues, the vault and the
 lock. The work RAM keeps its contents through reset, so after every reset the block

@@ -94,7 +94,10 @@ Features
      - Assertions
      - Proofs
    * - Reset
-     - ``top_reset``: an APB read started in reset completes after it, ``STATUS``
+     - ``top_reset``: an APB read started in reset completes after it, a write and a
+       read whose ready cycle is the first cycle with ``i_rst_n`` low complete there in
+       three cycles (the write cleared by the reset), a read whose setup phase is the
+       last cycle with ``i_rst_n`` low takes four cycles, ``STATUS``
        reads its reset value in the first cycle after reset, the wipe lasts at least
        248 cycles (the 256 work RAM rows less 8) with no power request, and a reset in a fetch, in the third
        enroll readout, in a derive and 0 to 3 cycles after a LOCK push is followed
@@ -113,7 +116,7 @@ Features
        and the second readout of an enroll) and in the dwell of a reconstruct
        (dwell 3,000), and ``top_ro_reset_mid``: the same in a gate and in a count
        read of RO reconstructs. Every output that reset quiets is checked in the
-       first cycle after the edge, and in that cycle ``PWR_OFF`` is written with
+       two cycles after the edge, and in the first ``PWR_OFF`` is written with
        2,000 (after an ``RO_CTRL`` write for the RO array) and a reconstruct is
        pushed. It waits alone in the queue for the wipe, loads the model's root
        and powers up no earlier than 2,000 cycles after the acknowledge fell.
@@ -121,15 +124,16 @@ Features
        first cycle after it leaves no lockstep error. ``top_reset_decode``:
        one-cycle resets at RM feed transfer 20, inside GMD trial 1, after candidate
        read 22 of the rebuild and halfway through the first permutation of the
-       record digest, each landing where the test expects it, with a ``STATUS``
+       record digest, each landing where the test expects it (up to two more
+       candidate reads, because the units take the reset one edge late), with a ``STATUS``
        read in the first cycle after reset, no port output active after the edge,
        and a reconstruct that loads the model's root. ``top_decode_abort``: a
        one-cycle reset at feed transfer 20 of each pass and halfway from each
        pass's last transfer to its level's done, with the same checks.
        ``top_mask_zero``: a one-cycle
        reset in mid-permutation of a KDF and of an HMAC leaves every Keccak share,
-       cross term, keystream state bit and vault key share zero from the first
-       cycle after the edge. ``keystream``: reset in mid-draw. ``enroll``: a reset
+       cross term, keystream state bit and vault key share zero from the second
+       cycle after the edge, once the internal reset has reached the units. ``keystream``: reset in mid-draw. ``enroll``: a reset
        in the writes stops every PUF access from the first reset cycle, and the
        first request after it waits for the off-time. ``puf_ro_small``: ten
        one-cycle resets, each followed by quiet outputs. ``helper``: reset in a burst.
