@@ -88,12 +88,11 @@ endef
 
 .PHONY: synth synth-rmdec synth-copies synth-units
 
-# Full design with the work RAM macro and the library clock gates. Reset alone may reach
-# an output port, and only the APB ready and error.
+# Full design with the work RAM macro and the library clock gates. No input port may
+# reach an output port through logic alone.
 synth:
 	$(call SYN_FLOW,synth,igp_top,rtl/igp_sg13g2.f,syn/igp_top.sdc,$(SYN_REPORT_IN),,\
-	  --clock-gates $(SYN_NUM_CG) --port-path i_rst_n:o_pready --port-path i_rst_n:o_pslverr,$(SYN_KEEP),\
-	  $(SYN_REPORT_PATH))
+	  --clock-gates $(SYN_NUM_CG),$(SYN_KEEP),$(SYN_REPORT_PATH))
 
 # RM decoder alone, for the top-two tracker
 synth-rmdec:
