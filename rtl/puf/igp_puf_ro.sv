@@ -45,7 +45,7 @@ module igp_puf_ro
   localparam logic [NUM_R-1:0] FSM_IDLE = NUM_R'(1) << R_IDLE;
 
   localparam int unsigned TIMER_W = RO_GATE_MAX;
-  localparam int unsigned MEASURE_W = $clog2(RO_MEASURES);
+  localparam int unsigned MEASURE_INDEX_W = $clog2(RO_MEASURES);
   localparam int unsigned DIFF_W = RO_COUNT_W + 1;
   localparam int unsigned SCALED_W = RO_COUNT_W + RO_FRAC_W - RO_GATE_MIN;
   localparam int unsigned CLS_W = 2 * PUF_WORD_W;
@@ -56,7 +56,7 @@ module igp_puf_ro
   localparam logic [TIMER_W-1:0] GAP_LAST = TIMER_W'(1);
   localparam logic [RO_PAIR_W-1:0] LAST_PAIR = RO_PAIR_W'(PAIRS - 1);
   localparam logic [RO_GROUP_W-1:0] LAST_GROUP = RO_GROUP_W'(GROUPS - 1);
-  localparam logic [MEASURE_W-1:0] LAST_MEASURE = MEASURE_W'(RO_MEASURES - 1);
+  localparam logic [MEASURE_INDEX_W-1:0] LAST_MEASURE = MEASURE_INDEX_W'(RO_MEASURES - 1);
   localparam logic [RO_COUNT_W-1:0] COUNT_FULL = '1;
   localparam logic [RO_GATE_W-1:0] GATE_MIN = RO_GATE_W'(RO_GATE_MIN);
   localparam logic [RO_GATE_W-1:0] GATE_MAX = RO_GATE_W'(RO_GATE_MAX);
@@ -75,8 +75,8 @@ module igp_puf_ro
   logic [RO_GATE_W-1:0] shift_nxt;
   logic [RO_GROUP_W-1:0] group_r;
   logic [RO_GROUP_W-1:0] group_nxt;
-  logic [MEASURE_W-1:0] measure_r;
-  logic [MEASURE_W-1:0] measure_nxt;
+  logic [MEASURE_INDEX_W-1:0] measure_r;
+  logic [MEASURE_INDEX_W-1:0] measure_nxt;
   logic [RO_PAIR_W-1:0] read_ptr_r;
   logic [RO_PAIR_W-1:0] read_ptr_nxt;
 
