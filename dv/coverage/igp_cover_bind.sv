@@ -189,7 +189,7 @@ bind igp_dec_pair igp_cover_pair u_cover_pair (
 bind igp_dispatch_seq igp_cover_window u_cover_window (
     .i_clk          (i_clk),
     .i_rst_n        (i_rst_n),
-    .i_lockstep_err (i_lockstep_err),
+    .i_window_err   (i_window_err),
     .i_in_window    (in_window),
     .i_window_end   (window_end),
     .i_check_step   (state_r[S_R_CHECK]),

@@ -5,7 +5,7 @@ module igp_cover_window
 (
     input logic       i_clk,
     input logic       i_rst_n,
-    input logic       i_lockstep_err,
+    input logic       i_window_err,
     input logic       i_in_window,
     input logic       i_window_end,
     input logic       i_check_step,
@@ -29,8 +29,8 @@ module igp_cover_window
 
   always_ff @(posedge i_clk) begin
     armed_r <= 1'b1;
-    lockstep_r <= i_rst_n && i_lockstep_err;
-    lockstep_new_r <= i_rst_n && i_lockstep_err && !lockstep_r;
+    lockstep_r <= i_rst_n && i_window_err;
+    lockstep_new_r <= i_rst_n && i_window_err && !lockstep_r;
     in_window_r <= i_in_window;
     post_r <= i_rst_n && i_window_end;
     forced_r <= i_rst_n && i_window_end && !i_check_step;

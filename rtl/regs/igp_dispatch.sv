@@ -40,13 +40,14 @@ module igp_dispatch
     output logic o_ks_seed,
     input  logic i_ks_seed_done,
     output logic o_unit_clear,
-    output logic o_derive_end,
+    output logic o_ks_clear,
 
     // Response wipe once the KDF has the response
     output logic                   o_secret_clear,
     output logic                   o_range_wipe,
     output logic [WRAM_ADDR_W-1:0] o_range_first,
     output logic [WRAM_ADDR_W-1:0] o_range_last,
+    input  logic                   i_range_done,
 
     // PUF sequencer
     output logic         o_puf_start,
@@ -85,8 +86,8 @@ module igp_dispatch
     input  logic i_gmd_busy,
     input  logic i_rm_busy,
 
-    // Decoder pair lockstep
-    input  logic i_lockstep_err,
+    // Decoder pair lockstep error or keystream check flag, which the window defers
+    input  logic i_window_err,
     output logic o_lockstep_defer,
 
     // Keccak unit
@@ -108,6 +109,22 @@ module igp_dispatch
     input  status_e                  i_derive_check,
     input  logic                     i_derive_done,
     input  logic                     i_vault_busy,
+    input  logic                     i_root_valid,
+    output logic                     o_root_stream,
+    input  logic                     i_root_stream_done,
+
+    // Public-key engine
+    output logic                                   o_pka_start,
+    output pka_step_e                              o_pka_step,
+    output logic                                   o_pka_sign,
+    output pka_hash_e                              o_pka_hash,
+    input  logic                                   i_pka_done,
+    input  unit_status_e                           i_pka_status,
+    input  logic         [NUM_PKA_CHECKS-1:0][1:0] i_pka_codes,
+    input  logic                                   i_pka_busy,
+
+    // ATTEST_OUT clear at the start of an attest command
+    output logic o_attest_start,
 
     // State checks
     output logic o_fsm_err,
@@ -183,20 +200,43 @@ module igp_dispatch
   state_t seq_state_nxt;
   status_e seq_status_nxt;
   logic seq_step_end;
+  state_t attest_state_nxt;
+  status_e attest_status_nxt;
+  logic attest_step_end;
   logic step_en;
+  logic seed_start;
   logic draw_start;
   logic root_clear_req;
   logic key_release;
+
+  // Unit controls of both step sequencers
+  logic seq_kc_start;
+  keccak_mode_e seq_kc_mode;
+  keccak_client_e seq_kc_client;
+  logic seq_ks_seed;
+  logic seq_range_wipe;
+  logic [WRAM_ADDR_W-1:0] seq_range_first;
+  logic [WRAM_ADDR_W-1:0] seq_range_last;
+  logic attest_kc_start;
+  keccak_mode_e attest_kc_mode;
+  keccak_client_e attest_kc_client;
+  logic attest_ks_seed;
+  logic attest_ks_clear;
+  logic attest_range_wipe;
 
   // Clean-up controls, registered so every pulse lasts exactly one cycle
   logic unit_clear_r, unit_clear_nxt;
   logic wram_wipe_r, wram_wipe_nxt;
 
   logic units_busy;
+  logic head_attest;
   logic can_start;
   logic step_end;
 
   assign done_now = {
+    i_range_done,
+    i_root_stream_done,
+    i_pka_done,
     i_level_done,
     i_pass_done,
     i_ks_seed_done,
@@ -212,7 +252,9 @@ module igp_dispatch
   assign done_all = done_seen_r | done_now;
 
   assign units_busy = i_puf_busy | i_enroll_busy | i_enc_busy | i_hlp_busy | i_gmd_busy |
-      i_rm_busy | i_kc_busy | i_vault_busy;
+      i_rm_busy | i_kc_busy | i_vault_busy | i_pka_busy;
+
+  assign head_attest = i_cmd_head.opcode inside {OP_ATTEST_KEY, OP_ATTEST_SIGN};
 
   assign can_start = !i_cmd_empty && !i_res_full && !i_wipe_busy && !i_zeroize_active && !i_fatal;
 
@@ -231,6 +273,7 @@ module igp_dispatch
     step_end       = 1'b0;
 
     draw_start     = 1'b0;
+    seed_start     = 1'b0;
     root_clear_req = 1'b0;
     key_release    = 1'b0;
     unit_clear_nxt = 1'b0;
@@ -258,12 +301,19 @@ module igp_dispatch
             cmd_active_nxt = 1'b1;
             step_end       = 1'b1;
             status_nxt     = ST_OK;
+            // LOCK refuses neither attest command, which need the root instead
             if (i_cmd_head.opcode == OP_LOCK) begin
               locked_nxt = 1'b1;
               state_nxt  = state_t'(1) << S_POST;
-            end else if (locked_r) begin
+            end else if (locked_r && !head_attest) begin
               status_nxt = ST_ERR_LOCKED;
               state_nxt  = state_t'(1) << S_POST;
+            end else if (head_attest && !i_root_valid) begin
+              status_nxt = ST_ERR_NO_ROOT;
+              state_nxt  = state_t'(1) << S_POST;
+            end else if (head_attest || (i_cmd_head.opcode == OP_MEASURE)) begin
+              seed_start = 1'b1;
+              state_nxt  = state_t'(1) << S_A_KSEED;
             end else if (i_cmd_head.opcode == OP_ENROLL) begin
               draw_start = 1'b1;
               state_nxt  = state_t'(1) << S_E_DRAW;
@@ -284,7 +334,15 @@ module igp_dispatch
           step_end   = seq_step_end;
         end
 
-        // Post the result, then clear and wipe after enroll and reconstruct
+        // MEASURE, ATTEST_KEY and ATTEST_SIGN
+        ((state_r & ATTEST_STATES) != '0): begin
+          state_nxt  = attest_state_nxt;
+          status_nxt = attest_status_nxt;
+          step_end   = attest_step_end;
+        end
+
+        // Post the result, then clear and wipe after enroll and reconstruct. An attest
+        // command has wiped its rows before the post, so only the clear follows it.
         state_r[S_POST]: begin
           o_res_push     = 1'b1;
           cmd_active_nxt = 1'b0;
@@ -294,6 +352,11 @@ module igp_dispatch
             unit_clear_nxt = 1'b1;
             wram_wipe_nxt  = 1'b1;
             wipe_seen_nxt  = 1'b0;
+            state_nxt      = state_t'(1) << S_CLEAN;
+          end else if ((cmd_r.opcode inside {OP_ATTEST_KEY, OP_ATTEST_SIGN, OP_MEASURE}) &&
+                       !(status_r inside {ST_ERR_LOCKED, ST_ERR_NO_ROOT})) begin
+            unit_clear_nxt = 1'b1;
+            wipe_seen_nxt  = 1'b1;
             state_nxt      = state_t'(1) << S_CLEAN;
           end else begin
             state_nxt = state_t'(1) << S_IDLE;
@@ -368,9 +431,23 @@ module igp_dispatch
   assign o_wram_wipe     = wram_wipe_r && !i_zeroize_active;
   assign o_unit_clear    = unit_clear_r;
 
-  // Clear the keystream generator in the post of a derive. The post is decoded from the
-  // state, because the register clock may stop in the cycle after it.
-  assign o_derive_end    = state_r[S_POST] && (cmd_r.opcode == OP_DERIVE);
+  // Clear the keystream generator in the post of a derive, and after the last Keccak
+  // operation of an attest command. The derive's post is decoded from the state, because
+  // the register clock may stop in the cycle after it.
+  assign o_ks_clear      = (state_r[S_POST] && (cmd_r.opcode == OP_DERIVE)) || attest_ks_clear;
+
+  // Keccak, seed and wipe controls of the two sequencers. The attest steps own the Keccak
+  // select while their registered step flag is set, and no step of the other runs then.
+  assign o_kc_start      = seq_kc_start || attest_kc_start;
+  assign o_kc_mode       = step_r.attest ? attest_kc_mode : seq_kc_mode;
+  assign o_kc_client     = step_r.attest ? attest_kc_client : seq_kc_client;
+  assign o_ks_seed       = seq_ks_seed || attest_ks_seed;
+  assign o_range_wipe    = seq_range_wipe || attest_range_wipe;
+  assign o_range_first   = attest_range_wipe ? '0 : seq_range_first;
+  assign o_range_last    = attest_range_wipe ? WRAM_ADDR_W'(WRAM_ROWS - 1) : seq_range_last;
+
+  assign o_pka_sign      = (cmd_r.opcode == OP_ATTEST_SIGN);
+  assign o_attest_start  = o_cmd_pop && head_attest;
 
   assign o_derive_slot   = cmd_r.slot;
   assign o_derive_parent = cmd_r.parent;
@@ -383,7 +460,7 @@ module igp_dispatch
       .i_rst_n          (i_rst_n),
       .i_state          (state_r),
       .i_step           (step_r),
-      .i_step_en        (step_en),
+      .i_step_en        (step_en && !step_r.attest),
       .i_done_now       (done_now),
       .i_done_all       (done_all),
       .i_status         (status_r),
@@ -396,11 +473,11 @@ module igp_dispatch
       .i_key_release    (key_release),
       .i_zeroize_active (i_zeroize_active),
       .o_mask_seed      (o_mask_seed),
-      .o_ks_seed        (o_ks_seed),
+      .o_ks_seed        (seq_ks_seed),
       .o_secret_clear   (o_secret_clear),
-      .o_range_wipe     (o_range_wipe),
-      .o_range_first    (o_range_first),
-      .o_range_last     (o_range_last),
+      .o_range_wipe     (seq_range_wipe),
+      .o_range_first    (seq_range_first),
+      .o_range_last     (seq_range_last),
       .o_puf_start      (o_puf_start),
       .o_puf_store      (o_puf_store),
       .i_puf_done       (i_puf_done),
@@ -418,16 +495,45 @@ module igp_dispatch
       .o_gmd_start      (o_gmd_start),
       .i_gmd_done       (i_gmd_done),
       .i_gmd_fail       (i_gmd_fail),
-      .i_lockstep_err   (i_lockstep_err),
+      .i_window_err     (i_window_err),
       .o_lockstep_defer (o_lockstep_defer),
-      .o_kc_start       (o_kc_start),
-      .o_kc_mode        (o_kc_mode),
-      .o_kc_client      (o_kc_client),
+      .o_kc_start       (seq_kc_start),
+      .o_kc_mode        (seq_kc_mode),
+      .o_kc_client      (seq_kc_client),
       .o_key_dest       (o_key_dest),
       .o_root_clear     (o_root_clear),
       .o_root_promote   (o_root_promote),
       .o_derive_start   (o_derive_start),
       .i_derive_check   (i_derive_check)
+  );
+
+  // MEASURE, ATTEST_KEY and ATTEST_SIGN steps with the engine's controls
+  igp_dispatch_attest u_attest (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_state         (state_r),
+      .i_step          (step_r),
+      .i_step_en       (step_en && step_r.attest),
+      .i_done_all      (done_all),
+      .i_status        (status_r),
+      .o_state_nxt     (attest_state_nxt),
+      .o_status_nxt    (attest_status_nxt),
+      .o_step_end      (attest_step_end),
+      .i_opcode        (cmd_r.opcode),
+      .i_seed_start    (seed_start),
+      .i_zeroize_active(i_zeroize_active),
+      .o_ks_seed       (attest_ks_seed),
+      .o_ks_clear      (attest_ks_clear),
+      .o_kc_start      (attest_kc_start),
+      .o_kc_mode       (attest_kc_mode),
+      .o_kc_client     (attest_kc_client),
+      .o_root_stream   (o_root_stream),
+      .o_pka_start     (o_pka_start),
+      .o_pka_step      (o_pka_step),
+      .o_pka_hash      (o_pka_hash),
+      .i_pka_status    (i_pka_status),
+      .i_pka_codes     (i_pka_codes),
+      .o_range_wipe    (attest_range_wipe)
   );
 
 `ifndef SYNTHESIS
@@ -441,7 +547,7 @@ module igp_dispatch
   // Every move between step states ends the step, so no done pulse is carried over
   a_step_change_ends :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ((state_r & STEP_STATES) != '0) && (state_nxt != state_r) |-> step_end);
+      ((state_r & (STEP_STATES | ATTEST_STATES)) != '0) && (state_nxt != state_r) |-> step_end);
 
   // At most one command at a time
   a_pop_when_free :
@@ -508,14 +614,20 @@ module igp_dispatch
       state_r[S_E_KDF] || state_r[S_R_KDF]
   ));
   a_range_wipe_with_clear :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_range_wipe |-> o_secret_clear);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_range_wipe && !attest_range_wipe |-> o_secret_clear);
+
+  // The wipe of every row runs only in the wipe step of an attest command
+  a_attest_wipe_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      attest_range_wipe |-> state_r[S_A_WIPE] && !o_secret_clear);
 
   // Nothing starts while a zeroize runs
   a_no_start_in_zeroize :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_zeroize_active |-> !(o_puf_start || o_enroll_start || o_enc_start || o_hlp_start ||
       o_gmd_start || o_kc_start || o_derive_start || o_mask_seed || o_ks_seed ||
-      o_root_promote));
+      o_root_promote || o_root_stream || o_pka_start || o_range_wipe));
 
   // A step that posts leaves no done behind
   a_post_no_done :
@@ -530,7 +642,7 @@ module igp_dispatch
   // Only codes of the status table are posted
   a_result_defined :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_res_push |-> (status_r <= ST_ERR_FAULT));
+      o_res_push |-> (status_r <= ST_ERR_RETRY));
 
   // Units report known status codes
   a_puf_status_known :
@@ -539,6 +651,33 @@ module igp_dispatch
   a_hlp_status_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_hlp_done |-> (i_hlp_status inside {UNIT_OK, UNIT_BUS, UNIT_HEADER}));
+
+  // The two sequencers never drive a Keccak start, seed or wipe in the same cycle
+  a_one_sequencer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !((seq_kc_start || seq_ks_seed || seq_range_wipe) &&
+        (attest_kc_start || attest_ks_seed || attest_range_wipe)));
+
+  // An attest command checks its root, draws nothing when refused, and posts only the
+  // codes of its table
+  a_attest_root :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      seed_start |-> (i_cmd_head.opcode == OP_MEASURE) ? !locked_r : i_root_valid);
+  a_attest_status :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_res_push && (cmd_r.opcode inside {OP_ATTEST_KEY, OP_ATTEST_SIGN}) |->
+      (status_r inside {ST_OK, ST_ERR_RETRY, ST_ERR_FAULT, ST_ERR_NO_ROOT}));
+  a_measure_status :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_res_push && (cmd_r.opcode == OP_MEASURE) |-> (status_r inside {ST_OK, ST_ERR_LOCKED}));
+  a_retry_from_attest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_res_push && (status_r == ST_ERR_RETRY) |-> (cmd_r.opcode == OP_ATTEST_SIGN));
+
+  // The engine's status is one of its set when its program ends
+  a_pka_status_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pka_done && state_r[S_A_RUN] |-> (i_pka_status inside {UNIT_OK, UNIT_RETRY, UNIT_CHECK}));
 `endif
 
 endmodule

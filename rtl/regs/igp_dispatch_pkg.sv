@@ -29,11 +29,25 @@ package igp_dispatch_pkg;
   localparam int unsigned S_D_CHECK = 23;
   localparam int unsigned S_D_KSEED = 24;
   localparam int unsigned S_D_RUN = 25;
-  localparam int unsigned S_POST = 26;
-  localparam int unsigned S_CLEAN = 27;
-  localparam int unsigned S_Z_CLEAR = 28;
-  localparam int unsigned S_Z_DRAIN = 29;
-  localparam int unsigned NUM_STATES = 30;
+  localparam int unsigned S_A_KSEED = 26;
+  localparam int unsigned S_A_DRAW = 27;
+  localparam int unsigned S_A_D1_ROOT = 28;
+  localparam int unsigned S_A_D1_TAIL = 29;
+  localparam int unsigned S_A_D2_ROOT = 30;
+  localparam int unsigned S_A_D2_TAIL = 31;
+  localparam int unsigned S_A_E = 32;
+  localparam int unsigned S_A_K1_ROOT = 33;
+  localparam int unsigned S_A_K1_TAIL = 34;
+  localparam int unsigned S_A_K2_ROOT = 35;
+  localparam int unsigned S_A_K2_TAIL = 36;
+  localparam int unsigned S_A_MEASURE = 37;
+  localparam int unsigned S_A_RUN = 38;
+  localparam int unsigned S_A_WIPE = 39;
+  localparam int unsigned S_POST = 40;
+  localparam int unsigned S_CLEAN = 41;
+  localparam int unsigned S_Z_CLEAR = 42;
+  localparam int unsigned S_Z_DRAIN = 43;
+  localparam int unsigned NUM_STATES = 44;
 
   typedef logic [NUM_STATES-1:0] state_t;
   localparam state_t STATE_RESET = state_t'(1) << S_IDLE;
@@ -41,6 +55,10 @@ package igp_dispatch_pkg;
   // The step states, enroll, reconstruct and derive, which the sequencer runs
   localparam state_t STEP_STATES = ((state_t'(1) << (S_D_RUN + 1)) - state_t'(1)) &
       ~(state_t'(1) << S_IDLE);
+
+  // The steps of MEASURE, ATTEST_KEY and ATTEST_SIGN, which igp_dispatch_attest runs
+  localparam state_t ATTEST_STATES = ((state_t'(1) << (S_A_WIPE + 1)) - state_t'(1)) &
+      ~((state_t'(1) << S_A_KSEED) - state_t'(1));
 
   // Done pulses latched per step
   localparam int unsigned D_PUF = 0;
@@ -54,7 +72,10 @@ package igp_dispatch_pkg;
   localparam int unsigned D_KSEED = 8;
   localparam int unsigned D_PASS = 9;
   localparam int unsigned D_LEVEL = 10;
-  localparam int unsigned NUM_DONE = 11;
+  localparam int unsigned D_PKA = 11;
+  localparam int unsigned D_ROOT = 12;
+  localparam int unsigned D_WIPE = 13;
+  localparam int unsigned NUM_DONE = 14;
 
   typedef logic [NUM_DONE-1:0] done_t;
 
@@ -80,6 +101,7 @@ package igp_dispatch_pkg;
   // check waits for the end count alone, so no done ends it.
   typedef struct packed {
     done_t need;
+    logic  attest;
     logic  ends_on_done;
     logic  puf_fail_posts;
     logic  hlp_fail_posts;
@@ -119,6 +141,26 @@ package igp_dispatch_pkg;
       S_R_KDF: step.need = done_bit(D_KC) | done_bit(D_ENC);
       S_D_CHECK: step.check_posts = 1'b1;
       S_D_RUN: step.need = done_bit(D_KC) | done_bit(D_DERIVE);
+      S_A_KSEED: begin
+        step.need   = done_bit(D_KSEED);
+        step.attest = 1'b1;
+      end
+      S_A_DRAW, S_A_RUN: begin
+        step.need   = done_bit(D_PKA);
+        step.attest = 1'b1;
+      end
+      S_A_D1_ROOT, S_A_D2_ROOT, S_A_K1_ROOT, S_A_K2_ROOT: begin
+        step.need   = done_bit(D_ROOT);
+        step.attest = 1'b1;
+      end
+      S_A_D1_TAIL, S_A_D2_TAIL, S_A_E, S_A_K1_TAIL, S_A_K2_TAIL, S_A_MEASURE: begin
+        step.need   = done_bit(D_KC) | done_bit(D_PKA);
+        step.attest = 1'b1;
+      end
+      S_A_WIPE: begin
+        step.need   = done_bit(D_WIPE);
+        step.attest = 1'b1;
+      end
       default: step.ends_on_done = 1'b0;
     endcase
     return step;

@@ -64,8 +64,8 @@ module igp_dispatch_seq
     input  logic i_gmd_done,
     input  logic i_gmd_fail,
 
-    // Decoder pair lockstep
-    input  logic i_lockstep_err,
+    // Lockstep error or keystream check flag, and the window's deferral of both
+    input  logic i_window_err,
     output logic o_lockstep_defer,
 
     // Keccak unit
@@ -165,6 +165,10 @@ module igp_dispatch_seq
   logic step_fail;
   logic step_ready;
 
+  // The attest flag of the step selects the sequencer in igp_dispatch
+  logic unused_attest;
+  assign unused_attest = i_step.attest;
+
   assign state_r = i_state;
   assign done_all = i_done_all;
   assign puf_fail = i_puf_done && (i_puf_status != UNIT_OK);
@@ -203,7 +207,7 @@ module igp_dispatch_seq
       .i_stage_done   (stage_done),
       .i_hlp_fail     (hlp_fail),
       .i_tag_code     (i_hlp_tag_code),
-      .i_lockstep_err (i_lockstep_err),
+      .i_window_err   (i_window_err),
       .o_rebuild_end  (rebuild_end),
       .o_end          (window_end),
       .o_fault        (window_fault),
@@ -628,7 +632,7 @@ module igp_dispatch_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
       i_rst_n
   ) && root_promote_r |-> (schedule_code == CODE_GOOD) && (fault_code == CODE_GOOD) && $past(
-      (i_hlp_tag_code == CODE_GOOD) && !i_lockstep_err
+      (i_hlp_tag_code == CODE_GOOD) && !i_window_err
   ));
 
   // Count the window apart from the check, and leave it only at its end count, where the

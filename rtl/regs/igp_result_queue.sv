@@ -60,6 +60,12 @@ module igp_result_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> !o_empty);
   a_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= QUEUE_COUNT_W'(DEPTH));
+
+  // Only the opcodes and status codes of the command set are posted
+  a_push_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_push |-> (i_data.opcode inside {[OP_ENROLL : OP_MEASURE]}) &&
+      (i_data.status <= ST_ERR_RETRY));
   a_count_pointers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (count_r[PTR_W-1:0] == (write_ptr_r - read_ptr_r)));

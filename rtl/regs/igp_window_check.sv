@@ -14,7 +14,7 @@ module igp_window_check
     input logic [WINDOW_STAGES-1:0] i_stage_done,
     input logic       i_hlp_fail,
     input code_e      i_tag_code,
-    input logic       i_lockstep_err,
+    input logic       i_window_err,
 
     // Scheduled rebuild end, end count and decision codes
     output logic  o_rebuild_end,
@@ -148,7 +148,7 @@ module igp_window_check
   assign o_rebuild_end = i_in_window && (count_r == CYCLE_W'(REBUILD_END));
   assign o_end = window_end;
   assign o_fault = (schedule_nxt != CODE_GOOD) || (fault_nxt != CODE_GOOD) ||
-      !(i_tag_code inside {CODE_GOOD, CODE_BAD}) || i_lockstep_err;
+      !(i_tag_code inside {CODE_GOOD, CODE_BAD}) || i_window_err;
   assign o_schedule_code = code_e'(schedule_q);
   assign o_fault_code = code_e'(fault_q);
 

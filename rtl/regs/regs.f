@@ -6,5 +6,6 @@ rtl/regs/igp_apb_regs.sv
 rtl/regs/igp_dispatch_pkg.sv
 rtl/regs/igp_window_check.sv
 rtl/regs/igp_dispatch_seq.sv
+rtl/regs/igp_dispatch_attest.sv
 rtl/regs/igp_dispatch.sv
 rtl/regs/igp_regs.sv

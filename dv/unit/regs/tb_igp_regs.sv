@@ -52,6 +52,10 @@ module tb_igp_regs;
   localparam logic [11:0] A_RO_THRESH_HI = 12'h088;
   localparam logic [11:0] A_RO_WINDOW_MIN = 12'h08C;
   localparam logic [11:0] A_RO_WINDOW_MAX = 12'h090;
+  localparam logic [11:0] A_MEASURE0 = 12'h0A0;
+  localparam logic [11:0] A_ATTEST_OUT0 = 12'h0C0;
+  localparam int unsigned MEASURE_WORDS = 8;
+  localparam int unsigned ATTEST_OUT_WORDS = 16;
 
   // Bits of the RO registers that hold a field: [0] source, [11:8] gate, [28:16] class0_max;
   // [15:0] T1, [31:16] T2; [15:0] T3; [19:0] window
@@ -141,6 +145,9 @@ module tb_igp_regs;
   localparam logic [3:0] C_RECONSTRUCT = 4'd2;
   localparam logic [3:0] C_DERIVE = 4'd3;
   localparam logic [3:0] C_LOCK = 4'd4;
+  localparam logic [3:0] C_ATTEST_KEY = 4'd5;
+  localparam logic [3:0] C_ATTEST_SIGN = 4'd6;
+  localparam logic [3:0] C_MEASURE = 4'd7;
   localparam logic [7:0] R_OK = 8'h00;
   localparam logic [7:0] R_ERR_POWER = 8'h01;
   localparam logic [7:0] R_ERR_HEALTH = 8'h02;
@@ -153,6 +160,7 @@ module tb_igp_regs;
   localparam logic [7:0] R_ERR_PARENT = 8'h09;
   localparam logic [7:0] R_ERR_LOCKED = 8'h0A;
   localparam logic [7:0] R_ERR_FAULT = 8'h0B;
+  localparam logic [7:0] R_ERR_RETRY = 8'h0C;
 
   // Unit status codes outside the unit's set: one upset of UNIT_OK, all zeros and all ones,
   // and codes of other units
@@ -218,7 +226,7 @@ module tb_igp_regs;
   logic range_wipe;
   logic [WRAM_ADDR_W-1:0] range_first;
   logic [WRAM_ADDR_W-1:0] range_last;
-  logic derive_end;
+  logic ks_clear;
   logic puf_start;
   logic puf_store;
   logic enroll_start;
@@ -243,6 +251,12 @@ module tb_igp_regs;
   logic regs_fsm_err;
   logic regs_fsm_mismatch;
   logic fault_posted;
+  logic root_stream;
+  logic pka_start;
+  pka_step_e pka_step;
+  logic pka_sign;
+  pka_hash_e pka_hash;
+  logic [MEASURE_W-1:0] measure;
 
   // Alert controller outputs
   logic [NUM_CG-1:0] cg_en;
@@ -325,6 +339,26 @@ module tb_igp_regs;
   int unsigned pass_starts, level_starts, pass_errors, level_errors;
   unit_status_e puf_status;
   unit_status_e hlp_status;
+
+  // Public-key engine, the vault's root stream and the end of a ranged wipe
+  int unsigned pka_draw_delay = 40;
+  int unsigned pka_hash_delay = 30;
+  int unsigned pka_run_delay = 200;
+  int unsigned root_delay = 5;
+  int unsigned xof_delay = 24;
+  int unsigned hash_delay = 20;
+  int unsigned pka_delay_now;
+  unit_status_e pka_status = UNIT_OK;
+  logic [NUM_PKA_CHECKS-1:0][1:0] pka_codes = {NUM_PKA_CHECKS{CODE_GOOD}};
+  logic [OUT_W-1:0] pka_out = '0;
+  logic [LANE_W-1:0] measure_lanes[HASH_LANES];
+  logic pka_done, pka_busy;
+  logic root_done, root_busy;
+  int unsigned pka_starts, pka_errors, root_starts, root_errors;
+  logic measure_valid = 1'b0;
+  logic [LANE_W-1:0] measure_lane = '0;
+  logic range_done = 1'b0;
+  int unsigned range_left = 0;
 
   // Work RAM wipe model: runs after every reset and on request. The busy flag rises in the
   // cycle after a request, or wipe_lag cycles later, and stays up for wipe_length cycles.
@@ -467,6 +501,8 @@ module tb_igp_regs;
     if (hlp_op == HLP_DIGEST) hlp_delay_now = digest_delay;
     if (hlp_op == HLP_TAG_CHECK) hlp_delay_now = tag_check_delay;
     kc_delay_now = kc_delay;
+    if (kc_mode == KM_XOF) kc_delay_now = xof_delay;
+    if (kc_mode == KM_HASH) kc_delay_now = hash_delay;
     if (kc_mode == KM_DIGEST) kc_delay_now = kc_digest_delay;
     if ((kc_mode == KM_KDF) && (kc_client == KC_ENCODER)) kc_delay_now = kdf_delay;
     if (kc_mode == KM_HMAC) kc_delay_now = hmac_delay;
@@ -586,16 +622,18 @@ module tb_igp_regs;
   );
 
   // The key destination is left out of the Keccak select, because a post forced at the
-  // window's end count returns it to none while the Keccak unit still runs
+  // window's end count returns it to none while the Keccak unit still runs. So is the
+  // client of a SHAKE256 operation of an attest command, which moves from the vault to
+  // the engine after the root lanes.
   tb_unit_responder #(
-      .OP_W(4),
+      .OP_W(6),
       .NAME("keccak")
   ) u_keccak (
       .i_clk   (clk),
       .i_rst_n (rst_n),
       .i_clear (unit_clear),
       .i_start (kc_start),
-      .i_op    ({kc_client, kc_mode}),
+      .i_op    ({(kc_mode == KM_XOF) ? KC_VAULT : kc_client, kc_mode}),
       .i_delay (kc_delay_now),
       .o_done  (kc_done),
       .o_busy  (kc_busy),
@@ -627,7 +665,7 @@ module tb_igp_regs;
   ) u_ks_seed (
       .i_clk   (clk),
       .i_rst_n (rst_n),
-      .i_clear (unit_clear || derive_end),
+      .i_clear (unit_clear || ks_clear),
       .i_start (ks_seed),
       .i_op    (1'b0),
       .i_delay (ks_seed_delay),
@@ -643,7 +681,7 @@ module tb_igp_regs;
   int unsigned seed_kept_cycles = 0;
 
   always @(posedge clk) begin
-    if (!rst_n || unit_clear || derive_end) begin
+    if (!rst_n || unit_clear || ks_clear) begin
       ks_seeded <= 1'b0;
     end else if (ks_seed_done) begin
       ks_seeded <= 1'b1;
@@ -672,6 +710,70 @@ module tb_igp_regs;
       .o_starts(derive_starts),
       .o_errors(derive_errors)
   );
+
+  // Engine: each step answers after its own delay. A MEASURE hash hands its four result
+  // lanes on in the four cycles before its done.
+  always_comb begin
+    pka_delay_now = pka_draw_delay;
+    if (pka_step == PKA_HASH) pka_delay_now = pka_hash_delay;
+    if (pka_step == PKA_RUN) pka_delay_now = pka_run_delay;
+  end
+
+  tb_unit_responder #(
+      .OP_W(6),
+      .NAME("engine")
+  ) u_pka (
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .i_clear (unit_clear || zeroize_active),
+      .i_start (pka_start),
+      .i_op    ({pka_sign, pka_step, pka_hash}),
+      .i_delay (pka_delay_now),
+      .o_done  (pka_done),
+      .o_busy  (pka_busy),
+      .o_starts(pka_starts),
+      .o_errors(pka_errors)
+  );
+
+  always @(posedge clk) begin
+    measure_valid <= 1'b0;
+    measure_lane  <= '0;
+    if (rst_n && pka_busy && (pka_step == PKA_HASH) && (pka_hash == PH_MEASURE) &&
+        (u_pka.remaining <= HASH_LANES + 1) && (u_pka.remaining > 1)) begin
+      measure_valid <= 1'b1;
+      measure_lane  <= measure_lanes[HASH_LANES+1-u_pka.remaining];
+    end
+  end
+
+  tb_unit_responder #(
+      .OP_W(1),
+      .NAME("root stream")
+  ) u_root_stream (
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .i_clear (zeroize_active),
+      .i_start (root_stream),
+      .i_op    (1'b0),
+      .i_delay (root_delay),
+      .o_done  (root_done),
+      .o_busy  (root_busy),
+      .o_starts(root_starts),
+      .o_errors(root_errors)
+  );
+
+  // A ranged wipe writes one row a cycle and reads its last row back, and its done comes
+  // with that read
+  always @(posedge clk) begin
+    range_done <= 1'b0;
+    if (!rst_n || wram_wipe || zeroize_start) begin
+      range_left <= 0;
+    end else if (range_wipe) begin
+      range_left <= int'(range_last) - int'(range_first) + 2;
+    end else if (range_left > 0) begin
+      range_left <= range_left - 1;
+      range_done <= (range_left == 2);
+    end
+  end
 
   // Gated clock of the register front end, as in the top level
   logic regs_clk;
@@ -734,11 +836,12 @@ module tb_igp_regs;
       .o_ks_seed        (ks_seed),
       .i_ks_seed_done   (ks_seed_done),
       .o_unit_clear     (unit_clear),
-      .o_derive_end     (derive_end),
+      .o_ks_clear       (ks_clear),
       .o_secret_clear   (secret_clear),
       .o_range_wipe     (range_wipe),
       .o_range_first    (range_first),
       .o_range_last     (range_last),
+      .i_range_done     (range_done),
       .o_puf_start      (puf_start),
       .o_puf_store      (puf_store),
       .i_puf_done       (puf_done),
@@ -784,7 +887,21 @@ module tb_igp_regs;
       .o_derive_label   (derive_label),
       .i_derive_check   (derive_check),
       .i_derive_done    (derive_done),
-      .i_vault_busy     (derive_busy),
+      .i_vault_busy     (derive_busy || root_busy),
+      .o_root_stream    (root_stream),
+      .i_root_stream_done(root_done),
+      .o_pka_start      (pka_start),
+      .o_pka_step       (pka_step),
+      .o_pka_sign       (pka_sign),
+      .o_pka_hash       (pka_hash),
+      .i_pka_done       (pka_done),
+      .i_pka_status     (pka_status),
+      .i_pka_codes      (pka_codes),
+      .i_pka_busy       (pka_busy),
+      .i_pka_out        (pka_out),
+      .i_measure_valid  (measure_valid),
+      .i_measure_lane   (measure_lane),
+      .o_measure        (measure),
       .o_fsm_err        (regs_fsm_err),
       .o_fsm_mismatch   (regs_fsm_mismatch)
   );
@@ -851,6 +968,15 @@ module tb_igp_regs;
             join_item(line, {"kc ", kc_mode.name(), " ", kc_client.name(), " ", key_dest.name()});
       end
       if (derive_start) line = join_item(line, "derive");
+      if (root_stream) line = join_item(line, "root");
+      if (pka_start) begin
+        line = join_item(line, (pka_step == PKA_HASH) ? {"pka ", pka_hash.name()} :
+                         {"pka ", pka_step.name()});
+      end
+      if (ks_clear && (u_regs.u_dispatch.cmd_r.opcode inside {OP_ATTEST_KEY, OP_ATTEST_SIGN,
+                                                              OP_MEASURE})) begin
+        line = join_item(line, "kclear");
+      end
       if (range_wipe) begin
         range_wipes.push_back($sformatf("rows %0d to %0d%s at start line %0d", range_first,
                                         range_last, secret_clear ? " with the response clear" : "",
@@ -1220,6 +1346,14 @@ module tb_igp_regs;
     tag_code_cfg = CODE_GOOD;
     lockstep_err <= 1'b0;
     keystream_err <= 1'b0;
+    pka_status = UNIT_OK;
+    pka_codes = {NUM_PKA_CHECKS{CODE_GOOD}};
+    pka_draw_delay = 40;
+    pka_hash_delay = 30;
+    pka_run_delay = 200;
+    root_delay = 5;
+    xof_delay = 24;
+    hash_delay = 20;
   endtask
 
   // Window delays that end every stage at its scheduled count. A responder started in the
@@ -1529,6 +1663,123 @@ module tb_igp_regs;
       end
     end
   end
+
+  // Attest commands. ATTEST_OUT word w is the engine's output bits 511 - 32w down to
+  // 480 - 32w, and MEASURE word i is bits 32i + 31 to 32i of M.
+  task automatic set_out_pattern(input logic [31:0] base);
+    for (int word = 0; word < ATTEST_OUT_WORDS; word++) begin
+      pka_out[OUT_W-1-32*word-:32] = base + 32'(word);
+    end
+  endtask
+
+  task automatic expect_attest_out(input logic [31:0] base, input logic zero, input string what);
+    for (int word = 0; word < ATTEST_OUT_WORDS; word++) begin
+      expect_reg(A_ATTEST_OUT0 + 12'(4 * word), zero ? 32'h0 : base + 32'(word), $sformatf(
+                 "%s: ATTEST_OUT%0d", what, word));
+    end
+  endtask
+
+  task automatic expect_measure(input logic [MEASURE_W-1:0] value, input string what);
+    for (int word = 0; word < MEASURE_WORDS; word++) begin
+      expect_reg(A_MEASURE0 + 12'(4 * word), value[32*word+:32], $sformatf(
+                 "%s: MEASURE%0d", what, word));
+    end
+  endtask
+
+  function automatic void attest_sequence(ref string expected[$], input logic sign);
+    expected = {
+      "kseed",
+      "pka PKA_DRAW",
+      "kc KM_XOF KC_VAULT KD_NONE + root + pka PH_D1",
+      "kc KM_XOF KC_VAULT KD_NONE + root + pka PH_D2"
+    };
+    if (sign) begin
+      expected.push_back("kc KM_HASH KC_PKA KD_NONE + pka PH_E");
+      expected.push_back("kc KM_XOF KC_VAULT KD_NONE + root + pka PH_K1");
+      expected.push_back("kc KM_XOF KC_VAULT KD_NONE + root + pka PH_K2");
+    end
+    expected.push_back("pka PKA_RUN + kclear");
+    expected.push_back("clear");
+  endfunction
+
+  // Cycles from the engine's last draw to the post, and ATTEST_OUT while a command runs
+  int unsigned draw_done_cycle = 0;
+  int unsigned attest_out_busy_cycles = 0;
+  logic attest_running;
+
+  assign attest_running = u_regs.u_dispatch.cmd_active_r &&
+      (u_regs.u_dispatch.cmd_r.opcode inside {OP_ATTEST_KEY, OP_ATTEST_SIGN}) &&
+      !u_regs.u_dispatch.state_r[igp_dispatch_pkg::S_POST];
+
+  always @(posedge clk) begin
+    if (rst_n && pka_done && (pka_step == PKA_DRAW)) draw_done_cycle <= cycle;
+    if (rst_n && attest_running && (u_regs.attest_out_r != '0) &&
+        !u_regs.u_dispatch.o_cmd_pop) begin
+      attest_out_busy_cycles <= attest_out_busy_cycles + 1;
+    end
+  end
+
+  // Run one ATTEST_KEY or ATTEST_SIGN to its result and check its starts, its wipe, its
+  // output and its latency from the last draw to the post
+  task automatic run_attest(input logic sign, input logic [7:0] status, input logic [31:0] base,
+                            input string what, output int unsigned latency);
+    string expected[$];
+    events.delete();
+    range_wipes.delete();
+    set_out_pattern(base);
+    push(cmd_word(sign ? C_ATTEST_SIGN : C_ATTEST_KEY, 3'd0, 4'd0, 4'd0));
+    pop_result(sign ? C_ATTEST_SIGN : C_ATTEST_KEY, status, what);
+    latency = result_push_cycle - draw_done_cycle;
+    wait_quiet();
+    attest_sequence(expected, sign);
+    expect_events(expected, what);
+    checks++;
+    if ((range_wipes.size() != 1) ||
+        (range_wipes[0] != $sformatf("rows 0 to 255 at start line %0d", expected.size() - 1))) begin
+      errors++;
+      $error("%s: %0d ranged wipes, expected rows 0 to 255 before the clear", what,
+             range_wipes.size());
+      foreach (range_wipes[i]) $display("  got %s", range_wipes[i]);
+    end
+    expect_attest_out(base, status != R_OK, what);
+  endtask
+
+  // An attest command that ends with ERR_FAULT: the result, the fault cause and a zeroize,
+  // and nothing in ATTEST_OUT at any time
+  task automatic attest_fault(input logic sign, input string what);
+    string expected[$];
+    int unsigned zeroizes_before;
+    int unsigned out_cycles_before;
+    zeroizes_before = zeroize_starts;
+    out_cycles_before = attest_out_busy_cycles;
+    events.delete();
+    push(cmd_word(sign ? C_ATTEST_SIGN : C_ATTEST_KEY, 3'd0, 4'd0, 4'd0));
+    wait_quiet();
+    check(alert_fatal && fatal, {what, ": fatal alert"});
+    check(zeroize_starts == zeroizes_before + 1, {what, ": one zeroize"});
+    expect_reg(A_ALERT_CAUSE, 32'h0004_0000, {what, ": ALERT_CAUSE.fault"});
+    pop_result(sign ? C_ATTEST_SIGN : C_ATTEST_KEY, R_ERR_FAULT, what);
+    check(u_regs.attest_out_r == '0, {what, ": ATTEST_OUT never loaded"});
+    check(attest_out_busy_cycles == out_cycles_before, {what, ": ATTEST_OUT zero throughout"});
+    attest_sequence(expected, sign);
+    expected.delete(expected.size() - 1);
+    checks++;
+    if (events.size() < expected.size()) begin
+      errors++;
+      $error("%s: %0d start lines, expected %0d", what, events.size(), expected.size());
+    end else begin
+      foreach (expected[i]) begin
+        check(events[i] == expected[i], $sformatf(
+              "%s: line %0d is '%s', expected '%s'", what, i, events[i], expected[i]));
+      end
+      for (int i = expected.size(); i < events.size(); i++) begin
+        check(events[i] == "clear", $sformatf("%s: line %0d after the fault is '%s'", what, i,
+                                              events[i]));
+      end
+    end
+    reset_block();
+    default_delays();
+  endtask
 
   // Test sequence
   initial begin
@@ -2784,7 +3035,8 @@ module tb_igp_regs;
     check(seed_kept_cycles == 0, "no keystream seed kept while the dispatcher is idle");
     check(
         (puf_errors + enroll_errors + enc_errors + hlp_errors + gmd_errors + kc_errors +
-           seed_errors + ks_seed_errors + derive_errors + pass_errors + level_errors) == 0,
+           seed_errors + ks_seed_errors + derive_errors + pass_errors + level_errors + pka_errors +
+           root_errors) == 0,
         "selects held until done");
 
     if (errors == 0) begin
