@@ -194,6 +194,11 @@ module igp_entropy
   a_no_req_while_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_r |-> !o_ent_req);
 
+  // The engine draws alone, after the keystream seed of its command
+  a_engine_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_req[EC_PKA] |-> ((i_req & ~(NUM_ENT_CLIENTS'(1) << EC_PKA)) == '0) && !seeding);
+
   // A seed is asked for only while none is being drawn
   a_seed_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_seed && !i_clear) |-> fsm_r[E_IDLE]);

@@ -11,6 +11,7 @@ module igp_wram
     input  logic [     WRAM_ADDR_W-1:0]                  i_range_first,
     input  logic [     WRAM_ADDR_W-1:0]                  i_range_last,
     output logic                                         o_range_busy,
+    output logic                                         o_range_done,
     input  logic [NUM_WRAM_CLIENTS-1:0]                  i_req,
     input  logic [NUM_WRAM_CLIENTS-1:0]                  i_we,
     input  logic [NUM_WRAM_CLIENTS-1:0][WRAM_ADDR_W-1:0] i_addr,
@@ -152,6 +153,7 @@ module igp_wram
   assign o_gnt = gnt;
   assign o_wipe_busy = wiping;
   assign o_range_busy = ranging || flushing;
+  assign o_range_done = flushing;
   assign o_busy = !fsm_r[W_IDLE] || (|i_req);
   assign o_fsm_err = !$onehot(fsm_r);
 
@@ -233,6 +235,15 @@ module igp_wram
   a_gnt_progress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !wiping && !o_range_busy && (i_req != '0) |-> (o_gnt != '0));
+
+  // The engine runs alone during an attest command, so it never meets another client
+  // and is granted in the cycle of its request
+  a_engine_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_req[WC_PKA] |-> ((i_req & ~(NUM_WRAM_CLIENTS'(1) << WC_PKA)) == '0));
+  a_engine_at_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_req[WC_PKA] && fsm_r[W_IDLE] |-> o_gnt[WC_PKA]);
 
   // A wipe writes zeros to its row, and it starts in the cycle after a request
   a_wipe_write :
