@@ -33,6 +33,12 @@
 #define IGP_REG_RO_THRESH_HI  0x088u
 #define IGP_REG_RO_WINDOW_MIN 0x08Cu
 #define IGP_REG_RO_WINDOW_MAX 0x090u
+#define IGP_REG_MEASURE0      0x0A0u
+#define IGP_MEASURE_COUNT     8u
+#define IGP_REG_MEASURE(i)    (IGP_REG_MEASURE0 + 4u * (i))
+#define IGP_REG_ATTEST_OUT0   0x0C0u
+#define IGP_ATTEST_OUT_COUNT  16u
+#define IGP_REG_ATTEST_OUT(i) (IGP_REG_ATTEST_OUT0 + 4u * (i))
 
 /* Reset values */
 #define IGP_ID_RESET           0x49475001u
@@ -62,6 +68,8 @@
 #define IGP_RO_THRESH_HI_RESET  0x000002ACu
 #define IGP_RO_WINDOW_MIN_RESET 0x00010000u
 #define IGP_RO_WINDOW_MAX_RESET 0x00080000u
+#define IGP_MEASURE_RESET       0x00000000u
+#define IGP_ATTEST_OUT_RESET    0x00000000u
 
 /* STATUS */
 #define IGP_STATUS_BUSY_SHIFT         0u
@@ -183,6 +191,14 @@
 #define IGP_OP_RECONSTRUCT 2u
 #define IGP_OP_DERIVE      3u
 #define IGP_OP_LOCK        4u
+#define IGP_OP_ATTEST_KEY  5u
+#define IGP_OP_ATTEST_SIGN 6u
+#define IGP_OP_MEASURE     7u
+
+/* ATTEST_OUT: words 0 to 7 hold x of Q or r, words 8 to 15 y of Q or s, each value
+   most significant word first */
+#define IGP_ATTEST_OUT_FIRST  0u
+#define IGP_ATTEST_OUT_SECOND 8u
 
 /* Derive parent of the root key */
 #define IGP_PARENT_ROOT 8u
@@ -206,5 +222,6 @@
 #define IGP_ST_ERR_PARENT      0x09u
 #define IGP_ST_ERR_LOCKED      0x0Au
 #define IGP_ST_ERR_FAULT       0x0Bu
+#define IGP_ST_ERR_RETRY       0x0Cu
 
 #endif /* IGP_REGS_H */
