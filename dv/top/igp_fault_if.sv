@@ -120,7 +120,48 @@ interface igp_fault_if (
   int unsigned clock_stretches;
   int unsigned clock_checked;
 
+  // Public-key engine, refreshed at every falling edge: the run step going, the
+  // ladder steps it has ended, its busy flag and clock enable, the register groups
+  // that are not all zero and the check codes at the run's done. The attest tests arm
+  // one deposit plan through their own requests, served at the next falling edge like
+  // the fault requests above, and pka_rows_set counts the engine's work RAM rows that
+  // are not all zero when attest_action asks for it.
+  logic        pka_run;
+  logic        pka_busy;
+  logic        pka_clock;
+  logic [3:0]  pka_set;
+  logic [17:0] pka_codes;
+  int unsigned pka_runs;
+  int unsigned ladder_steps;
+  int unsigned pka_rows_set;
+  int unsigned attest_action;
+  int unsigned attest_requests;
+  int unsigned attest_served;
+  int unsigned attest_target;
+  int unsigned attest_step;
+  bit          attest_fired;
+  int unsigned attest_deposits;
+  int unsigned attest_fired_cycle;
+  int unsigned attest_fired_step;
+
   initial begin
+    pka_run = 1'b0;
+    pka_busy = 1'b0;
+    pka_clock = 1'b0;
+    pka_set = '0;
+    pka_codes = '0;
+    pka_runs = 0;
+    ladder_steps = 0;
+    pka_rows_set = 0;
+    attest_action = 0;
+    attest_requests = 0;
+    attest_served = 0;
+    attest_target = 0;
+    attest_step = 0;
+    attest_fired = 1'b0;
+    attest_deposits = 0;
+    attest_fired_cycle = 0;
+    attest_fired_step = 0;
     action = 0;
     requests = 0;
     served = 0;

@@ -108,6 +108,14 @@ class igp_top_test;
       "decode_abort": test_decode_abort();
       "keystream": test_keystream();
       "keystream_end": test_keystream_end();
+      "measure": test_measure();
+      "attest_key": test_attest_key();
+      "attest_sign": test_attest_sign();
+      "attest_fault": test_attest_fault();
+      "attest_fault_alu": test_attest_fault();
+      "attest_zeroize": test_attest_zeroize();
+      "attest_reset": test_attest_reset();
+      "attest_long": test_attest_long();
       default: $fatal(1, "unknown test %s", name);
     endcase
     if (fault.clock_watch === 1'b1) check_idle_clocks();
@@ -1999,4 +2007,7 @@ class igp_top_test;
   `include "igp_gc_test.svh"
   // Keystream check
   `include "igp_keystream_test.svh"
+
+  // Measurement register and attest commands
+  `include "igp_attest_test.svh"
 endclass
