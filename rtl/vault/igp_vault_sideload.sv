@@ -32,6 +32,7 @@ module igp_vault_sideload
   logic [PORT_W-1:0] ack_port_nxt;
   logic [PORT_W-1:0] last_port_r;
   logic [PORT_W-1:0] last_port_nxt;
+  logic [NUM_PORTS-1:0][SLOT_W-1:0] slot_r;
 
   // Acknowledge key, the one register where the two key shares meet
   logic ack_allowed_r;
@@ -81,8 +82,9 @@ module igp_vault_sideload
   end
 
   // Judge a grant against the slot as it will be in the acknowledge cycle, and combine
-  // the key shares only for a grant that passes
-  assign grant_slot = i_sl_slot[grant_port];
+  // the key shares only for a grant that passes. The requested slot comes from its
+  // register, so the port's input delay stays out of the key mux.
+  assign grant_slot = slot_r[grant_port];
   assign grant_exportable = i_next_policy[grant_slot].exportable;
   assign grant_bound_port = i_next_policy[grant_slot].port;
 
@@ -90,7 +92,7 @@ module igp_vault_sideload
       (grant_bound_port == grant_port);
 
   // Gate each share before the XOR, so the plain key forms on no net until a grant
-  // passes. The slot select follows a port's input in every cycle.
+  // passes
   assign ack_share_a = {KEY_W{ack_allowed_nxt}} & i_next_key_a[grant_slot];
   assign ack_share_b = {KEY_W{ack_allowed_nxt}} & i_next_key_b[grant_slot];
   assign ack_key_nxt = ack_share_a ^ ack_share_b;
@@ -108,6 +110,19 @@ module igp_vault_sideload
       after_ack_r <= after_ack_nxt;
       ack_port_r <= ack_port_nxt;
       last_port_r <= last_port_nxt;
+    end
+  end
+
+  // Take each port's slot with its request. The engine holds both until the acknowledge.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_r <= '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (capture[port]) begin
+          slot_r[port] <= i_sl_slot[port];
+        end
+      end
     end
   end
 
@@ -157,6 +172,14 @@ module igp_vault_sideload
   a_ack_key_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !((|ack_r) && ack_allowed_r) |-> (ack_key_r == '0));
+
+  // The engine holds its slot while its request waits, so the taken slot is the one
+  // on the port
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_slot_check
+    a_slot_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        pending_r[port] |-> (i_sl_slot[port] == slot_r[port]));
+  end
 
   // A held request is acknowledged within five cycles of its first cycle, after at most
   // three acknowledges of other ports. The count restarts when the request drops.
