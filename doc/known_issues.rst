@@ -98,9 +98,6 @@ Limits of the design
 * Every level-1 block waits 20 cycles in the RM decoder's feed buffer so that the
   decoder's latency is fixed (48 cycles from acceptance to result). Throughput is
   unchanged.
-* The reset port reaches ``o_pready`` and ``o_pslverr`` through one gate, within the
-  time that the two port budgets leave. Layout must drive that gate ahead of the
-  reset tree.
 * Each PUF word is held unmasked in the raw capture register and in the write data
   register that drives ``o_puf_wdata``. Both are zero around the cycle that holds
   the word, so their transitions (2 x (32 - HW(w)) toggles of the write data per
@@ -161,26 +158,18 @@ Limits of the design
   A change of the tag check, the Keccak unit or the rebuild that changes a stage's
   length makes every reconstruct end with ``ERR_FAULT``. The ``regs`` unit test
   takes its delays from the same constants, so only the top-level tests catch it.
-* The dispatcher's step decode is registered, so the path from its command register
-  into the post state bit, which limited release 1.4 to 0.07 ns of slack before
-  layout, has several nanoseconds now (``make synth``). The block as a whole still has
-  less than the tenth of the period (1.25 ns) that this change aimed at: on the final
-  RTL the worst setup slack before layout is 0.649 ns by ideal clock and 0.19 ns by
-  the layout estimate, on the synchronous reset from its port into the top-two
-  tracker of each decoder copy, timed as data behind the port's 5 ns input delay. The
-  APB address into the configuration registers comes next. Both start at input
-  ports, and the reset paths moved by 0.8 ns between two release 1.4 builds whose
-  decoder RTL was the same. Registering the reset inside the block would cut them but
-  changes the cycle in which each unit leaves reset, which the specification fixes.
-  After layout the reset is buffered and the block meets setup by 0.164 ns at the
-  slow corner (``make pnr``).
-* The pass of ``make synth`` depends on its keep list. Release 2.0 keeps every large
-  unit whole so that each unit's cells can be reported. With the keep list of release
-  1.4 the same RTL misses the layout estimate by 0.28 ns (0.169 ns of slack by ideal
-  clock) on the APB address into the RO threshold register, because every
-  configuration register takes its write data through the whole read multiplexer.
-  Merging each write with the register's own value would remove that path. It was
-  not done in this release, so the estimate before layout has no margin either way.
+* The block has less than a tenth of the period (1.25 ns) of setup slack before
+  layout when every large unit is kept whole, as ``make synth`` builds it: 0.531 ns by
+  the ideal clock and 0.07 ns by the layout estimate, on the APB read path from
+  ``i_pstrb`` into the read data register of the register front end. With the keep
+  list of release 1.4 the same RTL has 1.893 ns and 1.44 ns. The path starts at an
+  input port behind its 5.0 ns budget and crosses the border of a kept module, which
+  synthesis builds for a guessed share of the period, and the same front end met it
+  by 1.62 ns in another build. Its read data load still takes the write-only error
+  terms of the decode. Two RTL attempts were made, the registered reset and then a
+  register for each sideload port's slot, and the synthesis guide gives the figures
+  of both. The reset port and the APB write path no longer limit synthesis. The
+  layout figures (``make pnr``) have not been measured on this RTL.
 * The keystream check cannot hold back the end of a derive. The slot is written and
   the result posted in the Keccak unit's last busy cycle and the cycle after it, so
   a fault first seen in those cycles lets the derive complete, and a sideload
