@@ -1644,8 +1644,9 @@ Share joins
 ~~~~~~~~~~~
 
 A key's two shares meet only in the sideload acknowledge register. The sideload
-block selects the slot from a port's request in every cycle, whether or not the
-request is granted, so it ANDs each share with the passing grant before the XOR,
+block takes each port's slot into a register with its request and selects the slot
+of the round-robin candidate in every cycle, whether or not a grant passes, so it
+ANDs each share with the passing grant before the XOR,
 and the plain key forms on no net unless an acknowledge carries it. The Keccak unit
 joins the tag shares in the same way, only in the cycle the tag is taken. Both pairs
 of gated nets (``ack_share_a`` and ``ack_share_b``, ``tag_low_a`` and
