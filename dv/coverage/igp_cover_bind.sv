@@ -116,7 +116,7 @@ bind igp_puf_ro igp_cover_ro u_cover_ro (
 // The sequencer is also cleared after every result, so the zeroize flag is required too
 bind igp_top igp_cover_ro_abort u_cover_ro_abort (
     .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
+    .i_rst_n        (check_rst_n),
     .i_zeroize_clear(datapath_clear && zeroize_active),
     .i_gate         (u_puf_seq.u_ro.fsm_r[u_puf_seq.u_ro.R_RUN]),
     .i_stop         (u_puf_seq.u_ro.fsm_r[u_puf_seq.u_ro.R_STOP]),
@@ -223,7 +223,7 @@ bind igp_dispatch_seq igp_cover_seed u_cover_seed (
 // command's opcode and the window's deferral
 bind igp_top igp_cover_keystream u_cover_keystream (
     .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
+    .i_rst_n        (check_rst_n),
     .i_check_err    (keystream_err),
     .i_unseeded_busy(u_keystream.unseeded_busy),
     .i_zero_step    (u_keystream.zero_step),
@@ -234,7 +234,7 @@ bind igp_top igp_cover_keystream u_cover_keystream (
 // Decode outcomes by the pair's done and the posted result
 bind igp_top igp_cover_decode u_cover_decode (
     .i_clk     (i_clk),
-    .i_rst_n   (i_rst_n),
+    .i_rst_n   (check_rst_n),
     .i_gmd_done(u_pair.o_gmd_done),
     .i_gmd_fail(u_pair.o_gmd_fail),
     .i_res_push(u_regs.res_push),
