@@ -291,12 +291,9 @@ cycle of a read without error. ``o_pslverr`` is high for:
 A refused access changes no state. Writes to read-only registers are ignored
 without an error. Writes to read-write registers honour ``i_pstrb`` per byte.
 
-``o_prdata``, ``o_pready`` and ``o_pslverr`` are driven from registers. The only
-combinational path from an input port to an output port of the block runs from
-``i_rst_n`` to ``o_pready`` and ``o_pslverr``. It is kept because ``o_pready`` must be
-low in every cycle with ``i_rst_n`` low. An access whose ready cycle meets the first
-reset cycle therefore waits and completes after reset, where a write completed in
-that cycle would be lost to the reset.
+``o_prdata``, ``o_pready`` and ``o_pslverr`` are driven from registers, and no input
+port reaches an output port of the block through logic alone. The reset acts on them
+through the internal reset, as Clock and reset describes.
 
 AHB-Lite
 ~~~~~~~~
