@@ -53,6 +53,7 @@ rtl/keystream/igp_keystream.sv
 rtl/vault/igp_vault_sideload.sv
 rtl/vault/igp_vault.sv
 rtl/pka/igp_pka_rom.sv
+rtl/pka/igp_pka_add.sv
 rtl/pka/igp_pka_mul.sv
 rtl/pka/igp_pka_alu.sv
 rtl/pka/igp_pka_seq.sv

@@ -598,10 +598,6 @@ module igp_pka
       o_wram_addr = seq_addr;
       o_wram_wdata = seq_we ? alu_row : '0;
     end
-    if (wipe) begin
-      o_wram_req = 1'b0;
-      o_wram_we  = 1'b0;
-    end
   end
 
   // Outputs
@@ -614,7 +610,7 @@ module igp_pka
   assign o_lane_last = lane_valid_r && lane_last_r;
   assign o_measure_valid = fsm_r[T_OUTPUT] && out_valid_r && (hash_r == PH_MEASURE);
   assign o_measure_lane = o_measure_valid ? out_lane_r : '0;
-  assign o_ent_req = fsm_r[T_DRAW] && !wipe;
+  assign o_ent_req = fsm_r[T_DRAW];
   assign o_out = out_r;
   assign o_fsm_err = !$onehot(fsm_r) || seq_fsm_err;
   assign o_clk_req = !fsm_r[T_IDLE] || done_r || seq_busy;
@@ -633,9 +629,10 @@ module igp_pka
   a_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && o_done |=> !o_done);
 
-  // The work RAM grants the engine at once, and the program reads only rows it owns
+  // The work RAM grants the engine at once. A request in the cycle of a clear or a
+  // zeroize, which the RAM may refuse for its own wipe, is dropped with the step.
   a_wram_gnt :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wram_req |-> i_wram_gnt);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || wipe) o_wram_req |-> i_wram_gnt);
 
   // A lane is held until the Keccak unit takes it
   a_lane_held :

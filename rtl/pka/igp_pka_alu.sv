@@ -30,16 +30,20 @@ module igp_pka_alu
 
   localparam int unsigned MUL_SLOT_W = $clog2(MUL_SLOTS);
   localparam int unsigned PHASE_W = $clog2(CHAIN_STEP);
-  localparam logic [PHASE_W-1:0] SELECT_PHASE = PHASE_W'(CHAINS);
+  localparam logic [PHASE_W-1:0] SELECT_PHASE = PHASE_W'(CHAIN_STEP - 1);
+  localparam logic [PHASE_W-1:0] LAST_SUM_PHASE = PHASE_W'(CHAINS - 1);
   localparam logic [MUL_SLOT_W-1:0] LAST_SLOT = MUL_SLOT_W'(MUL_SLOTS - 1);
   localparam logic [STEP_COUNT_W-1:0] MOVE_COUNT = STEP_COUNT_W'(MUL_MOVE);
   localparam logic [STEP_COUNT_W-1:0] MAD_LAST = STEP_COUNT_W'(MAD_CYCLES - 1);
+  localparam int unsigned SMALL_W = 2;
+  localparam int unsigned TOTAL_W = 36;
 
-  // Montgomery issue slots of one iteration
-  localparam logic [MUL_SLOT_W-1:0] SLOT_FACTOR = MUL_SLOT_W'(4);
-  localparam logic [MUL_SLOT_W-1:0] SLOT_FIRST_FOLD = MUL_SLOT_W'(9);
-  localparam logic [MUL_SLOT_W-1:0] SLOT_REDUCE = MUL_SLOT_W'(10);
-  localparam logic [MUL_SLOT_W-1:0] SLOT_LAST_FOLD = MUL_SLOT_W'(18);
+  // Montgomery issue slots of one iteration. The word factor waits for t_0 of the
+  // iteration, which leaves the accumulator MUL_LATENCY cycles after slot 0.
+  localparam logic [MUL_SLOT_W-1:0] SLOT_FACTOR = MUL_SLOT_W'(MUL_LATENCY + 1);
+  localparam logic [MUL_SLOT_W-1:0] SLOT_FIRST_FOLD = MUL_SLOT_W'(WORDS + 1);
+  localparam logic [MUL_SLOT_W-1:0] SLOT_REDUCE = MUL_SLOT_W'(WORDS + 2);
+  localparam logic [MUL_SLOT_W-1:0] SLOT_LAST_FOLD = MUL_SLOT_W'(MUL_SLOTS - 1);
 
   // What the accumulator does with a product as it leaves the multiplier
   typedef enum logic [2:0] {
@@ -67,8 +71,12 @@ module igp_pka_alu
   logic [ACC_W-1:0] acc_nxt;
   logic top_r;
   logic top_nxt;
-  logic [WORD_W-1:0] carry_r;
-  logic [WORD_W-1:0] carry_nxt;
+  // The accumulator carry is kept as the last product's high word plus a carry_word carry,
+  // so that no add runs over more than 34 bits in a cycle
+  logic [WORD_W-1:0] pending_r;
+  logic [WORD_W-1:0] pending_nxt;
+  logic [SMALL_W-1:0] carry_r;
+  logic [SMALL_W-1:0] carry_nxt;
   logic [WORD_W-1:0] low_r;
   logic [WORD_W-1:0] low_nxt;
   logic [WORD_W-1:0] factor_r;
@@ -99,12 +107,12 @@ module igp_pka_alu
   logic [WORD_W-1:0] mul_y;
   logic [2*WORD_W-1:0] product;
   tag_t issue_tag;
-  tag_t tag_0_r;
-  tag_t tag_1_r;
-  tag_t tag_2_r;
+  tag_t [MUL_LATENCY-1:0] tag_r;
+  tag_t leaving;
 
   logic [P256_W-1:0] modulus_value;
   logic [P256_W-1:0] reduce_value;
+  logic [P256_W-1:0] const_value;
   logic [WORD_W-1:0] word_factor;
   logic [WORD_INDEX_W-1:0] operand_word;
   logic [WORD_INDEX_W-1:0] modulus_word;
@@ -112,15 +120,33 @@ module igp_pka_alu
   logic mul_issue;
   logic mad_issue;
   logic chaining;
+  logic chain_sum_step;
+  logic chain_reduce_step;
   logic chain_select;
-  logic [P256_W-1:0] const_value;
   logic [P256_W-1:0] chosen;
   logic choose;
 
-  logic [2*WORD_W-1:0] sum;
-  logic [WORD_W:0] addend;
-  logic [WORD_W-1:0] carry_in;
+  // Accumulator add
+  logic [WORD_W:0] head;
+  logic [WORD_W-1:0] pending_in;
+  logic [SMALL_W-1:0] carry_in;
+  logic [TOTAL_W-1:0] add_a;
+  logic [TOTAL_W-1:0] add_b;
+  // The sum of a product word, a head word and the carry fits 34 bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [TOTAL_W:0] total;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [WORD_W+SMALL_W-1:0] sum;
 
+  // Operation flags
+  logic op_sub_r;
+  logic op_red_r;
+  logic op_sel_r;
+  logic op_chain_r;
+  logic op_mul_r;
+  logic minus_one_r;
+
+  // Add chain
   logic [CHAIN_W:0] chain_sum;
   logic [CHAIN_W:0] reduce_sum;
   logic [CHAIN_W-1:0] chain_a;
@@ -128,22 +154,40 @@ module igp_pka_alu
   logic [CHAIN_W-1:0] chain_k;
   logic chain_carry_in;
   logic reduce_carry_in;
-  logic [CHAIN_INDEX_W-1:0] chain_word;
+  logic [CHAIN_INDEX_W-1:0] reduce_word;
+
+  // Decode the operation one cycle after the fetch, off the adder paths. Every
+  // operation that uses these flags loads its operands first, so they are settled when
+  // it executes.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      op_sub_r <= 1'b0;
+      op_red_r <= 1'b0;
+      op_sel_r <= 1'b0;
+      op_chain_r <= 1'b0;
+      op_mul_r <= 1'b0;
+      minus_one_r <= 1'b0;
+    end else begin
+      op_sub_r <= (i_op == PO_SUB);
+      op_red_r <= (i_op == PO_RED);
+      op_sel_r <= (i_op == PO_SEL);
+      op_chain_r <= (i_op == PO_ADD) || (i_op == PO_SUB) || (i_op == PO_RED);
+      op_mul_r <= (i_op == PO_MUL);
+      minus_one_r <= i_less || (i_op == PO_RED);
+    end
+  end
 
   // Moduli: the multiplier's, and the even one of the reduction and the multiply-add
   assign modulus_value = (i_modulus == MODULUS_N) ? P256_N : P256_P;
-  assign reduce_value = {
-    modulus_value[P256_W-1:1], modulus_value[0] & !(i_less || (i_op == PO_RED))
-  };
+  assign reduce_value = {modulus_value[P256_W-1:1], modulus_value[0] & !minus_one_r};
   assign word_factor = (i_modulus == MODULUS_N) ? P256_N_FACTOR : P256_P_FACTOR;
-
   assign const_value = (i_aux < ELEMENT_W'(NUM_CONSTS)) ? CONSTS[i_aux] : '0;
 
   // Issue one product a cycle
   assign mul_issue = i_exec && (i_op == PO_MUL) && (i_count < STEP_COUNT_W'(MUL_ISSUE));
   assign mad_issue = i_exec && (i_op == PO_MAD) && (i_count < STEP_COUNT_W'(MAD_ISSUE));
 
-  // Slots 0 to 3 and 5 to 8 take a_j b_i, slots 11 to 17 m n_j
+  // Slots before and after the factor take a_j b_i, the slots after the first fold m n_j
   assign operand_word = (slot_r < SLOT_FACTOR) ? WORD_INDEX_W'(slot_r) :
       WORD_INDEX_W'(slot_r - MUL_SLOT_W'(1));
   assign modulus_word = WORD_INDEX_W'(slot_r - SLOT_REDUCE);
@@ -179,19 +223,17 @@ module igp_pka_alu
     // Multiply-add: scale word 0 against the constant on words 0 to 7 of {b, a},
     // carries up to word 15, then scale word 1 on words 1 to 8 with its carries
     if (mad_issue) begin
-      issue_tag.kind = ACC_WIDE;
+      issue_tag.kind  = ACC_WIDE;
+      issue_tag.fresh = (i_count[WORD_INDEX_W:0] == '0);
       if (!i_count[WORD_INDEX_W+1]) begin
-        issue_tag.fresh = (i_count[WORD_INDEX_W:0] == '0);
         if (!i_count[WORD_INDEX_W]) begin
           mul_x = reduce_value[WORD_W*i_count[WORD_INDEX_W-1:0]+:WORD_W];
           mul_y = acc_r[WORD_W-1:0];
         end
-      end else begin
-        issue_tag.fresh = (i_count[WORD_INDEX_W:0] == '0);
-        if ((i_count[WORD_INDEX_W:0] != '0) && (i_count[WORD_INDEX_W:0] <= (WORD_INDEX_W + 1)'(WORDS))) begin
-          mul_x = reduce_value[WORD_W*scale_word+:WORD_W];
-          mul_y = acc_r[2*WORD_W-1:WORD_W];
-        end
+      end else if ((i_count[WORD_INDEX_W:0] != '0) &&
+                   (i_count[WORD_INDEX_W:0] <= (WORD_INDEX_W + 1)'(WORDS))) begin
+        mul_x = reduce_value[WORD_W*scale_word+:WORD_W];
+        mul_y = acc_r[2*WORD_W-1:WORD_W];
       end
     end
   end
@@ -208,61 +250,91 @@ module igp_pka_alu
   // Tags travel beside the product
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      tag_0_r <= '0;
-      tag_1_r <= '0;
-      tag_2_r <= '0;
+      tag_r <= '0;
     end else begin
-      tag_0_r <= issue_tag;
-      tag_1_r <= tag_0_r;
-      tag_2_r <= tag_1_r;
+      tag_r <= {tag_r[MUL_LATENCY-2:0], issue_tag};
     end
   end
+  assign leaving = tag_r[MUL_LATENCY-1];
 
-  // Accumulate the product that leaves the multiplier
+  // Accumulate the product that leaves the multiplier: its low word, the head word and
+  // the carry, compressed to two vectors and added
   always_comb begin
-    case (tag_2_r.kind)
-      ACC_FOLD: addend = {top_r, acc_r[WORD_W-1:0]};
-      ACC_WIDE: addend = {1'b0, a_r[WORD_W-1:0]};
-      default:  addend = {1'b0, acc_r[WORD_W-1:0]};
+    case (leaving.kind)
+      ACC_FOLD: head = {top_r, acc_r[WORD_W-1:0]};
+      ACC_WIDE: head = {1'b0, a_r[WORD_W-1:0]};
+      default:  head = {1'b0, acc_r[WORD_W-1:0]};
     endcase
   end
-  assign carry_in = tag_2_r.fresh ? '0 : carry_r;
-  assign sum = product + (2 * WORD_W)'(addend) + (2 * WORD_W)'(carry_in);
+  assign pending_in = leaving.fresh ? '0 : pending_r;
+  assign carry_in   = leaving.fresh ? '0 : carry_r;
 
-  // Add chain, one 64-bit word a cycle, then the masked select
-  assign chaining = i_exec && (((i_op == PO_ADD) || (i_op == PO_SUB) || (i_op == PO_RED)) ||
-      ((i_op == PO_MUL) && (i_count > MOVE_COUNT)));
-  assign chain_select = chaining && (phase_r == SELECT_PHASE);
-  assign chain_word = CHAIN_INDEX_W'(phase_r);
-  assign chain_a = a_r[CHAIN_W-1:0];
-  assign chain_b = (i_op == PO_SUB) ? ~b_r[CHAIN_W-1:0] :
-      (i_op == PO_RED) ? a_r[CHAIN_W-1:0] : b_r[CHAIN_W-1:0];
-  assign chain_k = (i_op == PO_SUB) ? reduce_value[CHAIN_W*chain_word+:CHAIN_W] :
-      ~reduce_value[CHAIN_W*chain_word+:CHAIN_W];
-
-  // Carries into word 0: a + b, a - b, or 2r plus the next input bit; then minus the
-  // modulus, or plus it after a subtraction
   always_comb begin
-    if (phase_r != '0) begin
-      chain_carry_in  = chain_carry_r;
-      reduce_carry_in = reduce_carry_r;
-    end else begin
-      chain_carry_in  = (i_op == PO_SUB) || ((i_op == PO_RED) && acc_r[P256_W-1]);
-      reduce_carry_in = (i_op != PO_SUB);
-    end
+    logic [TOTAL_W-1:0] first_sum;
+    logic [TOTAL_W-1:0] first_carry;
+    logic [TOTAL_W-1:0] carry_word;
+    first_sum = TOTAL_W'(product[WORD_W-1:0]) ^ TOTAL_W'(head) ^ TOTAL_W'(pending_in);
+    first_carry = ((TOTAL_W'(product[WORD_W-1:0]) & TOTAL_W'(head)) |
+                   (TOTAL_W'(product[WORD_W-1:0]) & TOTAL_W'(pending_in)) |
+                   (TOTAL_W'(head) & TOTAL_W'(pending_in))) << 1;
+    carry_word = TOTAL_W'(carry_in);
+    add_a = first_sum ^ first_carry ^ carry_word;
+    add_b = ((first_sum & first_carry) | (first_sum & carry_word) | (first_carry & carry_word)) << 1;
   end
-  assign chain_sum = {1'b0, chain_a} + {1'b0, chain_b} + (CHAIN_W + 1)'(chain_carry_in);
-  assign reduce_sum = {1'b0, chain_sum[CHAIN_W-1:0]} + {1'b0, chain_k} +
-      (CHAIN_W + 1)'(reduce_carry_in);
+
+  igp_pka_add #(
+      .WIDTH(TOTAL_W)
+  ) u_acc_add (
+      .i_a    (add_a),
+      .i_b    (add_b),
+      .i_carry(1'b0),
+      .o_sum  (total)
+  );
+  assign sum = total[WORD_W+SMALL_W-1:0];
+
+  // Add chain: a + b, a - b or 2r plus the next input bit one word a cycle in phases 0
+  // to 3, the modulus subtracted from each word (or added after a subtraction) one
+  // cycle behind in phases 1 to 4, and the masked select in phase 5
+  assign chaining = i_exec && (op_chain_r || (op_mul_r && (i_count > MOVE_COUNT)));
+  assign chain_sum_step = chaining && (phase_r <= LAST_SUM_PHASE);
+  assign chain_reduce_step = chaining && (phase_r != '0) && (phase_r != SELECT_PHASE);
+  assign chain_select = chaining && (phase_r == SELECT_PHASE);
+  assign reduce_word = CHAIN_INDEX_W'(phase_r - 1'b1);
+  assign chain_a = a_r[CHAIN_W-1:0];
+  assign chain_b = op_sub_r ? ~b_r[CHAIN_W-1:0] : op_red_r ? a_r[CHAIN_W-1:0] : b_r[CHAIN_W-1:0];
+  assign chain_k = op_sub_r ? reduce_value[CHAIN_W*reduce_word+:CHAIN_W] :
+      ~reduce_value[CHAIN_W*reduce_word+:CHAIN_W];
+  assign chain_carry_in = (phase_r != '0) ? chain_carry_r : (op_sub_r || (op_red_r && acc_r[P256_W-1]));
+  assign reduce_carry_in = (phase_r != PHASE_W'(1)) ? reduce_carry_r : !op_sub_r;
+
+  igp_pka_add #(
+      .WIDTH(CHAIN_W)
+  ) u_chain_add (
+      .i_a    (chain_a),
+      .i_b    (chain_b),
+      .i_carry(chain_carry_in),
+      .o_sum  (chain_sum)
+  );
+
+  igp_pka_add #(
+      .WIDTH(CHAIN_W)
+  ) u_reduce_add (
+      .i_a    (a_r[P256_W-1:P256_W-CHAIN_W]),
+      .i_b    (chain_k),
+      .i_carry(reduce_carry_in),
+      .o_sum  (reduce_sum)
+  );
 
   // Keep the reduced value unless the sum stayed below the modulus, or a difference
   // did not borrow. Both values are always formed.
   always_comb begin
-    case (i_op)
-      PO_SUB:  choose = !chain_carry_r;
-      PO_SEL:  choose = mask_r;
-      default: choose = chain_carry_r || reduce_carry_r || extra_r;
-    endcase
+    if (op_sub_r) begin
+      choose = !chain_carry_r;
+    end else if (op_sel_r) begin
+      choose = mask_r;
+    end else begin
+      choose = chain_carry_r || reduce_carry_r || extra_r;
+    end
   end
   assign chosen = (b_r & {P256_W{choose}}) | (a_r & {P256_W{!choose}});
 
@@ -286,6 +358,7 @@ module igp_pka_alu
     b_nxt = b_r;
     acc_nxt = acc_r;
     top_nxt = top_r;
+    pending_nxt = pending_r;
     carry_nxt = carry_r;
     low_nxt = low_r;
     factor_nxt = factor_r;
@@ -297,7 +370,7 @@ module igp_pka_alu
     executed_nxt = executed_r;
 
     // Load a row: the first four into a, or t for a reduction; the next four into b,
-    // or a for a reduction; a ninth into the scale word of the multiply-add
+    // or a for a reduction; a ninth into the scale words of the multiply-add
     if (i_load) begin
       if (i_load_index[LOAD_INDEX_W-1]) begin
         acc_nxt[2*WORD_W-1:0] = i_row;
@@ -317,26 +390,30 @@ module igp_pka_alu
     end
 
     // Accumulate
-    case (tag_2_r.kind)
+    case (leaving.kind)
       ACC_T: begin
-        acc_nxt   = {sum[WORD_W-1:0], acc_r[ACC_W-1:WORD_W]};
-        carry_nxt = sum[2*WORD_W-1:WORD_W];
-        if (tag_2_r.low) begin
+        acc_nxt = {sum[WORD_W-1:0], acc_r[ACC_W-1:WORD_W]};
+        pending_nxt = product[2*WORD_W-1:WORD_W];
+        carry_nxt = sum[WORD_W+:SMALL_W];
+        if (leaving.low) begin
           low_nxt = sum[WORD_W-1:0];
         end
       end
       ACC_DROP: begin
-        acc_nxt   = {{WORD_W{1'b0}}, acc_r[ACC_W-1:WORD_W]};
-        carry_nxt = sum[2*WORD_W-1:WORD_W];
+        acc_nxt = {{WORD_W{1'b0}}, acc_r[ACC_W-1:WORD_W]};
+        pending_nxt = product[2*WORD_W-1:WORD_W];
+        carry_nxt = sum[WORD_W+:SMALL_W];
       end
       ACC_CARRY: begin
-        acc_nxt   = {sum[WORD_W-1:0], acc_r[ACC_W-1:WORD_W]};
-        top_nxt   = sum[WORD_W];
+        acc_nxt = {sum[WORD_W-1:0], acc_r[ACC_W-1:WORD_W]};
+        top_nxt = sum[WORD_W];
+        pending_nxt = '0;
         carry_nxt = '0;
       end
       ACC_FOLD: begin
-        acc_nxt   = {sum, acc_r[ACC_W-1:2*WORD_W]};
-        top_nxt   = 1'b0;
+        acc_nxt = {WORD_W'(sum[WORD_W+:SMALL_W]), sum[WORD_W-1:0], acc_r[ACC_W-1:2*WORD_W]};
+        top_nxt = 1'b0;
+        pending_nxt = '0;
         carry_nxt = '0;
       end
       ACC_FACTOR: begin
@@ -344,7 +421,8 @@ module igp_pka_alu
       end
       ACC_WIDE: begin
         {b_nxt, a_nxt} = {sum[WORD_W-1:0], b_r, a_r[P256_W-1:WORD_W]};
-        carry_nxt = sum[2*WORD_W-1:WORD_W];
+        pending_nxt = product[2*WORD_W-1:WORD_W];
+        carry_nxt = sum[WORD_W+:SMALL_W];
       end
       default: begin
       end
@@ -358,14 +436,21 @@ module igp_pka_alu
       acc_nxt = '0;
       low_nxt = '0;
       factor_nxt = '0;
+      pending_nxt = '0;
       carry_nxt = '0;
     end
 
-    // Add chain and select
-    if (chaining && !chain_select) begin
+    // Add chain: sums into a, differences with the modulus into b, then the select
+    if (chain_sum_step) begin
       a_nxt = {chain_sum[CHAIN_W-1:0], a_r[P256_W-1:CHAIN_W]};
-      b_nxt = {reduce_sum[CHAIN_W-1:0], b_r[P256_W-1:CHAIN_W]};
       chain_carry_nxt = chain_sum[CHAIN_W];
+    end
+    if (chaining && !chain_select) begin
+      b_nxt = {
+        chain_reduce_step ? reduce_sum[CHAIN_W-1:0] : {CHAIN_W{1'b0}}, b_r[P256_W-1:CHAIN_W]
+      };
+    end
+    if (chain_reduce_step) begin
       reduce_carry_nxt = reduce_sum[CHAIN_W];
     end
     if (chain_select) begin
@@ -374,7 +459,7 @@ module igp_pka_alu
       chain_carry_nxt = 1'b0;
       reduce_carry_nxt = 1'b0;
       extra_nxt = 1'b0;
-      if (i_op == PO_RED) begin
+      if (op_red_r) begin
         acc_nxt[P256_W-1:0] = {acc_r[P256_W-2:0], 1'b0};
       end
     end
@@ -424,14 +509,15 @@ module igp_pka_alu
     // Store a row and shift zeros in behind it
     if (i_store) begin
       if (!i_store_index[ROW_INDEX_W]) begin
-        a_nxt = {WRAM_DATA_W'(0), a_r[P256_W-1:WRAM_DATA_W]};
+        a_nxt = {{WRAM_DATA_W{1'b0}}, a_r[P256_W-1:WRAM_DATA_W]};
       end else begin
-        b_nxt = {WRAM_DATA_W'(0), b_r[P256_W-1:WRAM_DATA_W]};
+        b_nxt = {{WRAM_DATA_W{1'b0}}, b_r[P256_W-1:WRAM_DATA_W]};
       end
     end
 
     // Carries and counters hold nothing between instructions
     if (!i_exec) begin
+      pending_nxt = '0;
       carry_nxt = '0;
       top_nxt = 1'b0;
       low_nxt = '0;
@@ -448,6 +534,7 @@ module igp_pka_alu
       b_r <= '0;
       acc_r <= '0;
       top_r <= 1'b0;
+      pending_r <= '0;
       carry_r <= '0;
       low_r <= '0;
       factor_r <= '0;
@@ -465,6 +552,7 @@ module igp_pka_alu
       b_r <= b_nxt;
       acc_r <= acc_nxt;
       top_r <= top_nxt;
+      pending_r <= pending_nxt;
       carry_r <= carry_nxt;
       low_r <= low_nxt;
       factor_r <= factor_nxt;
@@ -485,10 +573,10 @@ module igp_pka_alu
   assign o_equal = (a_r == b_r);
   assign o_zero = (a_r == '0);
   assign o_result = {a_r, b_r};
-  assign o_empty = (a_r == '0) && (b_r == '0) && (acc_r == '0) && !top_r && (carry_r == '0) &&
-      (low_r == '0) && (factor_r == '0) && !extra_r && !chain_carry_r && !reduce_carry_r &&
-      !mask_r && (scalar_r == '0) && (executed_r == '0) && (product == '0) &&
-      (tag_0_r == '0) && (tag_1_r == '0) && (tag_2_r == '0);
+  assign o_empty = (a_r == '0) && (b_r == '0) && (acc_r == '0) && !top_r &&
+      (pending_r == '0) && (carry_r == '0) && (low_r == '0) && (factor_r == '0) && !extra_r &&
+      !chain_carry_r && !reduce_carry_r && !mask_r && (scalar_r == '0) &&
+      (executed_r == '0) && (product == '0) && (tag_r == '0);
 
 `ifndef SYNTHESIS
   // Antecedents that span an edge also check the reset, because a reset held low for one
@@ -505,7 +593,7 @@ module igp_pka_alu
   // The accumulator is idle outside the execute phase, with the multiplier drained
   a_acc_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_exec |-> (tag_2_r.kind == ACC_NONE) && (issue_tag.kind == ACC_NONE));
+      !i_exec |-> (leaving.kind == ACC_NONE) && (issue_tag.kind == ACC_NONE));
 
   // A Montgomery sum is below twice the modulus when it moves into the chain
   a_mul_bound :
@@ -513,7 +601,21 @@ module igp_pka_alu
       i_exec && (i_op == PO_MUL) && (i_count == MOVE_COUNT) |->
       (acc_r[ACC_W-1:P256_W+1] == '0) && !top_r);
 
-  // The select cycle of the chain and the schedule counters stay in range
+  // The accumulator sum never needs its top bits
+  a_sum_width :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (leaving.kind != ACC_NONE) |-> (total[TOTAL_W:WORD_W+SMALL_W] == '0));
+
+  // The operation flags match the held operation whenever they are used
+  a_flags_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_exec && (i_op inside {PO_ADD, PO_SUB, PO_RED, PO_MUL, PO_SEL, PO_MAD}) |->
+      (op_sub_r == (i_op == PO_SUB)) && (op_red_r == (i_op == PO_RED)) &&
+      (op_sel_r == (i_op == PO_SEL)) && (op_mul_r == (i_op == PO_MUL)) &&
+      (minus_one_r == (i_less || (i_op == PO_RED))) &&
+      (op_chain_r == (i_op inside {PO_ADD, PO_SUB, PO_RED})));
+
+  // The schedule counters stay in range
   a_phase_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_r <= SELECT_PHASE);
   a_slot_range :

@@ -73,15 +73,17 @@ package igp_pka_pkg;
   localparam int unsigned INSTR_W = 38;
 
   // Execute schedule. A Montgomery iteration issues eight products of a_j b_i, the word
-  // factor, eight products of m n_j and two carry folds; the last product leaves the
-  // multiplier three cycles after it was issued.
+  // factor, eight products of m n_j and two carry folds; a product leaves the multiplier
+  // four cycles after it was issued. The add chain forms a + b (or a - b, 2r + bit) one
+  // word a cycle and subtracts the modulus one cycle behind it, then selects.
+  localparam int unsigned MUL_LATENCY = 4;
   localparam int unsigned MUL_SLOTS = 19;
   localparam int unsigned MUL_ISSUE = WORDS * MUL_SLOTS;
-  localparam int unsigned MUL_MOVE = MUL_ISSUE + 3;
-  localparam int unsigned CHAIN_STEP = CHAINS + 1;
+  localparam int unsigned MUL_MOVE = MUL_ISSUE + MUL_LATENCY;
+  localparam int unsigned CHAIN_STEP = CHAINS + 2;
   localparam int unsigned MUL_CYCLES = MUL_MOVE + 1 + CHAIN_STEP;
   localparam int unsigned MAD_ISSUE = 2 * 2 * WORDS;
-  localparam int unsigned MAD_CYCLES = MAD_ISSUE + 3;
+  localparam int unsigned MAD_CYCLES = MAD_ISSUE + MUL_LATENCY;
   localparam int unsigned RED_CYCLES = P256_W * CHAIN_STEP;
 
   // Rows loaded, execute cycles and rows stored of each operation

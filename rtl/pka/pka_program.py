@@ -36,16 +36,18 @@ OPCODE = {name: index for index, name in enumerate(OPS)}
 # one fetch cycle, its loads and one more cycle for the last read, then its execute
 # and store cycles. A skipped instruction takes its fetch cycle only.
 MUL_ITERATION = 19
-MUL_CYCLES = 8 * MUL_ITERATION + 3 + 1 + 5
-RED_STEP = 5
+MUL_LATENCY = 4
+CHAIN_STEP = 6
+MUL_CYCLES = 8 * MUL_ITERATION + MUL_LATENCY + 1 + CHAIN_STEP
+RED_STEP = CHAIN_STEP
 TIMING = {
     "END": (0, 1, 0),
     "MUL": (8, MUL_CYCLES, 4),
-    "ADD": (8, 5, 4),
-    "SUB": (8, 5, 4),
+    "ADD": (8, CHAIN_STEP, 4),
+    "SUB": (8, CHAIN_STEP, 4),
     "SEL": (8, 1, 4),
     "RED": (8, WIDTH * RED_STEP, 4),
-    "MAD": (9, 35, 8),
+    "MAD": (9, 32 + MUL_LATENCY, 8),
     "CMP": (8, 1, 0),
     "TST": (4, 1, 0),
     "CONST": (0, 1, 4),
