@@ -1791,9 +1791,12 @@ nothing between instructions.
    * - ``acc_r``, ``top_r``
      - 288, 1
      - Montgomery sum t, the reduction input, the multiply-add scale words
-   * - ``carry_r``, ``low_r``, ``factor_r``
+   * - ``pending_r``, ``carry_r``
+     - 32, 2
+     - Accumulator carry, kept as the last product's high word and a small carry
+   * - ``low_r``, ``factor_r``
      - 32 each
-     - Accumulator carry, t_0 of the iteration, Montgomery word factor m
+     - t_0 of the iteration, Montgomery word factor m
    * - ``mask_r``
      - 1
      - Swap mask of the current ladder step
@@ -1804,20 +1807,25 @@ nothing between instructions.
      - 320
      - Swap masks as the select used them, one bit per step
 
-A Montgomery multiplication (R = 2^256, modulo p or n) runs the eight iterations of
-the operand-scanning method, 19 issue slots each: slots 0 to 3 and 5 to 8 issue
-a_j b_i, slot 4 issues m = t_0 n' (n' = -p^-1 or -n^-1 mod 2^32), slot 9 folds the
-carry into t_8, slots 10 to 17 issue m n_j and slot 18 folds the last carry. A product
-leaves the multiplier three cycles after its issue and is added to the head of the
-accumulator with the running carry. After the last product the sum, which is below
-twice the modulus, moves into ``a_r``. The add chain then subtracts the modulus and
-keeps the difference or the sum by a mask, so a multiplication takes 161 execute
-cycles whatever its operands.
+The multiplier forms sixteen 8 x 8 partial products, compresses them in six
+carry-save levels and adds the low half of the two vectors in the same cycle and the
+high half in the next, so a product leaves it four cycles after its issue. A
+Montgomery multiplication (R = 2^256, modulo p or n) runs the eight iterations of the
+operand-scanning method, 19 issue slots each: slots 0 to 4 and 6 to 8 issue a_j b_i,
+slot 5 issues m = t_0 n' (n' = -p^-1 or -n^-1 mod 2^32) once t_0 has left the
+accumulator, slot 9 folds the carry into t_8, slots 10 to 17 issue m n_j and slot 18
+folds the last carry. Each product is added to the head of the accumulator with the
+running carry. After the last product the sum, which is below twice the modulus,
+moves into ``a_r``. The add chain then subtracts the modulus and keeps the difference
+or the sum by a mask, so a multiplication takes 163 execute cycles whatever its
+operands.
 
-The add chain takes one 64-bit word a cycle through two adders in series, the first
-forming a + b, a - b or 2r plus the next input bit, the second subtracting the
-modulus (or adding it after a subtraction). A fifth cycle selects the result by a
-mask from the two carries. The reduction of {``src2``, ``src1``} modulo p - 1 or
+The add chain forms a + b, a - b or 2r plus the next input bit one 64-bit word a
+cycle into ``a_r``, and subtracts the modulus from each word of that (or adds it
+after a subtraction) one cycle behind into ``b_r``. A sixth cycle selects the result
+by a mask from the two carries. The adders are Kogge-Stone prefix adders, and no add
+in the unit runs over more than 64 bits in a cycle, because the synthesis builds a
+plain sum as a ripple adder, which misses 80 MHz at the slow corner. The reduction of {``src2``, ``src1``} modulo p - 1 or
 n - 1 runs 256 such steps, one input bit each from ``acc_r``, and needs the high half
 below the modulus. The multiply-add forms the 64-bit row of its third source times
 n or n - 1 plus {``src2``, ``src1``} in 32 issue slots into {``b_r``, ``a_r``}.
@@ -1883,14 +1891,14 @@ exponents, never on a computed value, and no RAM address depends on data.
      - Cycles
    * - ``MUL``
      - 8
-     - 161
+     - 163
      - 4
-     - 175
+     - 177
    * - ``ADD``, ``SUB``
      - 8
-     - 5
+     - 6
      - 4
-     - 19
+     - 20
    * - ``SEL``
      - 8
      - 1
@@ -1898,14 +1906,14 @@ exponents, never on a computed value, and no RAM address depends on data.
      - 15
    * - ``RED``
      - 8
-     - 1,280
+     - 1,536
      - 4
-     - 1,294
+     - 1,550
    * - ``MAD``
      - 9
-     - 35
+     - 36
      - 8
-     - 54
+     - 55
    * - ``CMP``, ``SCALAR``, ``OUT``
      - 8
      - 1
@@ -1957,7 +1965,7 @@ the public exponent.
    * - 27 to 43
      - lambda, the base point check (``CK_BASE``), the start points
    * - 44 to 130
-     - Ladder, 320 steps of 5,810 cycles
+     - Ladder, 320 steps of 5,914 cycles
    * - 131 to 196
      - ``CK_Z``, ``CK_CURVE``, ``CK_LADDER`` and ``CK_SCALAR``
    * - 197 to 204
@@ -1976,9 +1984,9 @@ the public exponent.
    * - Command
      - ``PKA_RUN`` cycles
    * - ``ATTEST_KEY``
-     - 1,938,955
+     - 1,973,904
    * - ``ATTEST_SIGN``
-     - 2,095,111
+     - 2,132,812
 
 The count runs from the edge that takes ``i_start`` to the edge that first sees
 ``o_done``, for every input.
