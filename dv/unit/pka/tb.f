@@ -1,0 +1,2 @@
++incdir+dv/unit/pka
+dv/unit/pka/tb_igp_pka.sv
