@@ -301,6 +301,119 @@ then starts Keccak ``KM_DERIVE`` with the vault as client and key destination sl
 and starts the vault, which streams the parent key, the label and the policy lane.
 The vault writes the slot when the key arrives.
 
+Attest commands
+~~~~~~~~~~~~~~~
+
+MEASURE, ATTEST_KEY and ATTEST_SIGN run in ``igp_dispatch_attest`` (instance
+``u_regs.u_dispatch.u_attest``), beside the sequencer of the other commands. Their
+states share the duplicated state register, and their step decode is registered in
+``u_step`` like every other step. The decode's ``attest`` flag enables the one of the two
+sequencers that owns the state, and it selects that sequencer's Keccak mode and client.
+
+The dispatcher checks the command in the cycle it pops it. A MEASURE after LOCK posts
+``ERR_LOCKED``, and an ATTEST_KEY or ATTEST_SIGN without a valid root posts
+``ERR_NO_ROOT``. Neither draws a word or starts a unit. LOCK refuses neither attest
+command. The pop of an ATTEST_KEY or ATTEST_SIGN also clears ``ATTEST_OUT``, so it reads
+zero from the command's first cycle, whatever the outcome.
+
+Every command then seeds the keystream generator once and runs all of its Keccak
+operations in that one session, with no unit clear between them. Each step ends on the
+dones in the table below.
+
+.. list-table:: Attest steps
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - State
+     - Starts at its entry
+     - Ends on
+   * - ``S_A_KSEED``
+     - Keystream seed, six words
+     - Seed done
+   * - ``S_A_DRAW``
+     - Engine ``PKA_DRAW``, 12 or 36 words
+     - Engine done
+   * - ``S_A_D1_ROOT``, ``S_A_D2_ROOT``, ``S_A_K1_ROOT``, ``S_A_K2_ROOT``
+     - Keccak ``KM_XOF`` with the vault as client, the vault's root stream and engine
+       ``PKA_HASH`` (``PH_D1``, ``PH_D2``, ``PH_K1``, ``PH_K2``), in one cycle
+     - Root stream done
+   * - ``S_A_D1_TAIL``, ``S_A_D2_TAIL``, ``S_A_K1_TAIL``, ``S_A_K2_TAIL``
+     - The Keccak client moves to the engine, which streams its tail lanes
+     - Keccak done and engine done
+   * - ``S_A_E``
+     - Keccak ``KM_HASH`` with the engine as client, engine ``PKA_HASH`` (``PH_E``)
+     - Keccak done and engine done
+   * - ``S_A_MEASURE``
+     - Keccak ``KM_HASH`` with the engine as client, engine ``PKA_HASH``
+       (``PH_MEASURE``)
+     - Keccak done and engine done
+   * - ``S_A_RUN``
+     - Engine ``PKA_RUN``, and the generator clear
+     - Engine done
+   * - ``S_A_WIPE``
+     - Ranged wipe of rows 0 to 255
+     - The wipe's read-back cycle (``o_range_done`` of the work RAM)
+
+ATTEST_KEY runs ``S_A_KSEED``, ``S_A_DRAW``, the D1 and D2 steps, ``S_A_RUN`` and
+``S_A_WIPE``. ATTEST_SIGN adds ``S_A_E`` and the K1 and K2 steps after D2. MEASURE runs
+``S_A_KSEED`` and ``S_A_MEASURE`` and then posts, since the engine's hash uses no work RAM
+row. The vault's lane ready is gated by the Keccak client, so the engine, started with
+the root stream, holds its first tail lane until the client moves to it. The vault is
+idle in the cycle of its root stream done, so the top level adds that done to the
+vault's wake term. Without it the vault's clock stops with the done flop still set, and
+the next root step would end at once on the stale pulse. The generator
+clear (``o_ks_clear``) comes in the cycle after the last Keccak operation's step ends,
+after the Keccak unit's last busy cycle. A derive clears the generator in its post as
+before. Every step ends on done pulses of units whose timing depends on no data, so the
+cycle count from the engine's last entropy word to the post is one constant per opcode.
+
+The result is decided from the engine's status, taken with the done of ``PKA_RUN``, and
+from its check codes, which the engine holds until its clear:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Engine status and codes
+     - Result
+   * - ``UNIT_OK``, every code ``CODE_GOOD``
+     - ``OK``
+   * - ``UNIT_RETRY`` in an ATTEST_SIGN, every code ``CODE_GOOD``
+     - ``ERR_RETRY``
+   * - Any code not ``CODE_GOOD``, ``UNIT_RETRY`` in an ATTEST_KEY, or any other status
+     - ``ERR_FAULT``
+
+The codes are checked again when the wipe ends, so a code that turns bad during the wipe
+still gives ``ERR_FAULT``. An ``ERR_FAULT`` sets the fatal cause ``fault`` as every
+``ERR_FAULT`` does. A MEASURE always posts ``OK`` once its hash is done.
+
+In the posting cycle of an ``OK`` ATTEST_KEY or ATTEST_SIGN the register file loads
+``ATTEST_OUT`` from the engine's output register, and only if every code is still good
+in that cycle. A MEASURE loads M in its posting cycle from the pending register, which
+collects the engine's four result lanes in lane order. The post of every attest command
+that ran is followed by one cycle in ``S_CLEAN`` with the unit clear, which clears the
+engine and its output register. A zeroize clears ``ATTEST_OUT`` and the pending
+register while it runs and keeps M, which only reset clears.
+
+.. list-table:: Attest registers
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Register
+     - Content
+   * - ``u_regs.measure_r``
+     - M, 256 bits, ``MEASURE`` word i in bits 32i + 31 to 32i
+   * - ``u_regs.measure_pending_r``
+     - The MEASURE result lanes, lane j in bits 64j + 63 to 64j once all four are in
+   * - ``u_regs.attest_out_r``
+     - ``ATTEST_OUT``, the engine's ``o_out`` as loaded. Word w is bits 511 - 32w to
+       480 - 32w
+   * - ``u_regs.u_dispatch.u_attest.pka_step_r``, ``pka_hash_r``
+     - The engine's step and hash select, held from its start to its next start
+   * - ``u_regs.u_dispatch.u_attest.kc_client_r``
+     - The attest steps' Keccak client, ``KC_VAULT`` for the root lanes and ``KC_PKA``
+       after them
+
 Window check
 ~~~~~~~~~~~~
 
@@ -420,7 +533,7 @@ none in the same cycle, so a Keccak unit that is still in the KDF loads no key.
 ``ALERT_CAUSE.lockstep`` one cycle after the post, together with
 ``ALERT_CAUSE.fault``. The keystream check flag is deferred in the same way and sets
 ``ALERT_CAUSE.keystream``. ``igp_regs`` ORs the two flags into the dispatcher's
-``i_lockstep_err``, which reaches the window check as its one hardware fault input.
+``i_window_err``, which reaches the window check as its one hardware fault input.
 
 The PUF sequencer loads its status flop (``u_puf_seq.u_status.state_r``) in the cycle
 in which it enters ``C_DONE``. A failed power-up sets the power failure flag only in
