@@ -40,7 +40,13 @@ and derives eight purpose-bound keys that leave the block only on sideload ports
   +---------------+   | each igp_rm_dec +   |           v   (8 x Trivium)
                       | igp_gmd/igp_rs_dec, |      igp_vault --> 4 sideload ports
                       | lockstep compare    |      (root, 8 slots, policy,
-                      +---------------------+       keys in two shares)
+                      +---------------------+       keys in two shares, root stream)
+
+    igp_keccak (tail lanes, output lanes) <----->  +------------------------------+
+    igp_wram (operands, rows 0 to 255)    <----->  | igp_pka                      |
+    igp_regs (steps, M, ATTEST_OUT)       <----->  | P-256 key pair and ECDSA,    |
+    entropy port (blinding, nonce)        ------>  | ladder, checks, output reg   |
+                                                   +------------------------------+
 ```
 
 ## Features
