@@ -1,9 +1,9 @@
 // Engine hooks of the testbench
 
   // Every hierarchical name into the engine that the testbench uses stands in this
-  // block: the program counter and phase for the trace and the fault triggers, the
-  // data registers that must read zero at the run's done, and the deposit and force
-  // targets.
+  // block or in the generated register list: the program counter and phase for the
+  // trace and the fault triggers, the data registers that must read zero at the run's
+  // done, and the deposit and force targets.
 
   function automatic logic [8:0] hook_pc();
     return u_dut.u_seq.pc_r;
@@ -14,23 +14,12 @@
     return {u_dut.u_seq.pc_r, u_dut.u_seq.fsm_r, 18'(u_dut.u_seq.count_r)};
   endfunction
 
-  // Name every data register that is not all zero, an unknown bit counting as set
+  // Name every data register that is not all zero, an unknown bit counting as set. The
+  // list is generated from the elaborated engine, control and result state left out.
+`include "pka_flops.svh"
+
   function automatic bit hook_regs_zero(output string regs);
-    regs = "";
-    if (u_dut.u_alu.a_r !== '0) regs = {regs, " a_r"};
-    if (u_dut.u_alu.b_r !== '0) regs = {regs, " b_r"};
-    if (u_dut.u_alu.acc_r !== '0) regs = {regs, " acc_r"};
-    if (u_dut.u_alu.top_r !== '0) regs = {regs, " top_r"};
-    if (u_dut.u_alu.carry_r !== '0) regs = {regs, " carry_r"};
-    if (u_dut.u_alu.factor_r !== '0) regs = {regs, " factor_r"};
-    if (u_dut.u_alu.low_r !== '0) regs = {regs, " low_r"};
-    if (u_dut.u_alu.mask_r !== '0) regs = {regs, " mask_r"};
-    if (u_dut.u_alu.scalar_r !== '0) regs = {regs, " scalar_r"};
-    if (u_dut.u_alu.executed_r !== '0) regs = {regs, " executed_r"};
-    if (u_dut.u_alu.u_mul.x_r !== '0) regs = {regs, " u_mul.x_r"};
-    if (u_dut.u_alu.u_mul.y_r !== '0) regs = {regs, " u_mul.y_r"};
-    if (u_dut.u_alu.u_mul.product_r !== '0) regs = {regs, " u_mul.product_r"};
-    return regs == "";
+    return hook_data_zero(regs);
   endfunction
 
   // ALU register deposit: index bits 3:0 pick a_r, b_r, acc_r or both operands, bits 7:4
