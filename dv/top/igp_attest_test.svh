@@ -135,7 +135,7 @@
       igp_check::require($sformatf("%s: a value of %s is given", what, timed_name(i)),
                          attest_constant_given[i]);
     end
-    $display("%s: %0d attest commands, ATTEST_OUT read %0d times while one ran and %0d times at its result, engine gate closed after %0d results",
+    $display("%s: %0d attest commands, ATTEST_OUT read %0d times while one ran and %0d times in the cycle before its result, engine gate closed after %0d results",
              what, attest_runs, attest_reads_early, attest_reads_edge, attest_gate_checks);
   endfunction
 
@@ -462,11 +462,7 @@
     start = ctl.cycle;
     while (ctl.irq !== 1'b1) begin
       @(posedge ctl.clk);
-      if (ctl.alert_fatal === 1'b1) begin
-        apb.read(REG_ALERT_CAUSE, data);
-        $fatal(1, "%s: o_alert_fatal rose in cycle %0d, before the result, ALERT_CAUSE %08h",
-               name, ctl.cycle, data);
-      end
+      if (ctl.alert_fatal === 1'b1 && rise == 0) rise = ctl.cycle;
       if (ctl.cycle - start > ATTEST_COMMAND_LIMIT) $fatal(1, "%s: no result", name);
     end
     result_cycle = ctl.cycle;

@@ -833,3 +833,6 @@
       end
     end
   end
+
+  // Public-key engine
+  `include "igp_attest_hooks.svh"

@@ -112,3 +112,41 @@ $(eval $(call top_test,keystream,600000))
 
 # The same deposits in the last two busy cycles of ten derives, about 68,000 cycles
 $(eval $(call top_test,keystream_end,200000))
+
+# Attestation. top_measure runs MEASUREs and refused attest commands only (about
+# 11,000 cycles). Each other test runs one or two attest commands of about two
+# million cycles, with its abort or deposit early in the ladder. The cycle constants
+# come from the specification through the case generator, or from CYCLES_MEASURE,
+# CYCLES_ATTEST_KEY and CYCLES_ATTEST_SIGN given to make, and a test without them fails.
+ATTEST_ARGS := $(if $(CYCLES_MEASURE),+cycles_measure=$(CYCLES_MEASURE)) \
+  $(if $(CYCLES_ATTEST_KEY),+cycles_attest_key=$(CYCLES_ATTEST_KEY)) \
+  $(if $(CYCLES_ATTEST_SIGN),+cycles_attest_sign=$(CYCLES_ATTEST_SIGN))
+$(eval $(call top_test,measure,400000,,$(ATTEST_ARGS)))
+$(eval $(call top_test,attest_key,3500000,,$(ATTEST_ARGS)))
+$(eval $(call top_test,attest_sign,3500000,,$(ATTEST_ARGS)))
+$(eval $(call top_test,attest_fault,3500000,,$(ATTEST_ARGS)))
+$(eval $(call top_test,attest_fault_alu,3500000,,$(ATTEST_ARGS)))
+$(eval $(call top_test,attest_zeroize,6000000,,$(ATTEST_ARGS)))
+$(eval $(call top_test,attest_reset,3500000,,$(ATTEST_ARGS)))
+
+# The rest of the attest runs, one root a test, in both simulators: keys and
+# signatures over the digest, measurement and entropy sets (about 13 commands each)
+ATTEST_LONG := 0 1 2
+define attest_long
+top_attest_long$(1)_TOP    := tb_igp_top
+top_attest_long$(1)_FLIST  := $(TOP_FLIST)
+top_attest_long$(1)_GEN    := $(PYTHON) dv/top/gen_case.py --test attest_long$(1) --seed 1 --out $(BUILD)/top_attest_long$(1)
+top_attest_long$(1)_ARGS   := +test=attest_long $(TOP_FILES) +watchdog=40000000 $(ATTEST_ARGS)
+top_attest_long$(1)_SEED   := 1
+top_attest_long$(1)_VSHARE := top
+endef
+$(foreach r,$(ATTEST_LONG),$(eval $(call attest_long,$(r))))
+
+.PHONY: attest-long
+attest-long:
+	@$(MAKE) --no-print-directory $(addprefix gen-top_attest_long,$(ATTEST_LONG)) vshare-top
+	@mkdir -p $(BUILD)/results
+	@$(MAKE) --no-print-directory -k -j$(JOBS) \
+	  $(foreach r,$(ATTEST_LONG),sim-top_attest_long$(r) vlt-top_attest_long$(r)) ; true
+	@$(PYTHON) dv/scripts/summary.py $(BUILD)/results \
+	  $(foreach r,$(ATTEST_LONG),sim-top_attest_long$(r) vlt-top_attest_long$(r))
