@@ -16,4 +16,6 @@ dv/coverage/igp_cover_window.sv
 dv/coverage/igp_cover_mask.sv
 dv/coverage/igp_cover_seed.sv
 dv/coverage/igp_cover_keystream.sv
+dv/coverage/igp_cover_attest.sv
+dv/coverage/igp_cover_pka.sv
 dv/coverage/igp_cover_bind.sv

@@ -240,3 +240,43 @@ bind igp_top igp_cover_decode u_cover_decode (
     .i_res_push(u_regs.res_push),
     .i_result  (u_regs.res_push_data)
 );
+
+bind igp_dispatch igp_cover_attest u_cover_attest (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_cmd_pop   (o_cmd_pop),
+    .i_cmd_opcode(i_cmd_head.opcode),
+    .i_res_push  (o_res_push),
+    .i_result    (o_res_data)
+);
+
+// The engine's points are bound twice: into the engine for its unit test, and into
+// the top level on the free-running clock, which still runs in the zeroize and reset
+// cycles that the engine's gated clock may skip. Their counts fold into one.
+bind igp_top igp_cover_pka u_cover_pka (
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .i_start  (pka_start),
+    .i_step   (pka_step),
+    .i_clear  (unit_clear),
+    .i_zeroize(zeroize_active),
+    .i_done   (pka_done),
+    .i_status (pka_status),
+    .i_codes  (pka_codes),
+    .i_ent_req(ent_req[EC_PKA]),
+    .i_ent_ack(ent_ack[EC_PKA])
+);
+
+bind igp_pka igp_cover_pka u_cover_pka (
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .i_start  (i_start),
+    .i_step   (i_step),
+    .i_clear  (i_clear),
+    .i_zeroize(i_zeroize),
+    .i_done   (o_done),
+    .i_status (o_status),
+    .i_codes  (o_codes),
+    .i_ent_req(o_ent_req),
+    .i_ent_ack(i_ent_ack)
+);
