@@ -33,6 +33,8 @@ def parse_args():
     parser.add_argument("--limit", type=float, default=0.05, help="fraction that fails")
     parser.add_argument("--exclude-module", action="append", default=[],
                         help="module whose state is not flops (RAM models)")
+    parser.add_argument("--require-unit", action="append", default=[],
+                        help="instance under the design whose flops the window must count")
     parser.add_argument("--show", type=int, default=12, help="toggling signals to list")
     return parser.parse_args()
 
@@ -264,6 +266,11 @@ def main():
     print(f"Toggling signals: {len(busy)}")
     for hit, most, name, size in busy[:args.show]:
         print(f"  {name}: {hit} of {size} bits, up to {most} toggles a bit")
+
+    # A unit that lost its flops from the list would go unnoticed in the fraction
+    for unit in args.require_unit:
+        if per_unit.get(unit, [0, 0])[1] == 0:
+            fail(f"no flop bits counted under {unit}")
 
     fraction = toggled / total
     print(f"Idle window of {args.cycles} cycles: {toggled} of {total} flop bits toggled "

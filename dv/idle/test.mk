@@ -16,6 +16,7 @@ PYTESTS += idle_power
 idle_power_CMD = $(PYTHON) dv/idle/count_toggles.py $(BUILD)/idle/idle_toggle.dat \
   --flist $(BUILD)/idle/files.f --top $(idle_TOP) --workdir $(BUILD)/idle_power/tree \
   --verilator $(VERILATOR) --scope $(idle_TOP).u_dut --clock $(idle_TOP).clk \
-  --cycles 10000 --probe $(idle_TOP).wide_probe --limit 0.05 --exclude-module igp_ram_sp
+  --cycles 10000 --probe $(idle_TOP).wide_probe --limit 0.05 --exclude-module igp_ram_sp \
+  --require-unit u_pka
 
 py-idle_power: $(if $(TEST_GRAPH),vlt-idle,run-idle)
