@@ -55,11 +55,19 @@ module igp_apb_regs
     input logic                               i_root_valid,
     input logic [NUM_SLOTS-1:0]               i_slot_valid,
     input logic [NUM_SLOTS-1:0]               i_slot_locked,
-    input logic [NUM_SLOTS-1:0][POLICY_W-1:0] i_slot_policy
+    input logic [NUM_SLOTS-1:0][POLICY_W-1:0] i_slot_policy,
+
+    // Measurement register and ATTEST_OUT
+    input logic [MEASURE_W-1:0] i_measure,
+    input logic [    OUT_W-1:0] i_attest_out
 );
 
   localparam int unsigned LABEL_WORDS = LABEL_W / 32;
   localparam logic [11:0] LABEL_LAST = REG_LABEL0 + 12'(4 * (LABEL_WORDS - 1));
+  localparam int unsigned MEASURE_WORDS = MEASURE_W / 32;
+  localparam int unsigned OUT_WORDS = OUT_W / 32;
+  localparam logic [11:0] MEASURE_LAST = REG_MEASURE0 + 12'(4 * (MEASURE_WORDS - 1));
+  localparam logic [11:0] ATTEST_OUT_LAST = REG_ATTEST_OUT0 + 12'(4 * (OUT_WORDS - 1));
 
   // Access phase registers
   logic ready_r;
@@ -103,6 +111,10 @@ module igp_apb_regs
   logic is_config;
   logic is_label;
   logic [2:0] label_index;
+  logic is_measure;
+  logic [2:0] measure_index;
+  logic is_attest_out;
+  logic [3:0] attest_out_index;
   logic err_strobe;
   logic err_opcode;
   logic [RO_GATE_W-1:0] gate_written;
@@ -126,13 +138,18 @@ module igp_apb_regs
   always_comb begin
     is_label = (addr >= REG_LABEL0) && (addr <= LABEL_LAST);
     label_index = 3'((addr - REG_LABEL0) >> 2);
+    is_measure = (addr >= REG_MEASURE0) && (addr <= MEASURE_LAST);
+    measure_index = 3'((addr - REG_MEASURE0) >> 2);
+    is_attest_out = (addr >= REG_ATTEST_OUT0) && (addr <= ATTEST_OUT_LAST);
+    attest_out_index = 4'((addr - REG_ATTEST_OUT0) >> 2);
     is_config   = addr inside {REG_NVM_BASE, REG_BUS_RETRY, REG_PWR_TIMEOUT, REG_PWR_SETTLE,
                                REG_PWR_OFF, REG_HEALTH_HW, REG_HEALTH_STUCK, REG_AGE_CTRL,
                                REG_RO_CTRL, REG_RO_THRESH_LO, REG_RO_THRESH_HI,
                                REG_RO_WINDOW_MIN, REG_RO_WINDOW_MAX};
-    mapped      = is_label || is_config || (addr inside {REG_ID, REG_STATUS, REG_INTR_STATE,
-        REG_INTR_ENABLE, REG_INTR_TEST, REG_CMD, REG_RESULT, REG_ZEROIZE, REG_DISCARDED,
-        REG_ALERT_CAUSE, REG_ALERT_CLEAR, REG_VAULT_STATUS, REG_SLOT_POLICY});
+    mapped      = is_label || is_measure || is_attest_out || is_config ||
+        (addr inside {REG_ID, REG_STATUS, REG_INTR_STATE, REG_INTR_ENABLE, REG_INTR_TEST,
+        REG_CMD, REG_RESULT, REG_ZEROIZE, REG_DISCARDED, REG_ALERT_CAUSE, REG_ALERT_CLEAR,
+        REG_VAULT_STATUS, REG_SLOT_POLICY});
   end
 
   // Command fields of a push
@@ -149,7 +166,7 @@ module igp_apb_regs
   always_comb begin
     err_strobe = i_pwrite && (addr inside {REG_CMD, REG_ZEROIZE}) && (i_pstrb != 4'hf);
     err_opcode = i_pwrite && (addr == REG_CMD) &&
-        (!(opcode_e'(i_pwdata[3:0]) inside {OP_ENROLL, OP_RECONSTRUCT, OP_DERIVE, OP_LOCK}) ||
+        (!(opcode_e'(i_pwdata[3:0]) inside {[OP_ENROLL : OP_MEASURE]}) ||
          ((opcode_e'(i_pwdata[3:0]) == OP_DERIVE) && (i_pwdata[11:8] > PARENT_ROOT)));
 
     // Gate field as the write would leave it
@@ -328,6 +345,11 @@ module igp_apb_regs
     read_value = '0;
     if (is_label) begin
       read_value = label_r[{label_index, 5'b0}+:32];
+    end else if (is_measure) begin
+      read_value = i_measure[{measure_index, 5'b0}+:32];
+    end else if (is_attest_out) begin
+      // Word 0 holds the most significant word of the first value
+      read_value = i_attest_out[{~attest_out_index, 5'b0}+:32];
     end else begin
       case (addr)
         REG_ID:            read_value = ID_VALUE;

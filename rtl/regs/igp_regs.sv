@@ -224,7 +224,9 @@ module igp_regs
       .i_root_valid      (i_root_valid),
       .i_slot_valid      (i_slot_valid),
       .i_slot_locked     (i_slot_locked),
-      .i_slot_policy     (i_slot_policy)
+      .i_slot_policy     (i_slot_policy),
+      .i_measure         (measure_r),
+      .i_attest_out      (attest_out_r)
   );
 
   igp_cmd_queue #(

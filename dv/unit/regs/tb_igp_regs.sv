@@ -977,10 +977,13 @@ module tb_igp_regs;
                                                               OP_MEASURE})) begin
         line = join_item(line, "kclear");
       end
+      // Build the clear's note apart, because Verilator pads a conditional string operand
       if (range_wipe) begin
+        string with_clear;
+        with_clear = "";
+        if (secret_clear) with_clear = " with the response clear";
         range_wipes.push_back($sformatf("rows %0d to %0d%s at start line %0d", range_first,
-                                        range_last, secret_clear ? " with the response clear" : "",
-                                        events.size()));
+                                        range_last, with_clear, events.size()));
       end
       if (line != "") events.push_back(line);
     end
@@ -1853,6 +1856,8 @@ module tb_igp_regs;
           cfg.ro_window_min == 20'h10000 && cfg.ro_window_max == 20'h80000,
         "RO configuration outputs at reset");
     check(!irq && !alert_fatal && !alert_recov, "interrupt and alerts low after reset");
+    expect_measure('0, "MEASURE reset value");
+    expect_attest_out(32'h0, 1'b1, "ATTEST_OUT reset value");
     wait_quiet();
 
     // The register clock stops while nothing is pending
@@ -2026,8 +2031,9 @@ module tb_igp_regs;
     read_reg(12'h05C, data, 1'b1);
     read_reg(12'h094, data, 1'b1);
     read_reg(12'h09C, data, 1'b1);
-    read_reg(12'h0A0, data, 1'b1);
     check_eq(data, 32'h0, "unmapped read above the RO registers returns zero");
+    read_reg(12'h100, data, 1'b1);
+    check_eq(data, 32'h0, "unmapped read above ATTEST_OUT returns zero");
     read_reg(12'hFFC, data, 1'b1);
     write_reg(12'h094, 32'hFFFF_FFFF, 1'b1);
     write_reg(12'h054, 32'hFFFF_FFFF, 1'b1);
@@ -2039,6 +2045,14 @@ module tb_igp_regs;
     write_reg(A_DISCARDED, 32'h7);
     expect_reg(A_ID, 32'h49475001, "ID unchanged by a write");
     expect_reg(A_DISCARDED, 32'h0, "DISCARDED unchanged by a write");
+    for (int word = 0; word < MEASURE_WORDS; word++) begin
+      write_reg(A_MEASURE0 + 12'(4 * word), 32'hFFFF_FFFF);
+    end
+    for (int word = 0; word < ATTEST_OUT_WORDS; word++) begin
+      write_reg(A_ATTEST_OUT0 + 12'(4 * word), 32'hFFFF_FFFF);
+    end
+    expect_measure('0, "MEASURE unchanged by writes");
+    expect_attest_out(32'h0, 1'b1, "ATTEST_OUT unchanged by writes");
 
     // Partial strobes on CMD and ZEROIZE
     write_reg(A_CMD, cmd_word(C_LOCK, 3'd0, 4'd0, 4'd0), 1'b1, 4'b0111);
@@ -2047,7 +2061,7 @@ module tb_igp_regs;
 
     // Refused pushes: opcode and parent
     push(cmd_word(4'd0, 3'd0, 4'd0, 4'd0), 1'b1);
-    push(cmd_word(4'd5, 3'd0, 4'd0, 4'd0), 1'b1);
+    push(cmd_word(4'd8, 3'd0, 4'd0, 4'd0), 1'b1);
     push(cmd_word(4'd15, 3'd0, 4'd0, 4'd0), 1'b1);
     push(cmd_word(C_DERIVE, 3'd1, 4'd9, 4'd0), 1'b1);
     push(cmd_word(C_DERIVE, 3'd1, 4'd15, 4'd0), 1'b1);
@@ -2919,6 +2933,178 @@ module tb_igp_regs;
     write_reg(A_INTR_ENABLE, 32'h0);
     wait_quiet();
 
+    $display("phase: measure");
+    default_delays();
+    measure_lanes = '{64'h0706_0504_0302_0100, 64'h0F0E_0D0C_0B0A_0908, 64'h1716_1514_1312_1110,
+                      64'h1F1E_1D1C_1B1A_1918};
+    for (int word = 0; word < 8; word++) begin
+      write_reg(A_LABEL0 + 12'(4 * word), 32'h5EA5_0000 + 32'(word));
+    end
+    events.delete();
+    range_wipes.delete();
+    push(cmd_word(C_MEASURE, 3'd0, 4'd0, 4'd0));
+    pop_result(C_MEASURE, R_OK, "MEASURE");
+    wait_quiet();
+    expected = {"kseed", "kc KM_HASH KC_PKA KD_NONE + pka PH_MEASURE", "kclear", "clear"};
+    expect_events(expected, "MEASURE");
+    check(range_wipes.size() == 0, "MEASURE wipes no row");
+    check(derive_label == {
+      32'h5EA5_0007, 32'h5EA5_0006, 32'h5EA5_0005, 32'h5EA5_0004,
+      32'h5EA5_0003, 32'h5EA5_0002, 32'h5EA5_0001, 32'h5EA5_0000
+    }, "MEASURE label is the one staged at the push");
+    expect_measure({measure_lanes[3], measure_lanes[2], measure_lanes[1], measure_lanes[0]},
+                   "MEASURE result, lane 0 in words 0 and 1");
+    check(measure == {measure_lanes[3], measure_lanes[2], measure_lanes[1], measure_lanes[0]},
+          "the engine sees the new M");
+    measure_lanes = '{64'hA0, 64'hA1, 64'hA2, 64'hA3};
+    push(cmd_word(C_MEASURE, 3'd0, 4'd0, 4'd0));
+    pop_result(C_MEASURE, R_OK, "second MEASURE");
+    expect_measure({64'hA3, 64'hA2, 64'hA1, 64'hA0}, "second MEASURE result");
+
+    // M changes only in the post, and a zeroize during a MEASURE keeps it
+    pka_hash_delay = 40;
+    hash_delay = 40;
+    zeroize_in_step(cmd_word(C_MEASURE, 3'd0, 4'd0, 4'd0), 1, "zeroize in a MEASURE hash");
+    expect_measure({64'hA3, 64'hA2, 64'hA1, 64'hA0}, "M kept over a zeroize in a MEASURE");
+    zeroize_in_step(cmd_word(C_MEASURE, 3'd0, 4'd0, 4'd0), 0, "zeroize in a MEASURE seed draw");
+    default_delays();
+    seed_withheld(cmd_word(C_MEASURE, 3'd0, 4'd0, 4'd0), 0, "MEASURE, seed withheld");
+    expect_measure({64'hA3, 64'hA2, 64'hA1, 64'hA0}, "M kept over the zeroize of a waiting MEASURE");
+
+    $display("phase: attest");
+    default_delays();
+    begin
+      int unsigned latency_key;
+      int unsigned latency_sign;
+      int unsigned latency_other;
+
+      // Without a root both commands end at once, draw nothing and start nothing
+      events.delete();
+      push(cmd_word(C_ATTEST_KEY, 3'd0, 4'd0, 4'd0));
+      pop_result(C_ATTEST_KEY, R_ERR_NO_ROOT, "ATTEST_KEY without a root");
+      push(cmd_word(C_ATTEST_SIGN, 3'd0, 4'd0, 4'd0));
+      pop_result(C_ATTEST_SIGN, R_ERR_NO_ROOT, "ATTEST_SIGN without a root");
+      wait_quiet();
+      expected.delete();
+      expect_events(expected, "attest without a root starts nothing");
+
+      run_reconstruct(R_OK, "root_promote", "reconstruct before attest");
+      run_attest(1'b0, R_OK, 32'h1000_0000, "ATTEST_KEY", latency_key);
+      check(attest_out_busy_cycles == 0, "ATTEST_OUT zero while an attest command runs");
+      run_attest(1'b1, R_OK, 32'h2000_0000, "ATTEST_SIGN", latency_sign);
+      $display("  latency from the last draw to the post: ATTEST_KEY %0d, ATTEST_SIGN %0d",
+               latency_key, latency_sign);
+
+      // r or s zero: no output, no alert, the same latency
+      pka_status = UNIT_RETRY;
+      run_attest(1'b1, R_ERR_RETRY, 32'h3000_0000, "ATTEST_SIGN with r or s zero",
+                 latency_other);
+      check(latency_other == latency_sign, $sformatf(
+            "ERR_RETRY after %0d cycles, OK after %0d", latency_other, latency_sign));
+      check(!alert_fatal && !fatal, "ERR_RETRY is not a fault");
+      pka_status = UNIT_OK;
+
+      // A MEASURE and a failed push leave ATTEST_OUT alone, the start of an attest command
+      // clears it, and so does a zeroize
+      run_attest(1'b0, R_OK, 32'h4000_0000, "ATTEST_KEY before a MEASURE", latency_other);
+      push(cmd_word(C_MEASURE, 3'd0, 4'd0, 4'd0));
+      pop_result(C_MEASURE, R_OK, "MEASURE between attest commands");
+      expect_attest_out(32'h4000_0000, 1'b0, "ATTEST_OUT kept over a MEASURE");
+      pka_run_delay = 2000;
+      push(cmd_word(C_ATTEST_SIGN, 3'd0, 4'd0, 4'd0));
+      wait_cycles(4);
+      expect_attest_out(32'h0, 1'b1, "ATTEST_OUT cleared when an attest command starts");
+      write_reg(A_ZEROIZE, 32'h1);
+      wait_quiet();
+      expect_reg(A_RESULT, 32'h0, "no result from a zeroized ATTEST_SIGN");
+      write_reg(A_INTR_STATE, 32'h7);
+      default_delays();
+      run_reconstruct(R_OK, "root_promote", "reconstruct before a zeroize of ATTEST_OUT");
+      run_attest(1'b1, R_OK, 32'h5000_0000, "ATTEST_SIGN before a zeroize", latency_other);
+      write_reg(A_ZEROIZE, 32'h1);
+      wait_quiet();
+      expect_attest_out(32'h0, 1'b1, "ATTEST_OUT cleared by a zeroize");
+      write_reg(A_INTR_STATE, 32'h7);
+      run_reconstruct(R_OK, "root_promote", "reconstruct before a failed reconstruct");
+      run_attest(1'b0, R_OK, 32'h6000_0000, "ATTEST_KEY before losing the root", latency_other);
+      tag_code_cfg = CODE_BAD;
+      run_reconstruct(R_ERR_TAG, "root_clear", "reconstruct that loses the root");
+      tag_code_cfg = CODE_GOOD;
+      push(cmd_word(C_ATTEST_KEY, 3'd0, 4'd0, 4'd0));
+      pop_result(C_ATTEST_KEY, R_ERR_NO_ROOT, "ATTEST_KEY after the root is lost");
+      expect_attest_out(32'h0, 1'b1, "ATTEST_OUT cleared by an attest command without a root");
+
+      // Faults: a bad code, a status outside the command's set, a code that turns bad
+      // during the wipe. Each ends after the same number of cycles as an OK.
+      for (int check_index = 0; check_index < NUM_PKA_CHECKS; check_index++) begin
+        run_reconstruct(R_OK, "root_promote", "reconstruct before a failed check");
+        pka_codes[check_index] = (check_index % 2 == 0) ? CODE_BAD : code_e'(2'b11);
+        attest_fault(check_index % 2 == 1, $sformatf("check %0d failed", check_index));
+        check(result_push_cycle - draw_done_cycle ==
+              ((check_index % 2 == 1) ? latency_sign : latency_key), $sformatf(
+              "check %0d failed: posted after the latency of an OK", check_index));
+      end
+      $assertoff(0, tb_igp_regs.u_regs.u_dispatch.a_pka_status_known);
+      foreach (FAULT_CODES[index]) begin
+        run_reconstruct(R_OK, "root_promote", "reconstruct before an engine status fault");
+        pka_status = FAULT_CODES[index];
+        attest_fault(1'b1, $sformatf("engine status %04b", FAULT_CODES[index]));
+        check(result_push_cycle - draw_done_cycle == latency_sign, "status fault latency");
+      end
+      $asserton(0, tb_igp_regs.u_regs.u_dispatch.a_pka_status_known);
+      run_reconstruct(R_OK, "root_promote", "reconstruct before a retry of ATTEST_KEY");
+      pka_status = UNIT_RETRY;
+      attest_fault(1'b0, "ATTEST_KEY with the engine's retry status");
+      run_reconstruct(R_OK, "root_promote", "reconstruct before a late code fault");
+      fork
+        begin
+          while (!(pka_done && (pka_step == PKA_RUN))) @(posedge clk);
+          #1 pka_codes[CK_OUT] = CODE_BAD;
+        end
+        attest_fault(1'b1, "code bad after the program's end");
+      join
+      check(result_push_cycle - draw_done_cycle == latency_sign, $sformatf(
+            "late code fault after %0d cycles, OK after %0d", result_push_cycle - draw_done_cycle,
+            latency_sign));
+    end
+
+    // Zeroize in each step of an attest command
+    default_delays();
+    pka_draw_delay = 60;
+    pka_hash_delay = 60;
+    pka_run_delay = 60;
+    xof_delay = 60;
+    hash_delay = 60;
+    for (int unsigned line = 0; line < 8; line++) begin
+      run_reconstruct(R_OK, "root_promote", "reconstruct before a zeroized ATTEST_SIGN");
+      zeroize_in_step(cmd_word(C_ATTEST_SIGN, 3'd0, 4'd0, 4'd0), line,
+                      $sformatf("zeroize in ATTEST_SIGN line %0d", line));
+      check(!pka_busy && !root_busy, "engine and root stream idle after the zeroize");
+    end
+    run_reconstruct(R_OK, "root_promote", "reconstruct before a withheld attest seed");
+    seed_withheld(cmd_word(C_ATTEST_KEY, 3'd0, 4'd0, 4'd0), 0, "ATTEST_KEY, seed withheld");
+    default_delays();
+
+    $display("phase: attest after LOCK");
+    measure_lanes = '{64'hB0, 64'hB1, 64'hB2, 64'hB3};
+    push(cmd_word(C_MEASURE, 3'd0, 4'd0, 4'd0));
+    pop_result(C_MEASURE, R_OK, "MEASURE before LOCK");
+    run_reconstruct(R_OK, "root_promote", "reconstruct before LOCK");
+    push(cmd_word(C_LOCK, 3'd0, 4'd0, 4'd0));
+    pop_result(C_LOCK, R_OK, "LOCK before attest");
+    events.delete();
+    push(cmd_word(C_MEASURE, 3'd0, 4'd0, 4'd0));
+    pop_result(C_MEASURE, R_ERR_LOCKED, "MEASURE after LOCK");
+    wait_quiet();
+    expected.delete();
+    expect_events(expected, "MEASURE after LOCK starts nothing");
+    expect_measure({64'hB3, 64'hB2, 64'hB1, 64'hB0}, "M frozen by LOCK");
+    begin
+      int unsigned latency;
+      run_attest(1'b0, R_OK, 32'h7000_0000, "ATTEST_KEY after LOCK", latency);
+      run_attest(1'b1, R_OK, 32'h8000_0000, "ATTEST_SIGN after LOCK", latency);
+    end
+
     $display("phase: lock");
     events.delete();
     push(cmd_word(C_LOCK, 3'd0, 4'd0, 4'd0));
@@ -2991,6 +3177,7 @@ module tb_igp_regs;
     wait_cycles(200);
     expect_reg(A_RESULT, 32'h0, "no result from the command cut by reset");
     expect_reg(A_STATUS, 32'h0, "reset cleared lock and queues");
+    expect_measure('0, "reset cleared M");
 
     $display("phase: fatal alert");
     default_delays();
