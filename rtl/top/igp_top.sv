@@ -81,8 +81,9 @@ module igp_top
   localparam int unsigned RST_PAIR = 9;
   localparam int unsigned RST_KECCAK = 10;
   localparam int unsigned RST_VAULT = 11;
-  localparam int unsigned RST_PORTS = 12;
-  localparam int unsigned NUM_RST = 13;
+  localparam int unsigned RST_PKA = 12;
+  localparam int unsigned RST_PORTS = 13;
+  localparam int unsigned NUM_RST = 14;
 
   logic [NUM_RST-1:0] unit_rst_n;
 
@@ -193,6 +194,7 @@ module igp_top
   logic [WRAM_ADDR_W-1:0] wram_range_first;
   logic [WRAM_ADDR_W-1:0] wram_range_last;
   logic wram_range_busy;
+  logic wram_range_done;
   logic wram_busy;
 
   // Entropy clients
@@ -214,7 +216,7 @@ module igp_top
   logic ks_busy;
   logic [CHI_RAND_W-1:0] chi_rand;
   logic [REFRESH_W-1:0] refresh;
-  logic derive_end;
+  logic ks_end;
   logic keystream_err;
 
   // PUF sequencer
@@ -306,6 +308,9 @@ module igp_top
   logic [KEY_W-1:0] key_bus_a;
   logic [KEY_W-1:0] key_bus_b;
   logic [TAG_W-1:0] tag;
+  logic kc_out_valid;
+  logic [LANE_W-1:0] kc_out_a;
+  logic [LANE_W-1:0] kc_out_b;
 
   // Vault
   key_dest_e key_dest;
@@ -328,6 +333,26 @@ module igp_top
   logic [NUM_SLOTS-1:0][POLICY_W-1:0] slot_policy;
   logic recov_sideload;
   logic vault_busy;
+  logic root_stream;
+  logic root_stream_done;
+
+  // Public-key engine and the measurement register
+  logic pka_start;
+  pka_step_e pka_step;
+  logic pka_sign;
+  pka_hash_e pka_hash;
+  logic pka_done;
+  unit_status_e pka_status;
+  logic [NUM_PKA_CHECKS-1:0][1:0] pka_codes;
+  logic pka_busy;
+  logic pka_clk_req;
+  logic pka_lane_valid;
+  logic [LANE_W-1:0] pka_lane;
+  logic pka_lane_last;
+  logic [OUT_W-1:0] pka_out;
+  logic measure_valid;
+  logic [LANE_W-1:0] measure_lane;
+  logic [MEASURE_W-1:0] measure;
 
   // Register front end and dispatcher
   igp_regs u_regs (
@@ -367,11 +392,12 @@ module igp_top
       .o_ks_seed          (ks_seed),
       .i_ks_seed_done     (ks_seed_done),
       .o_unit_clear       (unit_clear),
-      .o_derive_end       (derive_end),
+      .o_ks_clear         (ks_end),
       .o_secret_clear     (secret_clear),
       .o_range_wipe       (wram_range_wipe),
       .o_range_first      (wram_range_first),
       .o_range_last       (wram_range_last),
+      .i_range_done       (wram_range_done),
       .o_puf_start        (puf_start),
       .o_puf_store        (puf_store),
       .i_puf_done         (puf_done),
@@ -418,6 +444,20 @@ module igp_top
       .i_derive_check     (derive_check),
       .i_derive_done      (derive_done),
       .i_vault_busy       (vault_busy),
+      .o_root_stream      (root_stream),
+      .i_root_stream_done (root_stream_done),
+      .o_pka_start        (pka_start),
+      .o_pka_step         (pka_step),
+      .o_pka_sign         (pka_sign),
+      .o_pka_hash         (pka_hash),
+      .i_pka_done         (pka_done),
+      .i_pka_status       (pka_status),
+      .i_pka_codes        (pka_codes),
+      .i_pka_busy         (pka_busy),
+      .i_pka_out          (pka_out),
+      .i_measure_valid    (measure_valid),
+      .i_measure_lane     (measure_lane),
+      .o_measure          (measure),
       .o_fsm_err          (fsm_err[FS_REGS]),
       .o_fsm_mismatch     (fsm_mismatch[DUP_DISPATCH])
   );
@@ -462,6 +502,7 @@ module igp_top
       .i_range_first(wram_range_first),
       .i_range_last (wram_range_last),
       .o_range_busy (wram_range_busy),
+      .o_range_done (wram_range_done),
       .i_req        (wram_req),
       .i_we         (wram_we),
       .i_addr       (wram_addr),
@@ -496,10 +537,11 @@ module igp_top
   );
 
   // Keystream generator for the Keccak unit's masking. It steps in every cycle of a Keccak
-  // operation, and is cleared with the unit and at the end of a derive. Its check flag runs
-  // on the ungated clock, like the lockstep flag.
+  // operation, and is cleared with the unit, at the end of a derive and after the last
+  // Keccak operation of an attest command. Its check flag runs on the ungated clock, like
+  // the lockstep flag.
   assign ks_step  = kc_busy;
-  assign ks_clear = unit_clear | derive_end;
+  assign ks_clear = unit_clear | ks_end;
 
   igp_keystream u_keystream (
       .i_clk      (unit_clk[CG_KECCAK]),
@@ -748,6 +790,11 @@ module igp_top
         kc_lane_b = vault_lane_b;
         kc_lane_last = vault_lane_last;
       end
+      KC_PKA: begin
+        kc_lane_valid = pka_lane_valid;
+        kc_lane_a = pka_lane;
+        kc_lane_last = pka_lane_last;
+      end
       default: begin
         kc_lane_valid = 1'b0;
       end
@@ -773,6 +820,9 @@ module igp_top
       .o_key_a      (key_bus_a),
       .o_key_b      (key_bus_b),
       .o_tag        (tag),
+      .o_out_valid  (kc_out_valid),
+      .o_out_a      (kc_out_a),
+      .o_out_b      (kc_out_b),
       .o_fsm_err    (fsm_err[FS_KECCAK])
   );
 
@@ -794,6 +844,8 @@ module igp_top
       .i_derive_label  (derive_label),
       .o_derive_check  (derive_check),
       .o_derive_done   (derive_done),
+      .i_root_stream   (root_stream),
+      .o_root_stream_done(root_stream_done),
       .o_lane_valid    (vault_lane_valid),
       .o_lane_a        (vault_lane_a),
       .o_lane_b        (vault_lane_b),
@@ -814,6 +866,47 @@ module igp_top
       .o_busy          (vault_busy),
       .o_fsm_err       (fsm_err[FS_VAULT]),
       .o_fsm_mismatch  (fsm_mismatch[DUP_VAULT])
+  );
+
+  // Public-key engine. It takes the zeroize like the vault, so its registers clear in the
+  // zeroize's first cycle.
+  igp_pka u_pka (
+      .i_clk          (unit_clk[CG_PKA]),
+      .i_rst_n        (unit_rst_n[RST_PKA]),
+      .i_clear        (unit_clear),
+      .i_zeroize      (zeroize_active),
+      .i_start        (pka_start),
+      .i_step         (pka_step),
+      .i_sign         (pka_sign),
+      .i_hash         (pka_hash),
+      .o_done         (pka_done),
+      .o_status       (pka_status),
+      .o_codes        (pka_codes),
+      .o_busy         (pka_busy),
+      .i_measure      (measure),
+      .i_label        (derive_label),
+      .o_lane_valid   (pka_lane_valid),
+      .o_lane         (pka_lane),
+      .o_lane_last    (pka_lane_last),
+      .i_lane_ready   (kc_lane_ready && (kc_client == KC_PKA)),
+      .i_out_valid    (kc_out_valid),
+      .i_out_a        (kc_out_a),
+      .i_out_b        (kc_out_b),
+      .o_measure_valid(measure_valid),
+      .o_measure_lane (measure_lane),
+      .o_ent_req      (ent_req[EC_PKA]),
+      .i_ent_ack      (ent_ack[EC_PKA]),
+      .i_ent_data     (ent_data),
+      .o_wram_req     (wram_req[WC_PKA]),
+      .o_wram_we      (wram_we[WC_PKA]),
+      .o_wram_addr    (wram_addr[WC_PKA]),
+      .o_wram_wdata   (wram_wdata[WC_PKA]),
+      .o_wram_wmask   (wram_wmask[WC_PKA]),
+      .i_wram_gnt     (wram_gnt[WC_PKA]),
+      .i_wram_rdata   (wram_rdata),
+      .o_out          (pka_out),
+      .o_fsm_err      (fsm_err[FS_PKA]),
+      .o_clk_req      (pka_clk_req)
   );
 
   // Recoverable alert events
@@ -857,13 +950,16 @@ module igp_top
 
     unit_busy[CG_VAULT] = vault_busy;
     unit_wake[CG_VAULT] = (|i_sl_req) | key_valid | derive_start | root_clear | root_promote |
-        zeroize_active;
+        root_stream | root_stream_done | zeroize_active;
 
     unit_busy[CG_WRAM] = wram_busy;
     unit_wake[CG_WRAM] = (|wram_req) | wram_wipe | wram_range_wipe | zeroize_start;
 
     unit_busy[CG_ENTROPY] = entropy_busy;
     unit_wake[CG_ENTROPY] = (|ent_req) | mask_seed | mask_next | unit_clear;
+
+    unit_busy[CG_PKA] = pka_busy;
+    unit_wake[CG_PKA] = pka_start | pka_clk_req | unit_clear | zeroize_active;
   end
 
   logic [GC_LEVELS*GMD_TRIALS-1:0] unused_trial_pass;
@@ -937,6 +1033,11 @@ module igp_top
     end
   end
 
+  // Steps of an attest command, whose wipe of every row follows the engine's program
+  logic attest_steps;
+
+  assign attest_steps = u_regs.u_dispatch.step_r.attest;
+
   // Window state of the dispatcher, for the response clear checks below
   logic window_in;
   logic window_post;
@@ -982,7 +1083,7 @@ module igp_top
       wram_range_wipe |-> !wram_range_busy);
   a_range_in_time :
   assert property (@(posedge i_clk) disable iff (!check_rst_n || zeroize_active)
-      wram_range_busy |-> (since_lane_r <= SINCE_W'(RANGE_LIMIT)));
+      wram_range_busy && !attest_steps |-> (since_lane_r <= SINCE_W'(RANGE_LIMIT)));
   a_store_after_wipe :
   assert property (@(posedge i_clk) disable iff (!check_rst_n)
       o_hwrite && (o_htrans != 2'b00) |-> !wram_range_busy);
@@ -1110,6 +1211,28 @@ module igp_top
   a_keystream_no_root :
   assert property (@(posedge i_clk) disable iff (!check_rst_n)
       check_rst_n && keystream_err |=> !root_promote);
+
+  // No other client uses the work RAM or the entropy port during an attest command, and
+  // only the engine's own steps start it
+  a_engine_wram_alone :
+  assert property (@(posedge i_clk) disable iff (!check_rst_n)
+      attest_steps |-> ((wram_req & ~(NUM_WRAM_CLIENTS'(1) << WC_PKA)) == '0) &&
+      ((ent_req & ~((NUM_ENT_CLIENTS'(1) << EC_PKA) | (NUM_ENT_CLIENTS'(1) << EC_KEYSTREAM))) ==
+       '0));
+  a_engine_start_in_steps :
+  assert property (@(posedge i_clk) disable iff (!check_rst_n)
+      pka_start || root_stream |-> attest_steps);
+
+  // The root stream's done lasts one cycle, because the vault's clock runs in its done
+  // cycle
+  a_root_done_pulse :
+  assert property (@(posedge i_clk) disable iff (!check_rst_n)
+      root_stream_done |=> !root_stream_done);
+
+  // The engine's lanes reach the Keccak unit only while it is the client, with share B zero
+  a_engine_lane_share :
+  assert property (@(posedge i_clk) disable iff (!check_rst_n)
+      (kc_client == KC_PKA) |-> (kc_lane_b == '0));
 `endif
 
 endmodule
