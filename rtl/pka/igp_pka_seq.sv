@@ -68,6 +68,7 @@ module igp_pka_seq
   logic sign_nxt;
   logic load_r;
   logic load_nxt;
+  logic load_request;
   logic [LOAD_INDEX_W-1:0] load_index_r;
   logic [LOAD_INDEX_W-1:0] load_index_nxt;
   logic end_r;
@@ -216,8 +217,10 @@ module igp_pka_seq
     end
   end
 
-  // Read data arrives the cycle after its request
-  assign load_nxt = loading && (count_r < STEP_COUNT_W'(rows_in)) && !i_clear;
+  // Read data arrives the cycle after its request. A clear drops the data, not the
+  // request, so that no path runs from the clear to the RAM port.
+  assign load_request = loading && (count_r < STEP_COUNT_W'(rows_in));
+  assign load_nxt = load_request && !i_clear;
   assign load_index_nxt = load_nxt ? LOAD_INDEX_W'(count_r) : '0;
 
   always_ff @(posedge i_clk) begin
@@ -257,10 +260,10 @@ module igp_pka_seq
     end
   end
 
-  assign o_ram_req = load_nxt || storing;
+  assign o_ram_req = load_request || storing;
   assign o_ram_we = storing;
   assign o_ram_addr = storing ? ({instr_r.dst, ROW_INDEX_W'(0)} + WRAM_ADDR_W'(count_r)) :
-      load_nxt ? {load_element, count_r[ROW_INDEX_W-1:0]} : '0;
+      load_request ? {load_element, count_r[ROW_INDEX_W-1:0]} : '0;
 
   // ALU control
   assign o_pc = pc_r;
