@@ -51,7 +51,7 @@ def spec_constants():
         text = " ".join(handle.read().split())
     found = {}
     for name in CONSTANTS:
-        values = set(re.findall(name + r"`*\s*(?:is|=|\|)\s*([\d,]+)\b", text))
+        values = set(re.findall(name + r"`*[\s:=|*(-]*(?:is\s+)?(\d[\d,]*\d)\b", text))
         if len(values) > 1:
             raise ValueError(f"{SPEC}: {name} has the values {sorted(values)}")
         if values:

@@ -122,7 +122,7 @@
       int unsigned low = '1;
       int unsigned high = 0;
       if (attest_counts[i].size() == 0) continue;
-      foreach (attest_counts[i][k]) begin
+      for (int unsigned k = 0; k < attest_counts[i].size(); k++) begin
         if (attest_counts[i][k] < low) low = attest_counts[i][k];
         if (attest_counts[i][k] > high) high = attest_counts[i][k];
       end
@@ -217,23 +217,35 @@
     int unsigned used = exp.get_int({name, ".entropy_used"});
     int unsigned index = timed_index(attest_opcode(exp.get_int({name, ".kind"})));
     int unsigned word = 0;
-    int unsigned target = 0;
+    int unsigned edge_start = 0;
     attest_reader_busy = 1'b1;
     while (attest_reading && env.ent.delivered == attest_before) @(posedge ctl.clk);
     while (attest_reading) begin
       logic [31:0] data;
-      int unsigned sample;
-      if (target == 0 && attest_constant_given[index] && env.ent.delivered == attest_before + used)
-        target = env.ent.last_cycle + attest_constant[index];
-      if (target != 0 && ctl.cycle + APB_SAMPLE_DELAY + 8 >= target) begin
-        wait_cycle(target - 1 - APB_SAMPLE_DELAY);
+
+      // Note the start of the read that samples the cycle before the result
+      if (edge_start == 0 && attest_constant_given[index] &&
+          env.ent.delivered == attest_before + used)
+        edge_start = env.ent.last_cycle + attest_constant[index] - 1 - APB_SAMPLE_DELAY;
+      if (edge_start != 0 && ctl.cycle + APB_ACCESS_CYCLES + 1 >= edge_start) begin
+        wait_cycle(edge_start);
         attest_read_word(word, data);
         attest_read_word((word + 1) % OUT_WORDS, data);
         break;
       end
+
+      // Read one word, then wait, ready to stop early for the reads at the result
       attest_read_word(word, data);
       word = (word + 1) % OUT_WORDS;
-      env.cycles(READ_GAP + (word * 7) % READ_GAP);
+      for (int unsigned gap = READ_GAP + (word * 7) % READ_GAP; gap > 0; gap--) begin
+        @(posedge ctl.clk);
+        if (edge_start == 0 && attest_constant_given[index] &&
+            env.ent.delivered == attest_before + used)
+          edge_start = env.ent.last_cycle + attest_constant[index] - 1 - APB_SAMPLE_DELAY;
+        if (!attest_reading || (edge_start != 0 &&
+                                ctl.cycle + APB_ACCESS_CYCLES + 1 >= edge_start))
+          break;
+      end
     end
     attest_reader_busy = 1'b0;
   endtask
@@ -251,18 +263,20 @@
 
   // Reads that sampled before RESULT showed the result return zero, and later ones the
   // command's output
-  function automatic void attest_check_reads(string name, int unsigned result_cycle);
+  function automatic void attest_check_reads(string name, int unsigned result_cycle,
+                                            bit need_edge);
     logic [255:0] first = exp.get({name, ".out.first"});
     logic [255:0] second = exp.get({name, ".out.second"});
     int unsigned early = 0;
     int unsigned late = 0;
+    int unsigned at_edge = 0;
     foreach (attest_reads[i]) begin
       logic [31:0] expected;
       int unsigned w = attest_reads[i].word;
       if (attest_reads[i].sample < result_cycle) begin
         expected = '0;
         early++;
-        if (attest_reads[i].sample + 1 == result_cycle) attest_reads_edge++;
+        if (attest_reads[i].sample + 1 == result_cycle) at_edge++;
       end else begin
         expected = (w < 8) ? first[32*w+:32] : second[32*(w-8)+:32];
         late++;
@@ -272,7 +286,12 @@
                        attest_reads[i].data, expected);
     end
     igp_check::require({name, ": ATTEST_OUT read while the command ran"}, early > 0);
+    if (need_edge) begin
+      igp_check::equal({name, ": ATTEST_OUT reads in the cycle before the result"}, at_edge, 1);
+      igp_check::require({name, ": ATTEST_OUT read after the result"}, late > 0);
+    end
     attest_reads_early += early;
+    attest_reads_edge += at_edge;
     $display("[%0d] %s: ATTEST_OUT read %0d times while the command ran and %0d times after",
              ctl.cycle, name, early, late);
     attest_reads.delete();
@@ -339,7 +358,9 @@
     igp_check::equal({name, ": result opcode"}, result[11:8], opcode);
     igp_check::equal({name, ": result status"}, result[7:0], status);
     attest_outcome(name, used);
-    if (read_during) attest_check_reads(name, env.irq_rise_cycle);
+    if (read_during)
+      attest_check_reads(name, env.irq_rise_cycle,
+                         attest_constant_given[timed_index(opcode)] && used > 0);
     check_measure(name, exp.get({name, ".measure"}));
     check_out_expected(name);
     if (used > 0 && opcode != OP_MEASURE && status != ST_ERR_FAULT) check_pka_gate(name);
@@ -420,7 +441,7 @@
       env.configure();
       env.check_vault({name, ": after reset"}, 32'h0);
     end
-    if (read_during) attest_check_reads(name, '1);
+    if (read_during) attest_check_reads(name, '1, 1'b0);
     check_measure(name, exp.get({name, ".measure"}));
     check_out_expected(name);
     env.cycles(PKA_GATE_DELAY);
