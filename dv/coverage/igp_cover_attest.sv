@@ -30,8 +30,7 @@ module igp_cover_attest
 
   // Each new opcode starts, and posts each result it can reach at the top level.
   // ERR_RETRY needs r = 0 or s = 0, which only chosen values reach, so the engine's
-  // own points count it. The deposit tests call $assertoff, which in Verilator 5.052
-  // stops every cover property of the model, so these points are a covergroup.
+  // own points count it.
   covergroup attest_command_cg @(posedge i_clk);
     start: coverpoint pop_opcode_r iff (armed_r && pop_r) {
       bins measure = {OP_MEASURE};

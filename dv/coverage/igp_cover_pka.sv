@@ -63,8 +63,7 @@ module igp_cover_pka
   end
 
   // The status and every check code at the done of the run step. Only the engine's
-  // unit test reaches UNIT_RETRY, with chosen d, k and e. The tests that fail a
-  // check call $assertoff, so the points are covergroups.
+  // unit test reaches UNIT_RETRY, with chosen d, k and e.
   covergroup pka_run_cg @(posedge i_clk);
     status: coverpoint status_r iff (armed_r && run_done_r) {
       bins ok = {UNIT_OK};
