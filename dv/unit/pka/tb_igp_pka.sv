@@ -207,10 +207,12 @@ module tb_igp_pka;
   assign pka_wram_gnt   = wram_gnt[WC_PKA];
   assign pka_wram_rdata = wram_rdata ^ rdata_flip;
 
+  // A zeroize starts the RAM's full wipe as in the top level, which refuses a request
+  // in the zeroize's own cycle
   igp_wram u_wram (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
-      .i_wipe       (1'b0),
+      .i_wipe       (zeroize),
       .o_wipe_busy  (wipe_busy),
       .i_range_wipe (range_wipe),
       .i_range_first('0),
@@ -276,7 +278,7 @@ module tb_igp_pka;
         errors++;
         $error("work RAM request outside a step");
       end
-      if (pka_wram_req && !pka_wram_gnt) begin
+      if (pka_wram_req && !pka_wram_gnt && !zeroize) begin
         errors++;
         $error("work RAM request not granted at once (row %0d)", pka_wram_addr);
       end
@@ -740,6 +742,7 @@ module tb_igp_pka;
             "%s: engine active after the abort", name));
     end
     check(dones == dones_before, $sformatf("%s: done after the abort", name));
+    while (wipe_busy) @(negedge clk);
     wipe_and_clear(name);
   endtask
 
