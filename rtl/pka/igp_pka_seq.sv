@@ -78,7 +78,8 @@ module igp_pka_seq
   logic loading;
   logic executing;
   logic storing;
-  logic exponent_bit;
+  logic exponent_bit_r;
+  logic exponent_bit_nxt;
   logic [$clog2(EXP_BITS)-1:0] exponent_index;
   logic skip;
   logic loop_back;
@@ -107,11 +108,11 @@ module igp_pka_seq
 
   // Skip an instruction of the other command, or a multiply on a zero bit of the
   // public exponent. Neither depends on a value the program computes.
-  assign exponent_index = loop_count_r[$clog2(EXP_BITS)-1:0];
-  assign exponent_bit = (loop_modulus_r == MODULUS_N) ? P256_N_EXP[exponent_index] :
+  assign exponent_index = loop_count_nxt[$clog2(EXP_BITS)-1:0];
+  assign exponent_bit_nxt = (loop_modulus_nxt == MODULUS_N) ? P256_N_EXP[exponent_index] :
       P256_P_EXP[exponent_index];
   assign skip = (i_instr.key_only && sign_r) || (i_instr.sign_only && !sign_r) ||
-      (i_instr.exp_bit && !exponent_bit);
+      (i_instr.exp_bit && !exponent_bit_r);
 
   // Return to the loop start at a loop end until the count runs out
   always_comb begin
@@ -147,15 +148,16 @@ module igp_pka_seq
       sign_nxt = i_sign;
     end
 
-    // Fetch: hold the instruction, or pass over a skipped one
+    // Fetch: hold the instruction, or pass over a skipped one. The word is held in
+    // either case, so that the skip decode does not gate the table read.
     if (fetching) begin
       count_nxt = '0;
+      instr_nxt = i_instr;
       if (skip) begin
         pc_nxt = pc_next;
         loop_count_nxt = count_next;
       end else begin
-        instr_nxt = i_instr;
-        fsm_nxt   = (load_rows(i_instr.op) != '0) ? FSM_LOAD : FSM_EXEC;
+        fsm_nxt = (load_rows(i_instr.op) != '0) ? FSM_LOAD : FSM_EXEC;
       end
     end
 
@@ -235,6 +237,7 @@ module igp_pka_seq
       load_r <= 1'b0;
       load_index_r <= '0;
       end_r <= 1'b0;
+      exponent_bit_r <= 1'b0;
     end else begin
       pc_r <= pc_nxt;
       instr_r <= instr_nxt;
@@ -246,6 +249,7 @@ module igp_pka_seq
       load_r <= load_nxt;
       load_index_r <= load_index_nxt;
       end_r <= end_nxt;
+      exponent_bit_r <= exponent_bit_nxt;
     end
   end
 
