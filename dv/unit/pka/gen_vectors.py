@@ -160,6 +160,8 @@ def engine_values(case):
     base = effect.get("base_point", G)
     r0, r1, executed = run_ladder(scalar, lam, base, effect.get("flips", ()),
                                   effect.get("points"), effect.get("double"))
+    if effect.get("z_zero", False):
+        r0 = (0 if effect.get("x_zero", False) else r0[0], r0[1], 0)
 
     codes = {name: True for name in CHECKS}
     codes["CK_D"] = d1 == d2
@@ -485,6 +487,8 @@ def full_cases(cases):
         cases.add(kind, "ladder RAM row deposit", **deposit_point(kind, rng))
         cases.add(kind, "ALU register deposit", **deposit_alu(kind, rng))
         cases.add(kind, "scalar register bit", **deposit_scalar(kind))
+        cases.add(kind, "R0's Z zero after the ladder", **deposit_z(False))
+        cases.add(kind, "R0 at infinity after the ladder", **deposit_z(True))
         cases.add(kind, "base point row in its check", **deposit_base(kind, rng, False))
         cases.add(kind, "base point constant", **deposit_base(kind, rng, True))
         cases.add(kind, "output load row address", **deposit_out_addr(kind))
@@ -513,6 +517,7 @@ PC_CONST_GY = 7
 PC_BASE_CHECK = 30     # base point check, up to the ladder start
 PC_LADDER_START = 38
 PC_STEP = 45           # first instruction of a ladder step, the select of T's X
+PC_CHECK_Z = 131       # test of R0's Z, the first check after the ladder
 PC_S2_FIRST = 236      # first instruction of s_2, after s_1 is stored
 PC_RETRY_R = 219       # retry test of r, after r is stored
 PC_OUT = {KIND_KEY: 205, KIND_SIGN: 253}
@@ -522,6 +527,7 @@ ROW_D = {1: 104, 2: 108}
 ROW_K = {1: 112, 2: 116}
 ROW_GX = 84
 ROW_X0 = 152
+ROW_Z0 = 160
 ROW_DX = 200
 ROW_R = 220
 ROW_S1 = 224
@@ -623,6 +629,14 @@ def deposit_s(rng):
     mask = rng.getrandbits(64) | 1
     return dict(fault=FAULT_RAM, fault_index=ROW_S1, fault_mask=mask, effect={"s1": mask},
                 **trigger(PC_S2_FIRST))
+
+
+def deposit_z(infinity):
+    """R0's Z set to zero after the ladder, and its X as well for the point at infinity,
+    which satisfies the curve equation."""
+    return dict(fault=FAULT_ZERO, fault_index=ROW_Z0, fault_value=ROW_X0 if infinity else 0,
+                out_check=OUT_ANY, effect={"z_zero": True, "x_zero": infinity},
+                **trigger(PC_CHECK_Z))
 
 
 def deposit_r_zero():

@@ -127,7 +127,8 @@ module tb_igp_pka;
   // Fault of the current case, fired in the run step when the program enters pc
   // fault_pc for the fault_entry-th time and fault_delay cycles have passed, and
   // lifted when the program next enters fault_release. A row address fault replaces
-  // row fault_from by fault_to, a read data fault flips every word read.
+  // row fault_from by fault_to, a read data fault flips every word read, and a zero
+  // fault clears the element at fault_index and, if it is not zero, at fault_from.
   logic [7:0] fault_kind = FAULT_NONE;
   int unsigned fault_pc = 0;
   int unsigned fault_entry = 0;
@@ -513,6 +514,11 @@ module tb_igp_pka;
     return 1'b0;
   endfunction
 
+  // Set the four rows of an element to zero
+  task automatic zero_element(input int unsigned row);
+    for (int unsigned offset = 0; offset < 4; offset++) u_wram.u_ram.mem[row+offset] = '0;
+  endtask
+
   task automatic load_fault(input int unsigned index);
     logic [63:0] trigger;
     logic [63:0] target;
@@ -571,7 +577,10 @@ module tb_igp_pka;
       FAULT_REG: hook_deposit_reg(fault_index, fault_mask);
       FAULT_SWAP: hook_deposit_swap();
       FAULT_SCALAR: hook_deposit_scalar(fault_index);
-      FAULT_ZERO: for (int unsigned row = 0; row < 4; row++) u_wram.u_ram.mem[fault_index+row] = '0;
+      FAULT_ZERO: begin
+        zero_element(fault_index);
+        if (fault_from != '0) zero_element(fault_from);
+      end
       FAULT_BASE: hook_force_base(fault_force[P256_W-1:0]);
       FAULT_RDATA: rdata_flip = fault_mask;
       FAULT_ADDR: addr_force = 1'b1;
