@@ -23,6 +23,17 @@ ro-agree`` runs the RO agreement responses that ``top_ro_agree`` leaves out, and
 ``make keccak-leak`` runs the Keccak leakage test with ten times the runs of
 ``keccak_leak``. All three run in Verilator only.
 
+A top-level attest command takes about two million cycles, about 50 s in Verilator
+and 10 to 70 s in the simulator on the shared 8-core machine. ``make test``
+therefore runs one or two of them in each of six tests that run in parallel
+(``top_attest_key``, ``top_attest_sign``, ``top_attest_fault``,
+``top_attest_fault_alu``, ``top_attest_reset`` and ``top_attest_zeroize``, the last
+with two), and ``top_measure`` runs no engine at all. The longest,
+``top_attest_zeroize``, took 102 s in Verilator and 31 s in the simulator. ``make
+attest-long`` runs the rest in both simulators: ``top_attest_long0`` to
+``top_attest_long2``, one root each, with the keys and signatures that the
+testbench guide lists.
+
 CI (``.ci/run``) runs ``make lint``, ``make elab``, ``make test`` with the coverage
 points in its Verilator builds, ``make coverage`` over those runs, ``make formal``
 and ``make mutants``. ``make test`` runs all its simulator and Verilator runs as one
@@ -659,6 +670,58 @@ Features
        gate enables are low after every decode until the next command
      - ``a_gnt_onehot``, ``a_gnt_to_req``, ``a_no_gnt_wipe``, ``a_wipe_step``
      - ``wram_mux``
+   * - Measurement register
+     - ``top_measure``: MEASUREs with a random, a zero and an all-ones label, each
+       M read back in ``MEASURE0`` to ``MEASURE7`` and equal to the model's, one
+       whose seed draw waits 300 cycles for an acknowledge with the Keccak unit
+       idle, a zeroize in a MEASURE's Keccak operation and one in idle that both
+       keep M, MEASURE after LOCK refused with ``ERR_LOCKED``, no entropy drawn and
+       M unchanged, and a reset and a one-cycle reset in a MEASURE that clear M
+       (read in the first cycle after the edge that allows an access) and the lock,
+       after which M extends from zero again
+     -
+     -
+   * - Attest commands
+     - ``top_measure``: ATTEST_KEY and ATTEST_SIGN without a root, after reset,
+       after a zeroize and after LOCK, each ``ERR_NO_ROOT`` with no entropy drawn.
+       ``top_attest_key``: after a reconstruct and a MEASURE, ATTEST_KEY with the
+       acknowledge of its sixth engine word withheld for 300 cycles and
+       ``ATTEST_OUT`` read every 24 to 47 cycles while it runs, then a MEASURE
+       that leaves ``ATTEST_OUT`` and a derive from the root.
+       ``top_attest_sign``: after LOCK, ATTEST_SIGN with M zero and a digest whose
+       e is at least n, its seed draw held for 300 cycles. ``top_attest_zeroize``:
+       an ATTEST_KEY, then a zeroize at ladder step 3 of an ATTEST_SIGN, with
+       ``zeroize_busy``, zero engine registers and a zero ``ATTEST_OUT0`` read right
+       after the write, M kept, ``ERR_NO_ROOT`` before a new reconstruct and the
+       model's signature after it. ``top_attest_reset``: a one-cycle reset at
+       ladder step 3, ``MEASURE0`` zero in the first cycle after the edge that
+       allows an access, and the model's signature with M zero after a new
+       reconstruct. In every attest command of every test the status, the
+       entropy words, M and all 16 ``ATTEST_OUT`` words equal the model's,
+       ``ATTEST_OUT`` reads zero while the command runs and the result's
+       value from the cycle ``RESULT`` shows it, the engine's work RAM rows, the
+       RAM's read data register and the engine's registers read zero at the result,
+       the engine's clock gate is closed 16 cycles after it, and the count from the
+       last entropy word to the result equals the specification's constant of its
+       opcode and is the same in every command of the run. ``idle``: the engine's
+       flop bits are among those counted, and the count fails when the engine has
+       none. ``make attest-long``: see below
+     - the engine's ``a_wram_gnt``, ``a_lane_held``, ``a_out_source`` and
+       ``a_wipe_clears``
+     -
+   * - Attest engine checks at the top level
+     - ``top_attest_fault``: an ATTEST_SIGN with a bit flipped in the second d, the
+       first k, R0's X after ladder step 3 and the first s. ``top_attest_fault_alu``:
+       an ATTEST_KEY with a bit flipped in the base point's x, three bits of an ALU
+       operand in a multiplication after ladder step 3, and R0's Z cleared before
+       its check. Each posts ``ERR_FAULT`` at the constant count, every check that
+       a deposit hits holds ``CODE_BAD`` at the engine's done and every other
+       listed one ``CODE_GOOD``, ``o_alert_fatal`` rises within four cycles of the
+       result with ``fault`` the only fatal cause, ``ATTEST_OUT`` reads zero, M is
+       kept, every later push is refused, and after the reset M reads zero and a
+       reconstruct and a derive work
+     -
+     -
 
 Reset may be held low for a single clock edge, and ``top_reset_mid``,
 ``top_ro_reset_mid``, ``top_reset_decode``, ``top_mask_zero`` and ``puf_ro_small`` do
@@ -1560,6 +1623,23 @@ property is never hit over the merged runs.
      - ``igp_dispatch_seq``
      - The response clear starts at the rebuild's scheduled end count, without the
        rebuild's done
+   * - ``attest_command_cg``
+     - ``igp_dispatch``
+     - MEASURE, ATTEST_KEY and ATTEST_SIGN each start (the command pop), MEASURE
+       posts ``OK`` and ``ERR_LOCKED``, and ATTEST_KEY and ATTEST_SIGN each post
+       ``OK``, ``ERR_NO_ROOT`` and ``ERR_FAULT``. ``ERR_RETRY`` needs r = 0 or s = 0,
+       which no top-level test can reach, so ``pka_run_cg`` counts it in the engine
+   * - ``pka_run_cg``
+     - ``igp_pka`` and ``igp_top``
+     - At the done of the engine's run step, its status is ``UNIT_OK`` and
+       ``UNIT_RETRY`` (the engine's unit test alone, with chosen d, k and e), and
+       each of the nine check codes holds ``CODE_BAD`` (one bin each). The
+       deposit plans of ``top_attest_fault`` and ``top_attest_fault_alu`` fail all
+       nine between them, and the engine's unit test fails some of them too
+   * - ``pka_abort_cg``
+     - ``igp_pka`` and ``igp_top``
+     - A zeroize and a reset come while the engine's run step runs, and the
+       engine's draw waits 64 cycles for an entropy acknowledge
 
 Every cover point takes its signals into flops of its own cover module and covers
 those flops. Verilator 5.052 samples some signals of a ``cover property`` after the
