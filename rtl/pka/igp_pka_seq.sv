@@ -49,6 +49,7 @@ module igp_pka_seq
   localparam logic [NUM_S-1:0] FSM_STORE = NUM_S'(1) << S_STORE;
   localparam logic [LOOP_W-1:0] LADDER_LAST = LOOP_W'(LADDER_COUNT - 1);
   localparam logic [LOOP_W-1:0] EXP_LAST = LOOP_W'(EXP_COUNT - 1);
+  localparam logic [$clog2(EXP_BITS)-1:0] EXP_LAST_INDEX = EXP_LAST[$clog2(EXP_BITS)-1:0];
 
   logic [NUM_S-1:0] fsm_r;
   logic [NUM_S-1:0] fsm_nxt;
@@ -80,6 +81,10 @@ module igp_pka_seq
   logic storing;
   logic exponent_bit_r;
   logic exponent_bit_nxt;
+  logic [$clog2(EXP_BITS)-1:0] exponent_index_down;
+  logic exponent_bit_same;
+  logic exponent_bit_down;
+  logic exponent_bit_start;
   logic [$clog2(EXP_BITS)-1:0] exponent_index;
   logic skip;
   logic loop_back;
@@ -108,9 +113,29 @@ module igp_pka_seq
 
   // Skip an instruction of the other command, or a multiply on a zero bit of the
   // public exponent. Neither depends on a value the program computes.
-  assign exponent_index = loop_count_nxt[$clog2(EXP_BITS)-1:0];
-  assign exponent_bit_nxt = (loop_modulus_nxt == MODULUS_N) ? P256_N_EXP[exponent_index] :
+  // Form the exponent bit of the next fetch from registers alone: the bit of the
+  // current count, of the count after a loop end, or of a new loop's first count. The
+  // program table read only picks among them.
+  assign exponent_index = loop_count_r[$clog2(EXP_BITS)-1:0];
+  assign exponent_index_down = exponent_index - 1'b1;
+  assign exponent_bit_same = (loop_modulus_r == MODULUS_N) ? P256_N_EXP[exponent_index] :
       P256_P_EXP[exponent_index];
+  assign exponent_bit_down = (loop_modulus_r == MODULUS_N) ? P256_N_EXP[exponent_index_down] :
+      P256_P_EXP[exponent_index_down];
+  assign exponent_bit_start = (instr_r.modulus == MODULUS_N) ? P256_N_EXP[EXP_LAST_INDEX] :
+      P256_P_EXP[EXP_LAST_INDEX];
+
+  always_comb begin
+    if (end_nxt || i_clear) begin
+      exponent_bit_nxt = 1'b0;
+    end else if (executing && (instr_r.op == PO_LOOP)) begin
+      exponent_bit_nxt = exponent_bit_start;
+    end else if (loop_count_nxt != loop_count_r) begin
+      exponent_bit_nxt = exponent_bit_down;
+    end else begin
+      exponent_bit_nxt = exponent_bit_same;
+    end
+  end
   assign skip = (i_instr.key_only && sign_r) || (i_instr.sign_only && !sign_r) ||
       (i_instr.exp_bit && !exponent_bit_r);
 
