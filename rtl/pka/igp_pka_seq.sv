@@ -35,18 +35,20 @@ module igp_pka_seq
 );
 
   typedef enum int unsigned {
-    S_IDLE  = 0,
-    S_FETCH = 1,
-    S_LOAD  = 2,
-    S_EXEC  = 3,
-    S_STORE = 4
+    S_IDLE   = 0,
+    S_FETCH  = 1,
+    S_LOAD   = 2,
+    S_EXEC   = 3,
+    S_STORE  = 4,
+    S_DECODE = 5
   } seq_state_e;
-  localparam int unsigned NUM_S = 5;
+  localparam int unsigned NUM_S = 6;
   localparam logic [NUM_S-1:0] FSM_IDLE = NUM_S'(1) << S_IDLE;
   localparam logic [NUM_S-1:0] FSM_FETCH = NUM_S'(1) << S_FETCH;
   localparam logic [NUM_S-1:0] FSM_LOAD = NUM_S'(1) << S_LOAD;
   localparam logic [NUM_S-1:0] FSM_EXEC = NUM_S'(1) << S_EXEC;
   localparam logic [NUM_S-1:0] FSM_STORE = NUM_S'(1) << S_STORE;
+  localparam logic [NUM_S-1:0] FSM_DECODE = NUM_S'(1) << S_DECODE;
   localparam logic [LOOP_W-1:0] LADDER_LAST = LOOP_W'(LADDER_COUNT - 1);
   localparam logic [LOOP_W-1:0] EXP_LAST = LOOP_W'(EXP_COUNT - 1);
   localparam logic [$clog2(EXP_BITS)-1:0] EXP_LAST_INDEX = EXP_LAST[$clog2(EXP_BITS)-1:0];
@@ -57,6 +59,8 @@ module igp_pka_seq
   logic [PC_W-1:0] pc_nxt;
   pka_instr_t instr_r;
   pka_instr_t instr_nxt;
+  pka_instr_t word_r;
+  pka_instr_t word_nxt;
   logic [STEP_COUNT_W-1:0] count_r;
   logic [STEP_COUNT_W-1:0] count_nxt;
   logic [PC_W-1:0] loop_start_r;
@@ -76,6 +80,7 @@ module igp_pka_seq
   logic end_nxt;
 
   logic fetching;
+  logic decoding;
   logic loading;
   logic executing;
   logic storing;
@@ -107,6 +112,7 @@ module igp_pka_seq
   );
 
   assign fetching = fsm_r[S_FETCH];
+  assign decoding = fsm_r[S_DECODE];
   assign loading = fsm_r[S_LOAD];
   assign executing = fsm_r[S_EXEC];
   assign storing = fsm_r[S_STORE];
@@ -136,14 +142,14 @@ module igp_pka_seq
       exponent_bit_nxt = exponent_bit_same;
     end
   end
-  assign skip = (i_instr.key_only && sign_r) || (i_instr.sign_only && !sign_r) ||
-      (i_instr.exp_bit && !exponent_bit_r);
+  assign skip = (word_r.key_only && sign_r) || (word_r.sign_only && !sign_r) ||
+      (word_r.exp_bit && !exponent_bit_r);
 
   // Return to the loop start at a loop end until the count runs out
   always_comb begin
     loop_back = instr_r.loop_end && (loop_count_r != '0);
-    if (fetching) begin
-      loop_back = i_instr.loop_end && (loop_count_r != '0);
+    if (decoding) begin
+      loop_back = word_r.loop_end && (loop_count_r != '0);
     end
   end
   assign pc_next = loop_back ? loop_start_r : pc_r + 1'b1;
@@ -173,16 +179,22 @@ module igp_pka_seq
       sign_nxt = i_sign;
     end
 
-    // Fetch: hold the instruction, or pass over a skipped one. The word is held in
-    // either case, so that the skip decode does not gate the table read.
+    // Fetch the program word into a register of its own, because the table read
+    // takes most of a cycle. Then hold the instruction, or pass over a skipped one.
+    word_nxt = '0;
     if (fetching) begin
       count_nxt = '0;
-      instr_nxt = i_instr;
+      word_nxt  = i_instr;
+      fsm_nxt   = FSM_DECODE;
+    end
+    if (decoding) begin
+      instr_nxt = word_r;
       if (skip) begin
         pc_nxt = pc_next;
         loop_count_nxt = count_next;
+        fsm_nxt = FSM_FETCH;
       end else begin
-        fsm_nxt = (load_rows(i_instr.op) != '0) ? FSM_LOAD : FSM_EXEC;
+        fsm_nxt = (load_rows(word_r.op) != '0) ? FSM_LOAD : FSM_EXEC;
       end
     end
 
@@ -239,8 +251,9 @@ module igp_pka_seq
       sign_nxt = 1'b0;
     end
     if (i_clear) begin
-      fsm_nxt = FSM_IDLE;
-      end_nxt = 1'b0;
+      fsm_nxt  = FSM_IDLE;
+      end_nxt  = 1'b0;
+      word_nxt = '0;
     end
   end
 
@@ -254,6 +267,7 @@ module igp_pka_seq
     if (!i_rst_n) begin
       pc_r <= '0;
       instr_r <= '0;
+      word_r <= '0;
       count_r <= '0;
       loop_start_r <= '0;
       loop_count_r <= '0;
@@ -266,6 +280,7 @@ module igp_pka_seq
     end else begin
       pc_r <= pc_nxt;
       instr_r <= instr_nxt;
+      word_r <= word_nxt;
       count_r <= count_nxt;
       loop_start_r <= loop_start_nxt;
       loop_count_r <= loop_count_nxt;

@@ -33,8 +33,8 @@ OPS = ["END", "MUL", "ADD", "SUB", "SEL", "RED", "MAD", "CMP", "TST", "CONST", "
 OPCODE = {name: index for index, name in enumerate(OPS)}
 
 # Rows loaded, execute cycles and rows stored of each operation. An instruction takes
-# one fetch cycle, its loads and one more cycle for the last read, then its execute
-# and store cycles. A skipped instruction takes its fetch cycle only.
+# a fetch and a decode cycle, its loads and one more cycle for the last read, then its
+# execute and store cycles. A skipped instruction takes its fetch and decode only.
 MUL_ITERATION = 19
 MUL_LATENCY = 4
 CHAIN_STEP = 6
@@ -512,9 +512,12 @@ def exponent(modulus):
     return MODULI[modulus] - 2
 
 
+FETCH = 2
+
+
 def cycles_of(op):
     loads, execute, stores = TIMING[op]
-    return 1 + (loads + 1 if loads else 0) + execute + stores
+    return FETCH + (loads + 1 if loads else 0) + execute + stores
 
 
 class Engine:
@@ -571,7 +574,7 @@ class Engine:
                 skip = skip or not (exponent(loop_modulus) >> counter) & 1
             self.trace.append((pc, self.cycles, skip))
             if skip:
-                self.cycles += 1
+                self.cycles += FETCH
             else:
                 self.cycles += cycles_of(op)
                 if op == "END":
