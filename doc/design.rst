@@ -1988,9 +1988,9 @@ element map and the cycles, and ``--listing`` prints every instruction.
      - Keep a bad code bad, zero test sets the retry flag, multiply-add by the
        modulus minus one
 
-Each instruction takes one fetch cycle, its loads and one more cycle for the last
-read, its execute cycles and its stores. A skipped instruction takes its fetch cycle
-only. Whether an instruction is skipped depends on the command and on the public
+Each instruction takes a fetch cycle, which registers the program word, a decode
+cycle, its loads and one more cycle for the last read, its execute cycles and its
+stores. A skipped instruction takes its fetch and decode cycles only. Whether an instruction is skipped depends on the command and on the public
 exponents, never on a computed value, and no RAM address depends on data.
 
 .. list-table::
@@ -2006,52 +2006,52 @@ exponents, never on a computed value, and no RAM address depends on data.
      - 8
      - 163
      - 4
-     - 177
+     - 178
    * - ``ADD``, ``SUB``
      - 8
      - 6
      - 4
-     - 20
+     - 21
    * - ``SEL``
      - 8
      - 1
      - 4
-     - 15
+     - 16
    * - ``RED``
      - 8
      - 1,536
      - 4
-     - 1,550
+     - 1,551
    * - ``MAD``
      - 9
      - 36
      - 8
-     - 55
+     - 56
    * - ``CMP``, ``SCALAR``, ``OUT``
      - 8
      - 1
      - 0
-     - 11
+     - 12
    * - ``TST``
      - 4
      - 1
      - 0
-     - 7
+     - 8
    * - ``CONST``
      - 0
      - 1
      - 4
-     - 6
+     - 7
    * - ``EXEC``, ``OUTGET``
      - 0
      - 1
      - 8
-     - 10
+     - 11
    * - ``CODE``, ``LOOP``, ``END``
      - 0
      - 1
      - 0
-     - 2
+     - 3
 
 The program runs in this order. The ladder takes the 320 bits of k' most significant
 first from R0 = (0 : lambda : 0) and R1 = (lambda x_G : lambda y_G : lambda) in
@@ -2078,7 +2078,7 @@ the public exponent.
    * - 27 to 43
      - lambda, the base point check (``CK_BASE``), the start points
    * - 44 to 130
-     - Ladder, 320 steps of 5,914 cycles
+     - Ladder, 320 steps of 6,000 cycles
    * - 131 to 196
      - ``CK_Z``, ``CK_CURVE``, ``CK_LADDER`` and ``CK_SCALAR``
    * - 197 to 204
@@ -2097,9 +2097,9 @@ the public exponent.
    * - Command
      - ``PKA_RUN`` cycles
    * - ``ATTEST_KEY``
-     - 1,973,904
+     - 2,002,106
    * - ``ATTEST_SIGN``
-     - 2,132,812
+     - 2,162,034
 
 The count runs from the edge that takes ``i_start`` to the edge that first sees
 ``o_done``, for every input.
