@@ -684,13 +684,15 @@ Features
    * - Attest commands
      - ``top_measure``: ATTEST_KEY and ATTEST_SIGN without a root, after reset,
        after a zeroize and after LOCK, each ``ERR_NO_ROOT`` with no entropy drawn.
-       ``top_attest_key``: after a reconstruct and a MEASURE, ATTEST_KEY with the
-       acknowledge of its sixth engine word withheld for 300 cycles and
-       ``ATTEST_OUT`` read every 24 to 47 cycles while it runs, then a MEASURE
-       that leaves ``ATTEST_OUT`` and a derive from the root.
+       ``top_attest_key``: after a reconstruct, a MEASURE, a derive and LOCK,
+       ATTEST_KEY with the acknowledge of its sixth engine word withheld for 300
+       cycles and ``ATTEST_OUT`` read every 24 to 47 cycles while it runs, then a
+       refused MEASURE that leaves M and ``ATTEST_OUT`` and the derived slot still
+       served.
        ``top_attest_sign``: after LOCK, ATTEST_SIGN with M zero and a digest whose
        e is at least n, its seed draw held for 300 cycles. ``top_attest_zeroize``:
-       an ATTEST_KEY, then a zeroize at ladder step 3 of an ATTEST_SIGN, with
+       an ATTEST_KEY, a MEASURE that leaves ``ATTEST_OUT``, then a zeroize at
+       ladder step 3 of an ATTEST_SIGN, with
        ``zeroize_busy``, zero engine registers and a zero ``ATTEST_OUT0`` read right
        after the write, M kept, ``ERR_NO_ROOT`` before a new reconstruct and the
        model's signature after it. ``top_attest_reset``: a one-cycle reset at
@@ -1040,6 +1042,231 @@ The toggle model leaves out the following, and a pass says nothing about them:
 * The quality of the block's own randomness. The Keccak test splits its secret
   lanes with the testbench's random words and seeds the real generator from them,
   and the encoder test drives its refresh words from the testbench.
+
+Public-key engine testbench
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_igp_pka`` runs ``igp_pka`` with the work RAM (``igp_wram`` and its behavioural
+RAM) on the engine's client port, as the top level connects them, and drives the
+engine's steps in the order of the attest sequencer: ``PKA_DRAW``, one ``PKA_HASH``
+for each Keccak operation of the command, ``PKA_RUN``, the ranged wipe of rows 0 to
+255 and the end-of-command clear. A MEASURE runs its one ``PKA_HASH`` alone.
+``dv/unit/pka/gen_vectors.py`` writes the cases with their expected values from the
+model (``igp_model.attest`` and ``igp_model.p256``), and checks every good result of
+the model against the cryptography package first: Q must be the public key of d,
+and (r, s) must verify under it with e as the prehashed SHA3-256 digest.
+
+The testbench stands in for three units. The entropy source hands out the case's
+words in order. The Keccak lane sink takes the engine's lanes, with the lane port
+held off for the vault's four root lanes ahead of a derive's tail. The Keccak
+output driver puts the model's c_d, e, c_k or next M on the output port one
+permutation later (144 cycles), four or six lanes on consecutive cycles, each lane
+split into two random shares. Because the testbench chooses these outputs, a case
+sets d, k and e directly: c_d = d - 1 gives d, and c_k = k - 1 gives k. In the stall
+cases the lane port drops ready at random, the permutation takes a random 1 to 288
+cycles and the entropy source withholds its acknowledge at random.
+
+Checks
+^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Step
+     - Checks
+   * - Every cycle
+     - No one-hot state error in the engine or the work RAM. Every work RAM request
+       granted in its own cycle, and none outside a step. No lane outside a hash
+       step, no entropy request outside the draw, no MEASURE lane outside a MEASURE.
+       The clock request high whenever the engine is busy
+   * - ``PKA_DRAW``
+     - Exactly 12 (ATTEST_KEY) or 36 (ATTEST_SIGN) words taken, busy until the done,
+       no request after it
+   * - ``PKA_HASH``
+     - Every lane equal to the model's message lane (key label, M || D, or nonce
+       label || e bytes || nonce entropy, and M || V for MEASURE), the last flag on
+       the last lane only, every output lane taken before the done, and in a
+       MEASURE the four joined lanes equal to the model's next M, in order
+   * - ``PKA_RUN``, at the done
+     - Status and all nine codes equal to the model's, and the output register equal
+       to the model's value, all held until the clear. Every data register of the
+       engine zero (the list below)
+   * - Every change of ``o_out``
+     - No 64-bit word of the output register equal to a word of d, k, k', c_d, c_k
+       or c_d + rho (n - 1)
+   * - After the wipe and clear
+     - Work RAM rows 0 to 255 and the RAM's read data register zero, output
+       register and data registers zero, no code at its good value, and the clock
+       request low two cycles after the clear
+   * - Every command
+     - The run step takes the same number of cycles in every command of its kind,
+       each hash step takes the same number in every command without stalls, and
+       the hash and run steps together take at most 2,500,000 cycles
+   * - Trace
+     - From the first hash step to the run's done, each cycle's program counter,
+       sequencer phase and phase cycle, work RAM request, write enable and row, lane
+       valid, entropy request, MEASURE lane valid, busy and done equal those of the
+       reference command of its kind
+
+``dv/unit/pka/list_pka_flops.py`` elaborates the engine and lists every flip-flop
+by register. The testbench checks each register for zero, except the sequencer, the
+step state, the check codes, the status, the output register, the latched command
+and hash operation, the draw and lane counters and handshake flags, and the ALU's
+instruction decode. Of the 2,875 flip-flop bits at the time of writing, 2,205 in 27
+registers are checked.
+
+Faults
+^^^^^^
+
+A fault fires when the program counter enters a given instruction for the given
+time, after a given delay, and a held one is lifted when the program next enters
+another instruction. The positions come from the engine's program map in the design
+guide. The model takes each fault as its effect on the engine's values (a changed
+copy of d, a flipped swap bit, a changed coordinate) and gives the codes, the status
+and, where it follows the fault exactly, the output. Every check that a fault hits
+must hold ``CODE_BAD`` and every other one ``CODE_GOOD``. The status must be
+``UNIT_CHECK`` or the status that the engine's values give. In ATTEST_SIGN the
+output register takes s_1 and its check compares it with s_2, so a fault that
+changes either s also fails the output check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 28 28
+
+   * - Fault
+     - Bad codes, ATTEST_KEY
+     - Bad codes, ATTEST_SIGN
+   * - Low row of d_1 or d_2 flipped, once both copies are formed
+     - d, executed scalar
+     - d, s, output
+   * - Low row of k_1 or k_2 flipped, once that copy is formed
+     -
+     - k, executed scalar, s, output
+   * - Swap mask inverted in ladder step 160, after it is taken and before the
+       step's selects
+     - executed scalar
+     - executed scalar
+   * - Bit 300 of the scalar register flipped in step 160
+     - executed scalar
+     - executed scalar
+   * - Low row of R0's X flipped at the start of step 160
+     - curve, ladder, output
+     - curve, ladder
+   * - Both ALU operands of the select of T's X flipped in step 160
+     - curve, ladder, output
+     - curve, ladder
+   * - R0's Z set to zero after the ladder
+     - curve, Z, ladder, output
+     - curve, Z, ladder
+   * - R0's X and Z set to zero after the ladder (the point at infinity, which is on
+       the curve)
+     - Z, ladder, output
+     - Z, ladder
+   * - Low row of x_G flipped during the base point check only
+     - base point
+     - base point
+   * - Constant x_G forced as the program writes it
+     - base point, curve, ladder, output
+     - base point, curve, ladder
+   * - Low row of s_1 flipped once it is stored
+     -
+     - s, output
+   * - Output load: its first row read from d_1's low row, every row read flipped,
+       or its load source forced
+     - output
+     - output
+   * - r set to zero once it is stored
+     -
+     - none, status ``UNIT_RETRY``
+   * - Zeroize or unit clear 100 cycles into step 160
+     - output register, codes and data registers cleared in the next cycle, no done,
+       no activity for 64 cycles, and the next command passes
+     - the same
+
+The model follows the mid-ladder row and register faults on the plain coordinates,
+while the engine holds them in Montgomery form, so their output is not compared, nor
+that of the cleared coordinates of R0.
+Their codes do not depend on the form, except with negligible probability.
+
+Cases
+^^^^^
+
+``pka`` runs in ``make test`` and ``make pka-full`` runs the rest, in both simulators.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Run
+     - Cases
+   * - ``pka``
+     - MEASURE from M = 0 and from a random M. ATTEST_KEY and ATTEST_SIGN with random
+       values, the references of the trace. ATTEST_KEY with d_1's row flipped,
+       ATTEST_SIGN with k_2's row flipped, and ATTEST_SIGN with s = 0 from
+       e = -r d mod n (``UNIT_RETRY``), each with the trace compared
+   * - ``make pka-full``
+     - MEASURE with M and V all ones, with V zero, and with stalls. ATTEST_KEY with
+       d = 1 (reduction input 0), 1 from c_d = n - 1, 2, 3, n - 2, n - 1 from the
+       greatest c_d and rho = 2^64 - 1 (reduction input near 2^448), 2^64, 2^128,
+       2^255, and c_d = 2^384 - 1. m = 0, m = 2^64 - 1 with d = n - 1, lambda = 1
+       from L = 0 and from L = p - 1, lambda = p - 1, and L = 2^256 - 1.
+       ATTEST_SIGN with k = 1 and e = 0, k = n - 1 from the greatest c_k and
+       e = n - 1, c_k = 2^384 - 1 and e = n, e = 2^256 - 1 with d = 1, a random
+       e of at least n, beta_1 = 1 with beta_2 = n - 1, both B = 2^256 - 1 with
+       m = 2^64 - 1 and lambda = p - 1, and s = 0 with e below n and with e of at
+       least n. One random command of each kind with stalls. Every fault of the
+       table above in both commands where it applies, each followed by a command
+       that must pass where it aborts. Every command without stalls or an abort
+       is compared with the trace of the first one of its kind
+
+Runs
+^^^^
+
+A full command is about two million cycles: the run step takes 1,973,904 cycles in
+ATTEST_KEY and 2,132,812 in ATTEST_SIGN, and the hash steps add 338 and 898 with
+the testbench's Keccak timing. One ATTEST_SIGN took 3 s in the simulator,
+compile included, and 23 s in Verilator after a 10 s build
+(measured on the 8-core build machine with a load average of about 7). The runs of
+the table below were measured with a load average of about 10.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 30 30
+
+   * - Run
+     - Cycles
+     - Simulator
+     - Verilator
+   * - ``pka``
+     - 10,352,422
+     - 15 s, compile included
+     - 180 s, of which 151 s for the run
+   * - ``make pka-full``
+     - 126,985,268
+     - 204 s, compile included
+     - RUNS_FULL_VLT
+
+Limits
+^^^^^^
+
+* The Keccak unit, the vault's root stream, the entropy source and the attest
+  sequencer are models of the testbench, with their timing. The top-level attest
+  tests run the real units.
+* The engine has one lane port, and share B of its lanes is tied to zero at the top
+  level, so this testbench cannot see it.
+* The modular operations are reached through the command's inputs only, never as
+  single instructions: reduction inputs 0 and just below 2^448 (c_d + rho (n - 1)),
+  c_k of 0 and 2^384 - 1, lambda of 1 and p - 1 from L of 0, p - 2, p - 1 and
+  2^256 - 1, beta of 1 and n - 1, e of 0, n - 1, n and 2^256 - 1, m of 0 and
+  2^64 - 1, d and k of 1 and n - 1, s = 0 and, by deposit, r = 0. An edge inside
+  the ladder or an inversion that no input reaches is not aimed at.
+* The specification's cycle constant of each command includes the Keccak unit, the
+  attest sequencer and the wipe, and is checked at the top level. This testbench
+  checks that each step's length is constant and that the hash and run steps stay
+  within 2,500,000 cycles.
+* A fault is placed by program counter. If the program moves, a fault can land on
+  another value, which shows as codes other than the model's, not as a pass.
 
 Decoder pair fault campaign
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

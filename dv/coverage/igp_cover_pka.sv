@@ -3,17 +3,17 @@
 module igp_cover_pka
   import igp_pkg::*;
 (
-    input logic                              i_clk,
-    input logic                              i_rst_n,
-    input logic                              i_start,
-    input pka_step_e                         i_step,
-    input logic                              i_clear,
-    input logic                              i_zeroize,
-    input logic                              i_done,
-    input unit_status_e                      i_status,
-    input logic [NUM_PKA_CHECKS-1:0][1:0]    i_codes,
-    input logic                              i_ent_req,
-    input logic                              i_ent_ack
+    input logic                                   i_clk,
+    input logic                                   i_rst_n,
+    input logic                                   i_start,
+    input pka_step_e                              i_step,
+    input logic                                   i_clear,
+    input logic                                   i_zeroize,
+    input logic                                   i_done,
+    input unit_status_e                           i_status,
+    input logic         [NUM_PKA_CHECKS-1:0][1:0] i_codes,
+    input logic                                   i_ent_req,
+    input logic                                   i_ent_ack
 );
 
   localparam int unsigned WITHHELD_CYCLES = 64;
@@ -88,7 +88,7 @@ module igp_cover_pka
     withheld: coverpoint withheld_r iff (armed_r) {bins in_draw = {1'b1};}
   endgroup
 
-  pka_run_cg pka_run_points = new();
+  pka_run_cg   pka_run_points = new();
   pka_abort_cg pka_abort_points = new();
 
 endmodule

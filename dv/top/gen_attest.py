@@ -272,13 +272,15 @@ def case_attest_key(case, args):
     steps = "main"
     root_of(case, 0, 411, steps)
     command(case, KIND_MEASURE, case.label(), listname=steps)
+    case.derive(1, ROOT, EXPORTABLE | 1, listname=steps)
+    case.sideload(1, 1, listname=steps)
+    case.lock(listname=steps)
     command(case, KIND_ATTEST_KEY, name="key")
     hold(case, "key", attest.SEED_WORDS + 5)
     case.set("key.read_during", 1)
 
-    # MEASURE leaves ATTEST_OUT, and the root still serves a derive
+    # A refused MEASURE leaves M and ATTEST_OUT, and the slot is still served
     command(case, KIND_MEASURE, case.label(), name="after")
-    case.derive(1, ROOT, EXPORTABLE | 1, name="after.derive")
     case.sideload(1, 1, name="after.sideload")
 
 
@@ -321,6 +323,7 @@ def case_attest_zeroize(case, args):
     command(case, KIND_MEASURE, case.label(), listname=steps)
     command(case, KIND_MEASURE, case.label(), listname=steps)
     command(case, KIND_ATTEST_KEY, listname=steps)
+    command(case, KIND_MEASURE, case.label(), listname=steps)
     command(case, KIND_ATTEST_SIGN, case.label(), name="run")
     abort(case, "run", ABORT_ZEROIZE)
     case.set("run.read_during", 1)

@@ -583,14 +583,14 @@
     attest_report("measure");
   endtask
 
-  // ATTEST_KEY with the engine's draw held, ATTEST_OUT read while it runs, then a
-  // MEASURE that leaves ATTEST_OUT and a derive from the root
+  // ATTEST_KEY after LOCK with the engine's draw held and ATTEST_OUT read while it
+  // runs, then a refused MEASURE that leaves M and ATTEST_OUT, and a slot derived
+  // before that is still served
   task test_attest_key();
     attest_start("nvm0");
     attest_steps("main");
     attest_command("key");
     attest_command("after");
-    do_derive("after.derive");
     do_sideload("after.sideload");
     attest_report("attest_key");
   endtask
