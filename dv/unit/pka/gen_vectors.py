@@ -256,7 +256,8 @@ class Cases:
 
     def add(self, kind, title, c_d=None, c_d2=None, c_k=None, c_k2=None, e=None, measure=None,
             label=None, entropy=None, flags=0, fault=FAULT_NONE, fault_at=0, fault_index=0,
-            fault_mask=0, fault_value=0, fault_force=None, effect=None, out_check=None,
+            fault_mask=0, fault_value=0, fault_force=None, fault_phase=0, effect=None,
+            out_check=None,
             expect_bad=None, expect_retry=None, stall=0, withhold=0):
         rng = self.rng
         record = [0] * CASE_WORDS
@@ -337,7 +338,7 @@ class Cases:
                           status_set(allowed) << 56)
         record[W_FAULT] = fault_at
         record[W_MASK] = fault_mask & MASK64
-        record[W_VALUE] = (fault_index | fault_value << 16) & MASK64
+        record[W_VALUE] = (fault_index | fault_value << 16 | fault_phase << 32) & MASK64
         for i, chunk in enumerate(chunks(fault_force or 0, 8)):
             record[W_FORCE + i] = chunk
         record[W_TIMING] = rng.getrandbits(32) | stall << 32 | withhold << 40
@@ -366,8 +367,9 @@ class Cases:
         bad = ", ".join(values["bad"]) if values and values["bad"] else "none bad"
         fault_text = ""
         if fault != FAULT_NONE:
+            phase = f" phase {fault_phase - 1}" if fault_phase else ""
             fault_text = (f", {FAULT_NAMES[fault]} at pc {fault_at & 0xFFFF} entry "
-                          f"{(fault_at >> 16) & 0xFFFF} + {(fault_at >> 32) & 0xFFFF}")
+                          f"{(fault_at >> 16) & 0xFFFF}{phase} + {(fault_at >> 32) & 0xFFFF}")
         trace = (", trace reference" if flags & FLAG_TRACE_REF else
                  ", trace compared" if flags & FLAG_TRACE_CMP else "")
         print(f"case {self.count}: {KIND_NAMES[kind]} {title}{fault_text}{trace}: {status_name} "
@@ -521,6 +523,8 @@ PC_CHECK_Z = 131       # test of R0's Z, the first check after the ladder
 PC_S2_FIRST = 236      # first instruction of s_2, after s_1 is stored
 PC_RETRY_R = 219       # retry test of r, after r is stored
 PC_OUT = {KIND_KEY: 205, KIND_SIGN: 253}
+PHASE_LOAD = 2         # sequencer phases, bits of its one-hot state
+PHASE_EXECUTE = 3
 NO_RELEASE = 0xFFFF
 
 ROW_D = {1: 104, 2: 108}
@@ -535,14 +539,16 @@ ROW_S1 = 224
 # Ladder step of the mid-ladder faults, and the ALU register select for both operands
 MID_STEP = 160
 REG_BOTH = 3
-SELECT_EXECUTE = 10
 SCALAR_BIT = 300
 
 MONTGOMERY_R = 1 << 256
 
 
-def trigger(pc, entry=1, delay=0, release=NO_RELEASE):
-    return {"fault_at": pc | entry << 16 | delay << 32 | release << 48}
+def trigger(pc, entry=1, delay=0, release=NO_RELEASE, phase=None):
+    """Fire at the entry-th entry into pc, in the given sequencer phase if one is named,
+    after delay cycles, and lift a held fault at the next entry into release."""
+    return {"fault_at": pc | entry << 16 | delay << 32 | release << 48,
+            "fault_phase": 0 if phase is None else phase + 1}
 
 
 def deposit_d(copy, mask):
@@ -559,9 +565,10 @@ def deposit_k(copy, mask):
 
 
 def deposit_swap(kind):
-    """The swap mask of one step, inverted after it is loaded and before any select."""
+    """The swap mask of one step, inverted in the second cycle of the load phase of its
+    first select, after it is taken and before any select uses it."""
     return dict(fault=FAULT_SWAP, effect={"flips": (MID_STEP,)},
-                **trigger(PC_STEP, MID_STEP + 1, 3))
+                **trigger(PC_STEP, MID_STEP + 1, 2, phase=PHASE_LOAD))
 
 
 def deposit_scalar(kind):
@@ -569,7 +576,8 @@ def deposit_scalar(kind):
     shifted for the next step once the step's swap mask is taken from it."""
     later = p256.LADDER_BITS - SCALAR_BIT
     return dict(fault=FAULT_SCALAR, fault_index=SCALAR_BIT,
-                effect={"flips": (MID_STEP + later,)}, **trigger(PC_STEP, MID_STEP + 1, 3))
+                effect={"flips": (MID_STEP + later,)},
+                **trigger(PC_STEP, MID_STEP + 1, 2, phase=PHASE_LOAD))
 
 
 def deposit_point(kind, rng):
@@ -580,11 +588,12 @@ def deposit_point(kind, rng):
 
 
 def deposit_alu(kind, rng):
-    """Both operand registers of the select of T's X, so that the selected one is hit."""
+    """Both operand registers of the select of T's X in its execute cycle, so that the
+    selected one is hit."""
     mask = rng.getrandbits(64) | 1
     return dict(fault=FAULT_REG, fault_index=REG_BOTH, fault_mask=mask, out_check=OUT_ANY,
                 effect={"double": {MID_STEP: (0, mask)}},
-                **trigger(PC_STEP, MID_STEP + 1, SELECT_EXECUTE))
+                **trigger(PC_STEP, MID_STEP + 1, phase=PHASE_EXECUTE))
 
 
 def deposit_base(kind, rng, persistent):

@@ -125,7 +125,8 @@ module tb_igp_pka;
   logic [WRAM_DATA_W-1:0] wram_rdata;
 
   // Fault of the current case, fired in the run step when the program enters pc
-  // fault_pc for the fault_entry-th time and fault_delay cycles have passed, and
+  // fault_pc for the fault_entry-th time, reaches sequencer phase fault_phase - 1 in
+  // it (any phase if fault_phase is zero) and fault_delay cycles have passed, and
   // lifted when the program next enters fault_release. A row address fault replaces
   // row fault_from by fault_to, a read data fault flips every word read, and a zero
   // fault clears the element at fault_index and, if it is not zero, at fault_from.
@@ -139,6 +140,8 @@ module tb_igp_pka;
   logic [WRAM_ADDR_W-1:0] fault_to = '0;
   logic [63:0] fault_mask = '0;
   logic [OUT_W-1:0] fault_force = '0;
+  int unsigned fault_phase = 0;
+  bit fault_in_phase = 1'b0;
   int unsigned fault_entries = 0;
   int unsigned fault_waited = 0;
   bit fault_fired = 1'b0;
@@ -249,7 +252,6 @@ module tb_igp_pka;
   bit allow_lanes = 1'b0;
   bit allow_entropy = 1'b0;
   bit allow_ram = 1'b0;
-  bit aborting = 1'b0;
   int unsigned dones = 0;
 
   // Check every cycle: one-hot control, one done per step, no handshake outside its
@@ -532,6 +534,8 @@ module tb_igp_pka;
     fault_index = target[15:0];
     fault_from = target[23:16];
     fault_to = target[31:24];
+    fault_phase = target[39:32];
+    fault_in_phase = 1'b0;
     fault_mask = word(index, W_MASK);
     for (int unsigned i = 0; i < OUT_W / 64; i++) fault_force[64*i+:64] = word(index, W_FORCE + i);
     fault_entries = 0;
@@ -564,6 +568,10 @@ module tb_igp_pka;
     if (fault_entries != fault_entry) begin
       if (entered && (pc == fault_pc)) fault_entries++;
       if (fault_entries != fault_entry) return;
+    end
+    if (!fault_in_phase) begin
+      if ((fault_phase != 0) && !((pc == fault_pc) && hook_phase(fault_phase - 1))) return;
+      fault_in_phase = 1'b1;
     end
     if (fault_waited != fault_delay) begin
       fault_waited++;

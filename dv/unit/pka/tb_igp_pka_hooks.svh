@@ -9,6 +9,12 @@
     return u_dut.u_seq.pc_r;
   endfunction
 
+  // Tell whether the sequencer is in a phase (one-hot bit: 1 fetch, 2 load, 3 execute,
+  // 4 store, 5 decode)
+  function automatic bit hook_phase(input int unsigned phase);
+    return u_dut.u_seq.fsm_r[phase];
+  endfunction
+
   // Program counter, phase and phase cycle, packed for the trace
   function automatic logic [31:0] hook_step();
     return {u_dut.u_seq.pc_r, u_dut.u_seq.fsm_r, 18'(u_dut.u_seq.count_r)};
