@@ -18,6 +18,7 @@ module wram_mux_harness
 
   logic wipe_busy;
   logic range_busy;
+  logic range_done;
   logic [NUM_WRAM_CLIENTS-1:0] gnt;
 
   igp_wram u_wram (
@@ -29,6 +30,7 @@ module wram_mux_harness
       .i_range_first(i_range_first),
       .i_range_last (i_range_last),
       .o_range_busy (range_busy),
+      .o_range_done (range_done),
       .i_req        (i_req),
       .i_we         (i_we),
       .i_addr       (i_addr),
@@ -113,6 +115,8 @@ module wram_mux_harness
   a_range_write :
   assert property (@(posedge i_clk) init_r || !i_rst_n || !ranging_r || (ram_req && ram_we &&
       (ram_addr == range_row_r) && (ram_wdata == '0) && (ram_wmask == '1)));
+  a_range_done :
+  assert property (@(posedge i_clk) init_r || !i_rst_n || (range_done == flushing_r));
   a_range_flush :
   assert property (@(posedge i_clk) init_r || !i_rst_n || !flushing_r || (ram_req && !ram_we &&
       (ram_addr == range_last_r)));
