@@ -714,7 +714,7 @@ def case_backtoback(case, args):
     case.sideload(0, 0, name="sideload")
 
     # Pushes the field checks refuse or accept, on an idle block after LOCK
-    pushes = [(0, 0), (5, 0), (15, 0), (3, 9), (3, 15), (3, 8), (4, 0)]
+    pushes = [(0, 0), (8, 0), (15, 0), (3, 9), (3, 15), (3, 8), (4, 0)]
     for index, (opcode, parent) in enumerate(pushes):
         case.set(f"push{index}.opcode", opcode)
         case.set(f"push{index}.parent", parent)

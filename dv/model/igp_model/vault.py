@@ -7,6 +7,9 @@ OP_ENROLL = 1
 OP_RECONSTRUCT = 2
 OP_DERIVE = 3
 OP_LOCK = 4
+OP_ATTEST_KEY = 5
+OP_ATTEST_SIGN = 6
+OP_MEASURE = 7
 PARENT_ROOT = 8
 SLOTS = 8
 PORTS = 4
@@ -18,7 +21,8 @@ POLICY_LOCK = 0x8
 
 def push_accepted(opcode, parent=0):
     """Return whether CMD accepts a push with these fields (queue state aside)."""
-    if opcode not in (OP_ENROLL, OP_RECONSTRUCT, OP_DERIVE, OP_LOCK):
+    if opcode not in (OP_ENROLL, OP_RECONSTRUCT, OP_DERIVE, OP_LOCK, OP_ATTEST_KEY,
+                      OP_ATTEST_SIGN, OP_MEASURE):
         return False
     return opcode != OP_DERIVE or 0 <= parent <= PARENT_ROOT
 

@@ -101,8 +101,8 @@ def test_zeroize_and_reset():
 
 
 def test_push_and_result_words():
-    assert push_accepted(1) and push_accepted(4)
-    assert not push_accepted(0) and not push_accepted(5) and not push_accepted(15)
+    assert push_accepted(1) and push_accepted(4) and push_accepted(5) and push_accepted(7)
+    assert not push_accepted(0) and not push_accepted(8) and not push_accepted(15)
     assert push_accepted(3, 8) and not push_accepted(3, 9)
     assert result_word(3, "ERR_PARENT") == 0x80000309
 
