@@ -1469,6 +1469,8 @@ Attest commands
      - Cleared at the start, (r, s) on ``OK``
 
 As for every command, a unit status outside its defined set also gives
+``ERR_FAULT``. The engine's defined statuses are OK for ATTEST_KEY, and OK and
+retry (r or s zero) for ATTEST_SIGN, so a retry status in an ATTEST_KEY gives
 ``ERR_FAULT``. LOCK refuses neither attest command, because runtime firmware still
 has to attest after the key hierarchy and M are frozen. A command that its check
 refuses draws no entropy and changes nothing other than ``ATTEST_OUT``, which every
