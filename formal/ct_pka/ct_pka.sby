@@ -12,7 +12,7 @@ alu: depth 2
 cover: mode cover
 cover: depth 30
 cover_run: mode cover
-cover_run: depth 104
+cover_run: depth 120
 cover_run: skip 90
 
 [engines]

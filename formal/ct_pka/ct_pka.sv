@@ -216,6 +216,8 @@ module ct_pka
   `SAME_REGISTER(seq_state, u_seq.u_fsm.state_r)
   `SAME_REGISTER(seq_pc, u_seq.pc_r)
   `SAME_REGISTER(seq_instr, u_seq.instr_r)
+  `SAME_REGISTER(seq_word, u_seq.word_r)
+  `SAME_REGISTER(seq_exponent_bit, u_seq.exponent_bit_r)
   `SAME_REGISTER(seq_count, u_seq.count_r)
   `SAME_REGISTER(seq_loop_start, u_seq.loop_start_r)
   `SAME_REGISTER(seq_loop_count, u_seq.loop_count_r)

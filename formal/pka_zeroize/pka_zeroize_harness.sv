@@ -144,7 +144,8 @@ module pka_zeroize_harness
   // Sequencer at its reset state
   logic sequencer_idle;
   assign sequencer_idle = (u_pka.u_seq.u_fsm.state_r == 5'b00001) && (u_pka.u_seq.pc_r == '0) &&
-      (u_pka.u_seq.instr_r == '0) && (u_pka.u_seq.count_r == '0) &&
+      (u_pka.u_seq.instr_r == '0) && (u_pka.u_seq.word_r == '0) &&
+      !u_pka.u_seq.exponent_bit_r && (u_pka.u_seq.count_r == '0) &&
       (u_pka.u_seq.loop_start_r == '0) && (u_pka.u_seq.loop_count_r == '0) &&
       !u_pka.u_seq.loop_modulus_r && !u_pka.u_seq.sign_r && !u_pka.u_seq.load_r &&
       (u_pka.u_seq.load_index_r == '0) && !u_pka.u_seq.end_r;
