@@ -14,7 +14,6 @@
   localparam int unsigned SPEC_ATTEST_CYCLES_LIMIT = 2_500_000;
   localparam int unsigned ATTEST_COMMAND_LIMIT = 3_000_000;
   localparam int unsigned ATTEST_ALERT_DELAY = 4;
-  localparam int unsigned ATTEST_ZEROIZE_LIMIT = 20000;
   localparam logic [31:0] ATTEST_CAUSE_FAULT = 32'h1 << (16 + FATAL_FAULT);
   localparam logic [31:0] ATTEST_CAUSE_FATAL = 32'h001f_0000;
 
