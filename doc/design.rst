@@ -2084,11 +2084,18 @@ the public exponent.
    * - 197 to 204
      - Z^-1 and the affine x and y
    * - 205 to 217
+     - Wipe of the ladder points, Z^-1, the executed scalar rows and both copies of
+       k' (d')
+   * - 218 to 252
+     - ``ATTEST_SIGN``: r, s_1 and s_2 (``CK_S``)
+   * - 253 to 288
+     - Wipe of every other element that the output does not need
+   * - 289 to 301
      - ``ATTEST_KEY``: output register loaded with (x, y), read back and checked on
        the curve (``CK_OUT``)
-   * - 218 to 256
-     - ``ATTEST_SIGN``: r, s_1 and s_2 (``CK_S``), output register loaded with
-       (r, s_1) and compared with the r and s_2 rows (``CK_OUT``)
+   * - 302 to 305
+     - ``ATTEST_SIGN``: output register loaded with (r, s_1) and compared with the r
+       and s_2 rows (``CK_OUT``)
 
 .. list-table::
    :header-rows: 1
@@ -2097,12 +2104,43 @@ the public exponent.
    * - Command
      - ``PKA_RUN`` cycles
    * - ``ATTEST_KEY``
-     - 2,002,106
+     - 2,002,439
    * - ``ATTEST_SIGN``
-     - 2,162,034
+     - 2,162,362
 
 The count runs from the edge that takes ``i_start`` to the edge that first sees
 ``o_done``, for every input.
+
+Output wipe
+~~~~~~~~~~~
+
+The program writes zero to every element that held a secret before its ``OUT``
+instruction, with ``CONST`` instructions in a fixed order, so that a row address upset
+in the output register's load can bring in only a zero row or a public one. The
+ladder points, Z^-1, ``T`` and the copies of k' are wiped as soon as the affine result
+is formed. The second part wipes the entropy rows, c_d, c_k, d, k, lambda, e and the
+temporaries. At the ``OUT`` instruction only these elements can be non-zero:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Command
+     - Elements
+   * - Both
+     - The constants (elements 15 to 23)
+   * - ``ATTEST_KEY``
+     - x and y of Q (``DX``, ``DY``)
+   * - ``ATTEST_SIGN``
+     - r, s_1 and s_2
+
+``ATTEST_KEY`` also wipes r, s_1 and s_2, and ``ATTEST_SIGN`` wipes the affine x and y
+of R. The wipe costs 333 cycles in ``ATTEST_KEY`` and 328 in ``ATTEST_SIGN``. A
+``CONST`` writes all four rows of its element, so the unused rows of m and rho are
+cleared too. Rows 232 to 255 are never written by the engine. They read zero,
+because the ranged wipe after an enroll, a reconstruct or an attest command clears
+them (see Response wipe). The interpreter of ``--check`` fails any run in which
+another element is non-zero at the ``OUT`` instruction.
 
 Work RAM elements
 ~~~~~~~~~~~~~~~~~

@@ -90,6 +90,17 @@ HASH_OUTPUT = {"PH_D1": ("CD1", 6), "PH_D2": ("CD2", 6), "PH_E": ("E", 4),
                "PH_K1": ("CK1", 6), "PH_K2": ("CK2", 6)}
 NUM_ELEMENTS = 64
 
+# Elements that may hold a value when the output register loads: the constants, and
+# the output's own sources with the rows its check compares against. Every other
+# element is wiped to zero first. The ladder's points, the scalar copies and Z^-1 are
+# wiped as soon as the affine result is formed, which also keeps the signature at the
+# instruction numbers it had before the wipe was added.
+PUBLIC_ALWAYS = ["ZERO", "ONE", "ONE_P", "ONE_N", "R2_P", "R2_N", "GX_M", "GY_M", "BC"]
+PUBLIC_KEY = ["DX", "DY"]
+PUBLIC_SIGN = ["R", "S1", "S2"]
+LADDER_WIPE = ["X0", "Y0", "Z0", "X1", "Y1", "Z1", "TZ", "T", "T_HI", "KP1", "KP1_HI", "KP2",
+               "KP2_HI"]
+
 
 class Program:
     """Assembler: instructions with named elements."""
@@ -454,17 +465,11 @@ def build():
     prog.mul("DY", "DY", "ONE")
     prog.close("affine")
 
-    # Public key and its check from the output register
-    prog.mark("key output")
-    prog.emit("OUT", None, "DX", "DY", text="out DX DY", **key)
-    prog.emit("OUTGET", "T", text="outget T:T_HI", **key)
-    prog.mul("T", "T", "R2_P", **key)
-    prog.mul("T_HI", "T_HI", "R2_P", **key)
-    prog.close("key output")
-    prog.mark("key CK_OUT")
-    on_curve_affine_flags(prog, "CK_OUT", "T", "T_HI", key)
-    prog.good("CK_S", **key)
-    prog.close("key CK_OUT")
+    # Wipe the ladder and the scalar copies, which nothing reads after the affine result
+    prog.mark("ladder wipe")
+    for name in LADDER_WIPE:
+        prog.const(name, "ZERO")
+    prog.close("ladder wipe")
 
     # Signature, s twice
     prog.mark("signature")
@@ -478,6 +483,31 @@ def build():
     prog.cmp("CK_S", "S1", "S2", **sign)
     prog.retry_if_zero("S2", **sign)
     prog.close("CK_S")
+
+    # Wipe every other element that is not public in the command
+    prog.mark("wipe")
+    for name in prog.elements:
+        if name not in LADDER_WIPE and name not in PUBLIC_ALWAYS and name not in PUBLIC_KEY \
+                and name not in PUBLIC_SIGN:
+            prog.const(name, "ZERO")
+    for name in PUBLIC_SIGN:
+        prog.const(name, "ZERO", **key)
+    for name in PUBLIC_KEY:
+        prog.const(name, "ZERO", **sign)
+    prog.close("wipe")
+
+    # Public key and its check from the output register
+    prog.mark("key output")
+    prog.emit("OUT", None, "DX", "DY", text="out DX DY", **key)
+    prog.emit("OUTGET", "T", text="outget T:T_HI", **key)
+    prog.mul("T", "T", "R2_P", **key)
+    prog.mul("T_HI", "T_HI", "R2_P", **key)
+    prog.close("key output")
+    prog.mark("key CK_OUT")
+    on_curve_affine_flags(prog, "CK_OUT", "T", "T_HI", key)
+    prog.good("CK_S", **key)
+    prog.close("key CK_OUT")
+
     prog.mark("sign output")
     prog.emit("OUT", None, "R", "S1", text="out R S1", **sign)
     prog.emit("OUTGET", "T", text="outget T:T_HI", **sign)
@@ -534,6 +564,7 @@ class Engine:
         self.codes = [None] * len(CHECKS)
         self.retry = False
         self.out = None
+        self.ram_at_out = None
         self.cycles = 0
         self.trace = []
         self.hook = None
@@ -646,6 +677,7 @@ class Engine:
             self.executed = 0
         elif op == "OUT":
             self.out = (self.read(src1), self.read(src2))
+            self.ram_at_out = dict(self.ram)
         elif op == "OUTGET":
             first, second = self.out
             self.write(dst, first)
@@ -730,9 +762,22 @@ def verify_signature(q, e_value, r, s):
         return False
 
 
+def secrets_at_out(prog, engine, sign):
+    """Elements other than the command's public ones that are not zero, or were never
+    written, when the output register loads."""
+    if engine.ram_at_out is None:
+        raise Fault("the output register never loaded")
+    public = PUBLIC_ALWAYS + (PUBLIC_SIGN if sign else PUBLIC_KEY)
+    return [name for name, index in prog.elements.items()
+            if name not in public and engine.ram_at_out.get(index) != 0]
+
+
 def check_run(prog, words, sign, values, label):
     engine = run(prog, words, sign, values)
     want = expected(values, sign)
+    left = secrets_at_out(prog, engine, sign)
+    if left:
+        raise Fault(f"{label}: elements not wiped at the output load: {left}")
     if engine.codes != [True] * len(CHECKS):
         bad = [CHECKS[i] for i, good in enumerate(engine.codes) if good is not True]
         raise Fault(f"{label}: checks not good: {bad}")
@@ -792,7 +837,22 @@ def check_faults(prog, words, rng):
         bad = [CHECKS[i] for i, good in enumerate(engine.codes) if good is not True]
         if check not in bad:
             raise Fault(f"deposit in {label}: {check} stayed good (bad: {bad})")
+        left = secrets_at_out(prog, engine, True)
+        if left:
+            raise Fault(f"deposit in {label}: elements not wiped at the output load: {left}")
         print(f"  deposit in {label}: {', '.join(bad)} bad")
+
+    # Write d back after the wipe, which the wipe check must name
+    first, last = prog.marks["wipe"]
+    last_wipe = max(pc for pc in range(first, last + 1)
+                    if not prog.code[pc]["key_only"] and not prog.code[pc]["sign_only"])
+    for sign in (False, True):
+        engine = Engine(words, sign, run_inputs(prog, random_values(rng, sign)))
+        engine.hook = deposit_after(prog, last_wipe, flip("D1", 40))
+        engine.run()
+        if secrets_at_out(prog, engine, sign) != ["D1"]:
+            raise Fault("a row of d written after the wipe was not found at the output load")
+    print("  deposit in d after the wipe: found at the output load")
 
 
 def check_retry(prog, words, rng):
@@ -942,7 +1002,8 @@ def main():
         for index in range(args.check):
             for sign, label in ((False, "ATTEST_KEY"), (True, "ATTEST_SIGN")):
                 engine = check_run(prog, words, sign, random_values(rng, sign), label)
-                print(f"{label} run {index}: model output, checks good, {engine.cycles} cycles")
+                print(f"{label} run {index}: model output, checks good, secret elements zero "
+                      f"at the output load, {engine.cycles} cycles")
         print("fault deposits:")
         check_faults(prog, words, rng)
         print("retry:")
