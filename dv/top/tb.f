@@ -9,3 +9,5 @@ dv/top/igp_ctl_if.sv
 dv/top/igp_fault_if.sv
 dv/top/igp_tb_pkg.sv
 dv/top/tb_igp_top.sv
+dv/sva/igp_pka_sva.sv
+dv/sva/igp_attest_sva.sv
