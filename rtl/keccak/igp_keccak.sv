@@ -96,8 +96,8 @@ module igp_keccak
   logic [KEY_W-1:0] squeeze_low_b;
   logic [KEY_W-1:0] squeeze_high_a;
   logic [KEY_W-1:0] squeeze_high_b;
-  (* keep *) logic [TAG_W-1:0] tag_low_a;
-  (* keep *) logic [TAG_W-1:0] tag_low_b;
+  (* keep, igp_share_gate = "tag_load" *) logic [TAG_W-1:0] tag_low_a;
+  (* keep, igp_share_gate = "tag_load" *) logic [TAG_W-1:0] tag_low_b;
 
   logic linear_step;
   logic [QUARTERS-1:0] form_select;

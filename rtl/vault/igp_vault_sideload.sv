@@ -39,8 +39,8 @@ module igp_vault_sideload
   logic ack_allowed_nxt;
   logic [KEY_W-1:0] ack_key_r;
   logic [KEY_W-1:0] ack_key_nxt;
-  (* keep *) logic [KEY_W-1:0] ack_share_a;
-  (* keep *) logic [KEY_W-1:0] ack_share_b;
+  (* keep, igp_share_gate = "ack_allowed_nxt" *) logic [KEY_W-1:0] ack_share_a;
+  (* keep, igp_share_gate = "ack_allowed_nxt" *) logic [KEY_W-1:0] ack_share_b;
 
   logic [NUM_PORTS-1:0] capture;
   logic [NUM_PORTS-1:0] grant;
