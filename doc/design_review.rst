@@ -78,15 +78,17 @@ marked *planned* does not exist yet, and the known-issues list carries it.
      - medium
      - A feed buffer holds the next symbol's 384 bits while the current symbol
        decodes.
-     - ``rmdec`` checks 56 cycles per symbol over back-to-back symbols.
+     - ``rmdec`` checks 24 cycles per block at level 1 and 4 at level 2 over
+       back-to-back blocks of RM(1,6).
    * - DR-7
      - A one-cycle top-two of 16 values after a butterfly takes about 12 ns at the
        slow corner, over the 12.5 ns period with no margin.
      - medium
      - The top-two tracker is pipelined.
      - ``make synth-rmdec`` and ``make synth`` time the tracker at the slow corner
-       before layout. In release 1.4 ``make synth`` gives 1.591 ns of slack at
-       12.5 ns inside it and 0.719 ns on the path into it from ``i_rst_n``.
+       before layout. In release 2.0 ``make synth`` gives 2.333 ns of slack at
+       12.5 ns inside it and 0.649 ns on the path into it from ``i_rst_n``, in both
+       decoder copies. ``make synth-rmdec`` was not run on release 2.0.
    * - DR-8
      - Sixteen readouts tie at eight ones for about 3% of cells at a mean error of
        0.15. A fixed tie rule gives those cells a known value, and a class that
@@ -125,9 +127,10 @@ marked *planned* does not exist yet, and the known-issues list carries it.
        enrollment counts) in the work RAM macro, which reset does not clear.
      - high
      - After every reset the work RAM is wiped before the first command starts.
-     - ``top_fault`` resets in mid-enroll and in the reconstruct window and reads
-       all 512 rows as zero after the wipe, with no port activity before it ends.
-       ``top_reset`` checks the wipe status after reset.
+     - ``top_fault`` resets in mid-enroll and in the reconstruct window and finds
+       none of the 256 work RAM rows set after the wipe, which lasts at least 256
+       cycles with no PUF, AHB or entropy request before it ends. ``top_reset``
+       checks the wipe status after reset and a wipe of at least 248 cycles.
    * - DR-12
      - A derive that replaces a valid slot while its engine keeps requesting could
        deliver the old key to the new port, or a key that is part old and part new.
@@ -177,8 +180,11 @@ marked *planned* does not exist yet, and the known-issues list carries it.
        asserts both bounds and that no NVM write starts during the wipe.
      - ``top_wipe`` checks every register and row of the design guide's secret
        state table against the bounds in the interface specification, in an enroll
-       and in a reconstruct that passes and one that fails its tag. It failed on
-       the RTL before the fix. The assertions run in every top-level test.
+       (rows 148 to 255) and in reconstructs that pass and fail their tag (rows 148
+       to 241), the lane share registers of the encoder and the enrollment engine
+       included. ``top_window_done`` checks the same bounds with a done of the KDF,
+       the HMAC or the tag check stopped or delayed. It failed on the RTL before the
+       fix. The assertions run in every top-level test.
    * - AA-1
      - A reconstruct's request falls after its dwell, the acknowledge stays high past
        ``PWR_TIMEOUT``, the command fails and the next queued reconstruct powers up a
@@ -241,11 +247,14 @@ marked *planned* does not exist yet, and the known-issues list carries it.
      - A separate map for the PUF sequencer and for the helper manager, each of
        which returns ``ERR_FAULT`` for any code outside its own set. The dispatcher
        asserts that each unit reports only its own codes.
-     - ``top_status_fault`` forces the PUF status to 5, 6 and 7 in reconstructs and
-       to 6 in an enroll, and the helper status to 5, 6 and 7 in a record fetch. Each
-       must post ``ERR_FAULT`` with no root key and no key on any port. On the RTL
-       before the fix every forced code posted ``OK``. ``regs`` returns every unused
-       code from its unit models.
+     - ``top_status_fault`` forces four-bit codes outside each unit's set
+       (``4'b0000``, ``4'b1111``, ``UNIT_OK`` with one bit lost and codes of the other
+       unit only) into the PUF status in reconstruct readouts and an enroll readout,
+       and into the helper status in record fetches, in the enroll header, digest
+       and tag steps and in a reconstruct's digest. Each must post ``ERR_FAULT`` with
+       no root key and no key on any port. On the RTL before the fix every forced
+       code posted ``OK``. ``regs`` returns codes outside each unit's set, and codes
+       of the other unit, from its unit models.
    * - RO-1
      - Every oscillator runs at one frequency. With the measurement noise each bit is
        a coin flip, so the majority weight passes the bias test, no word is stuck
@@ -316,11 +325,13 @@ marked *planned* does not exist yet, and the known-issues list carries it.
        ``igp_top`` checks that both decoder clocks run whenever a copy A output is
        used and for two cycles after. Campaign runs include the 44 reads, with flips
        after done.
-     - ``top_pair_fault`` flips copy A's decoded word after candidate read 10 and
+     - ``top_pair_fault`` flips a bit of copy A's level-1 decoded word at
+       candidate read 10, in the last of the 47 blocks that the rebuild reads, and
        expects ``ERR_FAULT`` with the ``lockstep`` cause. The clocking assertions in
-       ``igp_top`` run in every top-level test. The ``pair`` campaign flips bits in
-       the candidate reads after done, and ``make pair-campaign`` does so for every
-       bit of the decoded word.
+       ``igp_top`` run in every top-level test. The ``pair`` campaign lands flips
+       after the GMD done in the 47 candidate reads of both decoded words and
+       deposits copy A's GMD done in the pauses between them, and ``make
+       pair-campaign`` flips every bit of both decoded words.
    * - DD-2
      - Copy A's input registers and copy B's first delay stage take the same feed
        nets at the same clock edge. A glitch that makes that edge miss a new feed
@@ -331,10 +342,12 @@ marked *planned* does not exist yet, and the known-issues list carries it.
      - Each feed transfer carries its symbol index from the encoder, and each copy
        checks it against its own count of accepted transfers. A difference sets
        the lockstep error.
-     - ``top_pair_fault`` sets the encoder's symbol counter back after transfer 12
-       and forward after transfer 25, and each reconstruct posts ``ERR_FAULT`` with
-       the ``lockstep`` cause. ``top_pair_idle`` flips copy A's transfer count while
-       idle and the next reconstruct is caught.
+     - ``top_pair_fault`` gives the block offered after transfer 12 the index of
+       the block before it and the block after transfer 25 the index of the block
+       after it, does the same across the pass boundary (after transfers 46 and 47)
+       and inside level 2 (after transfer 70), and each reconstruct posts
+       ``ERR_FAULT`` with the ``lockstep`` cause. ``top_pair_idle`` flips the
+       transfer count of either copy while idle and the next reconstruct is caught.
    * - DD-3
      - A campaign of 2,000 uniform single-bit draws over the pair's flip-flop bits
        leaves most bits unflipped, and random cycles rarely land while a value is in
@@ -404,9 +417,10 @@ marked *planned* does not exist yet, and the known-issues list carries it.
        lane register loads only in such a cycle, so each lane and each chi step
        takes bits of its own step. No random bit serves two lanes or two chi steps.
      - ``encoder_leak`` fails on the deliberate test bug M70 (one refresh word kept
-       for a whole rate block). The lane load assertions of the encoder,
-       enrollment engine and vault and the generator's step assertions run in every
-       test.
+       for a whole rate block) by its check of every lane's refresh word, because at
+       RM(1,6) its statistic cannot see a reused word. The lane load assertions of
+       the encoder, enrollment engine and vault and the generator's step assertions
+       run in every test.
    * - MK-3
      - Without the refresh, every bit of r XOR RM(c_m) is balanced and RM(1,7)
        holds the all-one word, so a lane register's mean toggle count is 32 for
@@ -417,10 +431,13 @@ marked *planned* does not exist yet, and the known-issues list carries it.
      - A second-order test applies Welch's t to the centred square of each lane
        register's toggle count, fixed against random response, in the encoder's
        unit test, and fixed against random parent key in a derive test.
-     - ``encoder_leak`` fails on the deliberate test bug M69 (refresh removed).
-       ``top_derive_leak`` runs the same statistic on the vault's lane registers. It
-       fails on M85 (plain parent key in lane A) but not on a copy without the
-       vault's refresh word, as the known issues say.
+     - ``encoder_leak`` fails on the deliberate test bug M69 (refresh removed) by
+       its check of every lane's refresh word, because at RM(1,6) a lane without it
+       has the same toggle statistics for every response. ``top_derive_leak`` runs
+       the same statistic on the vault's lane registers and fails on M85 (plain
+       parent key in lane A). A copy without the vault's refresh word passes it and
+       fails ``top_derive_refresh`` (M86), whose 21 derives from one stored parent
+       must never repeat a key share word at its lane.
    * - MK-4
      - With one toggle total per cycle, about 1,600 flip-flops toggle at random in
        a chi cycle, so one chi random bit tied to zero shifts the mean by about 0.5
