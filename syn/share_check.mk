@@ -6,12 +6,21 @@ SHARE_JOBS ?= 3
 SHARE_PDK = $(PDK_ROOT)/ihp-sg13g2/libs.ref
 SHARE_LIBS = $(SHARE_PDK)/sg13g2_sram/lib/$(SYN_RAM)_slow_1p08V_125C.lib \
              $(SHARE_PDK)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+SHARE_CHECK = $(PYTHON) syn/share_check.py --flist rtl/igp_sg13g2.f $(addprefix --lib ,$(SHARE_LIBS))
 
 # The netlists of make synth, make pnr-synth and make pnr, as LABEL=PATH
 SHARE_NETLISTS = synth=$(SYN_OUT)/igp_top/slow/netlist.v pnr-synth=$(PNR_SYN)/igp_top.v routed=$(EQ_ROUTED)
 
-.PHONY: share-check
+# Nets marked in the RTL, which the layout leaves as synthesis wrote them
+export IGP_SHARE_MARKS = $(CURDIR)/$(PNR_OUT)/share_marks.txt
+
+.PHONY: share-check share-marks
+
+pnr: share-marks
+
+share-marks:
+	@mkdir -p $(PNR_OUT)
+	@$(SHARE_CHECK) --marks $(IGP_SHARE_MARKS) --work $(PNR_OUT)/share_marks
 
 share-check:
-	@$(PYTHON) syn/share_check.py --flist rtl/igp_sg13g2.f $(addprefix --lib ,$(SHARE_LIBS)) \
-	  $(addprefix --netlist ,$(SHARE_NETLISTS)) --work $(SHARE_OUT) --jobs $(SHARE_JOBS)
+	@$(SHARE_CHECK) $(addprefix --netlist ,$(SHARE_NETLISTS)) --work $(SHARE_OUT) --jobs $(SHARE_JOBS)
