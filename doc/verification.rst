@@ -707,7 +707,9 @@ Features
        last entropy word to the result equals the specification's constant of its
        opcode and is the same in every command of the run. ``idle``: the engine's
        flop bits are among those counted, and the count fails when the engine has
-       none. ``make attest-long``: see below
+       none. On RTL revision 759a03c ``make py-idle_power`` counted no toggle in any
+       of the 31,204 flop bits, the 2,915 of the engine included. ``make
+       attest-long``: see below
      - the engine's ``a_wram_gnt``, ``a_lane_held``, ``a_out_source`` and
        ``a_wipe_clears``
      -
