@@ -40,8 +40,8 @@ FLAG_STALL = 4
 FAULT_NONE = 0
 FAULT_RAM = 1        # work RAM row XOR mask
 FAULT_REG = 2        # engine register (hook index) XOR mask
-FAULT_SWAP = 3       # swap mask register XOR mask
-FAULT_BASE = 4       # base point constant XOR mask, held
+FAULT_SWAP = 3       # swap mask register inverted
+FAULT_BASE = 4       # base point constant forced, held
 FAULT_RDATA = 5      # RAM read data into the engine XOR mask, held
 FAULT_ADDR = 6       # RAM row address of the engine replaced, held
 FAULT_ZEROIZE = 7    # zeroize held
@@ -189,12 +189,11 @@ def engine_values(case):
         out = attest.out_value(x, y)
         codes["CK_OUT"] = p256.on_curve((x, y))
     # Faults on the output register's load: every word read flipped, one word read from
-    # d_1's low row, or the load source forced
+    # d_1's low row, which the program has cleared by then, or the load source forced
     if "out_flip" in effect:
         out ^= sum(effect["out_flip"] << (64 * i) for i in range(8))
-    if "out_d1_word" in effect:
-        word = effect["out_d1_word"]
-        out = out & ~(MASK64 << (64 * word)) | (d1 & MASK64) << (64 * word)
+    if "out_wiped_word" in effect:
+        out &= ~(MASK64 << (64 * effect["out_wiped_word"]))
     if "out_force" in effect:
         out = effect["out_force"]
     if effect.get("out", False):
@@ -368,7 +367,9 @@ class Cases:
         fault_text = ""
         if fault != FAULT_NONE:
             phase = f" phase {fault_phase - 1}" if fault_phase else ""
-            fault_text = (f", {FAULT_NAMES[fault]} at pc {fault_at & 0xFFFF} entry "
+            pc = fault_at & 0xFFFF
+            where = "the output load" if pc == PC_OUT_LOAD else f"pc {pc}"
+            fault_text = (f", {FAULT_NAMES[fault]} at {where} entry "
                           f"{(fault_at >> 16) & 0xFFFF}{phase} + {(fault_at >> 32) & 0xFFFF}")
         trace = (", trace reference" if flags & FLAG_TRACE_REF else
                  ", trace compared" if flags & FLAG_TRACE_CMP else "")
@@ -522,7 +523,8 @@ PC_STEP = 45           # first instruction of a ladder step, the select of T's X
 PC_CHECK_Z = 131       # test of R0's Z, the first check after the ladder
 PC_S2_FIRST = 236      # first instruction of s_2, after s_1 is stored
 PC_RETRY_R = 219       # retry test of r, after r is stored
-PC_OUT = {KIND_KEY: 205, KIND_SIGN: 253}
+PC_OUT_LOAD = 0xFFFE         # the output load, wherever the program puts it
+PC_AFTER_OUT_LOAD = 0xFFFD
 PHASE_LOAD = 2         # sequencer phases, bits of its one-hot state
 PHASE_EXECUTE = 3
 NO_RELEASE = 0xFFFF
@@ -612,25 +614,26 @@ def deposit_base(kind, rng, persistent):
 
 
 def deposit_out_addr(kind):
-    """The output register's load reads d_1's low row in place of its first row."""
+    """The output register's load reads d_1's low row in place of its first row. Every
+    secret row must be zero by then, so the word reads zero."""
     source = ROW_DX if kind == KIND_KEY else ROW_R
     return dict(fault=FAULT_ADDR, fault_value=source | ROW_D[1] << 8,
-                effect={"out": True, "out_d1_word": 4},
-                **trigger(PC_OUT[kind], release=PC_OUT[kind] + 1))
+                effect={"out": True, "out_wiped_word": 4},
+                **trigger(PC_OUT_LOAD, release=PC_AFTER_OUT_LOAD))
 
 
 def deposit_out_rdata(kind, rng):
     """Every row the output register's load reads, flipped."""
     mask = rng.getrandbits(64) | 1
     return dict(fault=FAULT_RDATA, fault_mask=mask, effect={"out": True, "out_flip": mask},
-                **trigger(PC_OUT[kind], release=PC_OUT[kind] + 1))
+                **trigger(PC_OUT_LOAD, release=PC_AFTER_OUT_LOAD))
 
 
 def deposit_out_source(kind, rng):
     """The output register's load source, forced to the good value with one word flipped."""
     mask = rng.getrandbits(64) | 1
     return dict(fault=FAULT_OUTSRC, fault_mask=mask, effect={"out": True},
-                **trigger(PC_OUT[kind], release=PC_OUT[kind] + 1))
+                **trigger(PC_OUT_LOAD, release=PC_AFTER_OUT_LOAD))
 
 
 def deposit_s(rng):

@@ -54,6 +54,8 @@ module tb_igp_pka;
   localparam logic [7:0] FAULT_SCALAR = 8'd10;
   localparam logic [7:0] FAULT_ZERO = 8'd11;
   localparam int unsigned NO_RELEASE = 16'hffff;
+  localparam int unsigned PC_OUT_LOAD = 16'hfffe;
+  localparam int unsigned PC_AFTER_OUT_LOAD = 16'hfffd;
 
   localparam logic [3:0] OUT_EXACT = 4'd0;
 
@@ -125,7 +127,8 @@ module tb_igp_pka;
   logic [WRAM_DATA_W-1:0] wram_rdata;
 
   // Fault of the current case, fired in the run step when the program enters pc
-  // fault_pc for the fault_entry-th time, reaches sequencer phase fault_phase - 1 in
+  // fault_pc (or the output load's, learned from the first run of the kind) for the
+  // fault_entry-th time, reaches sequencer phase fault_phase - 1 in
   // it (any phase if fault_phase is zero) and fault_delay cycles have passed, and
   // lifted when the program next enters fault_release. A row address fault replaces
   // row fault_from by fault_to, a read data fault flips every word read, and a zero
@@ -304,6 +307,10 @@ module tb_igp_pka;
     return 1'b0;
   endfunction
 
+  // Program counter of each kind's output load, learned in its first run
+  int unsigned out_pc[NUM_KINDS];
+  bit out_pc_seen[NUM_KINDS];
+
   // Case fields
   function automatic logic [63:0] word(int unsigned index, int unsigned offset);
     return case_mem[index*CASE_WORDS+offset];
@@ -313,6 +320,10 @@ module tb_igp_pka;
     return {
       word(index, offset + 3), word(index, offset + 2), word(index, offset + 1), word(index, offset)
     };
+  endfunction
+
+  function automatic int unsigned kind_of(int unsigned index);
+    return (word(index, W_HEAD) & 64'hff) == KIND_SIGN ? 1 : 0;
   endfunction
 
   function automatic logic [31:0] entropy_word(int unsigned index, int unsigned number);
@@ -531,6 +542,11 @@ module tb_igp_pka;
     fault_entry = trigger[31:16];
     fault_delay = trigger[47:32];
     fault_release = trigger[63:48];
+    if ((fault_pc == PC_OUT_LOAD) || (fault_release == PC_AFTER_OUT_LOAD)) begin
+      if (!out_pc_seen[kind_of(index)]) $fatal(1, "case %0d: output load not seen yet", index);
+      if (fault_pc == PC_OUT_LOAD) fault_pc = out_pc[kind_of(index)];
+      if (fault_release == PC_AFTER_OUT_LOAD) fault_release = out_pc[kind_of(index)] + 1;
+    end
     fault_index = target[15:0];
     fault_from = target[23:16];
     fault_to = target[31:24];
@@ -628,6 +644,13 @@ module tb_igp_pka;
         break;
       end
       #1;
+      if (hook_out_load()) begin
+        if (!out_pc_seen[kind_index]) $display("%s: output load at pc %0d", name, hook_pc());
+        check(!out_pc_seen[kind_index] || (out_pc[kind_index] == hook_pc()), $sformatf(
+              "%s: output load at pc %0d, before at %0d", name, hook_pc(), out_pc[kind_index]));
+        out_pc_seen[kind_index] = 1'b1;
+        out_pc[kind_index] = hook_pc();
+      end
       if (out !== out_seen) begin
         out_seen = out;
         check(!out_has_secret(index, which), $sformatf(

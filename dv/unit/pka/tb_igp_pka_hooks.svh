@@ -15,6 +15,11 @@
     return u_dut.u_seq.fsm_r[phase];
   endfunction
 
+  // The output register's load enable
+  function automatic bit hook_out_load();
+    return u_dut.out_load;
+  endfunction
+
   // Program counter, phase and phase cycle, packed for the trace
   function automatic logic [31:0] hook_step();
     return {u_dut.u_seq.pc_r, u_dut.u_seq.fsm_r, 18'(u_dut.u_seq.count_r)};
