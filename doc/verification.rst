@@ -2079,7 +2079,11 @@ concurrent assertion at the end of its module and runs in the simulator in the
 unit and top-level tests. The two-pair timing proof ``ct_pair`` is the exception,
 because no single assertion can compare two pairs. The no-fault property of the
 decoder pair runs as ``a_no_error_without_fault`` in the pair testbench, which holds
-while no flip is armed.
+while no flip is armed. The engine timing proof ``ct_pka`` is checked in the simulator
+across steps instead of across copies: ``a_step_trace`` (``dv/sva/igp_pka_sva.sv``)
+signs the control outputs of each engine step and fails when a step of the same
+kind, command and Keccak operation that saw the same handshake inputs gave other
+outputs or took another number of cycles.
 
 A ``prove`` task with ``abc pdr`` is unbounded. A ``prove`` task with ``smtbmc`` is
 a k-induction, and the depth given is k, so it is unbounded as well once it passes.
@@ -2099,6 +2103,14 @@ other jobs loaded the 8-core build machine, and the run time of the off-time pro
 comes from that run. The run times of the other information flow and ordering proofs
 come from an earlier run of the 24 tasks then in place, which took 127 s with
 ``JOBS=4`` on the same machine.
+
+Release 2.1 adds the engine proofs ``ct_pka`` (four tasks) and ``pka_zeroize`` (two
+tasks) and the ``attest`` task of the key cone, for 44 tasks in 19 proofs. It
+changes the harnesses of ``key_cone``, ``zeroize_wiring``, ``vault_zeroize`` and
+``wram_mux``. ``apb_prdata`` and ``queue_order`` pass unchanged, because their
+harnesses leave the opcode and the register address free. The run times given for
+the release 2.1 proofs come from ``make formal FORMAL_ONLY=name JOBS=2`` on the
+release 2.1 RTL while other jobs loaded the 8-core build machine.
 
 Constant time
 ~~~~~~~~~~~~~
@@ -2173,6 +2185,29 @@ RS(47,39) over GF(2^6) with five GMD trials of erasure step 2.
      - ``o_gmd_fail``, ``o_trial_pass``, ``o_cand_symbol``, ``o_cand_bit``. The
        lockstep lemmas of each pair are assumed, as ``pair_lockstep`` proves them
        under the same input rules.
+   * - ``ct_pka``
+     - Two ``igp_pka`` with the block's program table and loop counts (320 ladder
+       steps, 256 exponent bits), sharing the clock, reset, clear, zeroize, start,
+       step, command, Keccak operation, lane ready, output valid, entropy
+       acknowledge and work RAM grant. Each copy has its own M, label, Keccak
+       output shares, entropy words and work RAM read data. In ``prove`` each
+       copy's ALU is cut, so its outputs are free and differ between the copies.
+       ``alu`` reads the ALU.
+     - ``o_done``, ``o_busy``, ``o_lane_valid``, ``o_lane_last``,
+       ``o_measure_valid``, ``o_ent_req``, ``o_wram_req``, ``o_wram_we``,
+       ``o_wram_addr``, ``o_wram_wmask``, ``o_fsm_err``, ``o_clk_req``, the cycles
+       that load the status, write a code, load the output register or test for a
+       retry, and the control registers of the engine and its sequencer as lemmas
+       (with ``alu``, the ALU's schedule and operation registers too)
+     - smtbmc with Bitwuzla, prove, k-induction, k = 2, for ``prove`` and ``alu``.
+       ``cover``, depth 30, reaches a drawn word, a lane and a MEASURE result lane
+       that differ between the copies. ``cover_run``, depth 120 from step 90, runs a
+       short program of its own (a compare, two ladder steps of two selects, a
+       skipped step, a retry test and the output load) and reaches its done with
+       codes and output registers that differ.
+     - The values of ``o_status`` and ``o_codes``, ``o_lane``,
+       ``o_measure_lane``, ``o_wram_wdata`` and ``o_out``. The engine's own
+       assertions.
 
 Each harness keeps to the unit's input rules, which the unit's own assertions
 state. The RM decoder's level holds while a block is in flight, the RS decoder is
@@ -2216,6 +2251,20 @@ so the request followed whether the decoded symbols at two indices were equal. T
 encoder moves the index with feed transfers and in the rebuild between reads, so
 the block does not exclude that case. The requests now depend on control flags
 only.
+
+``ct_pka`` assumes nothing but the first reset, not even the engine's own input
+rules, so it holds for any order of steps and any handshake timing. The lemmas make
+the control state of both copies equal in every cycle, and the next control state
+depends only on that state and the shared inputs, so the induction closes at the
+block's own loop counts and covers every program and command. The program table is
+mapped to logic for the proof, because a table read as a memory returns free values
+at the addresses past the program, and those differ between the copies. A new
+control register of the engine fails the induction until it joins the lemmas.
+Timing between the engine's done and the result, such as the dispatcher's handling
+of ``ERR_RETRY`` and ``ERR_FAULT``, is outside the engine and outside this proof. On
+copies of the engine in which the draw waited on an entropy word bit or the program
+ended early on a zero test, ``prove`` failed. The four tasks took 4 s, 15 s, 12 s and
+36 s. ``cover_run`` reached its done in step 108.
 
 Decoder pair
 ~~~~~~~~~~~~
@@ -2342,11 +2391,13 @@ Key and response cone (``key_cone``)
    * - Size
      - Full size
    * - Property
-     - Three tasks share one setup script, which reads the block, checks every
+     - Four tasks share one setup script, which reads the block, checks every
        listed register and cut point, and cuts the tag code, the GMD failure, the
        lockstep error, the keystream check, the PUF status and the health alert
-       where their units drive them. ``apb``: neither the RO read data input
-       ``i_ro_rdata`` nor any of 101 listed registers is in the input cone of
+       where their units drive them. It also cuts the engine's check codes and
+       status, the register file's MEASURE result register and ``ATTEST_OUT``, as
+       described below. ``apb``: neither the RO read data input
+       ``i_ro_rdata`` nor any of 127 listed registers is in the input cone of
        ``o_prdata``, ``o_pready``, ``o_pslverr`` or ``o_irq``. The list holds both
        shares of the root and slot keys, the vault's lane registers, both Keccak
        state shares, both chi cross terms, the Keccak key and message shares and
@@ -2356,17 +2407,32 @@ Key and response cone (``key_cone``)
        values with both decoded words of both decoder copies, the pair's feed and compare delay
        registers, the PUF readout and shares with their ones count and classes, the
        enrollment counts, response and lane shares, the entropy word, the mask
-       generator, the work RAM read register, and the RO front end's counts,
-       differences, sums, compare results, tie flags and finished word and classes.
-       The RO window and class 0 flags and the class 0 count are not cut, and none
+       generator, the work RAM read register, the RO front end's counts,
+       differences, sums, compare results, tie flags and finished word and classes,
+       and the engine's entropy word, lane, joined Keccak output lane and output
+       registers, its ALU operands, accumulator, carries, word factor, swap mask,
+       scalar and executed-scalar registers, and its multiplier's operand,
+       partial product and product registers. The RO window and class 0 flags
+       and the class 0 count are not cut, and none
        of them is in that cone either, so they reach software only as ``ERR_HEALTH``
        and the health alert. ``ahb``: with the helper's read-ahead buffer cut as
        well, neither the RO read data nor any listed register is in the cone of
        ``o_hwdata``. ``puf``: no share of the root and slot keys, the vault's lane
        registers, the Keccak key shares, state shares and cross terms, the Keccak
-       key outputs and the key buses is in the cone of ``o_puf_wdata``, and neither
-       are the RO read data, the RO registers above and the sequencer's raw word,
-       share and ones registers, which carry RO words as well. Each listed register
+       key outputs, the key buses and the listed engine registers is in the cone
+       of ``o_puf_wdata``, and neither are the RO read data, the RO registers
+       above and the sequencer's raw word,
+       share and ones registers, which carry RO words as well. ``attest``: of the
+       listed registers, only the engine's output register ``out_r`` is in the
+       cone of ``ATTEST_OUT``'s next value, which SAT on the logic between
+       registers shows to be the output register whole while the load strobe is
+       high, its own value while the strobe, the start clear and the zeroize flag
+       are low, and zero while the start clear or the zeroize flag is high. The
+       load strobe needs all nine check codes at ``CODE_GOOD``. The cone of the
+       MEASURE result register holds no listed register but the engine's joined
+       Keccak output lane, which reaches it only while the engine's MEASURE lane
+       valid is high, and that needs the engine's operation register at
+       ``PH_MEASURE``. Each listed register
        must be the output of its own flip-flops and each cut point must exist, so a
        renamed register, or a name left only as a copy of another net (which the
        cone search passes over), fails the check.
@@ -2374,11 +2440,16 @@ Key and response cone (``key_cone``)
      - Yosys ``select`` on the flattened design
    * - Mode and bound
      - Structural, unbounded
+   * - Run time
+     - 59 s to 70 s a task
    * - Leaves out
-     - What the six cut outcomes carry (each is a result code or alert cause of
-       the specification), timing that reaches the outputs through control registers
-       (the cone holds the control registers of every unit, and the constant-time
-       proofs cover the decoders), the sideload key ports, which carry keys by
+     - What the six cut outcomes and the engine's codes and status carry (each is
+       a result code or alert cause of the specification), timing that reaches the
+       outputs through control registers (the cone holds the control registers of
+       every unit, and the constant-time proofs cover the decoders and the
+       engine), that the dispatcher starts a PH_MEASURE operation only for MEASURE
+       and loads ``ATTEST_OUT`` only after the ranged wipe (the attest tests),
+       the sideload key ports, which carry keys by
        design, and the SRAM response on ``o_puf_wdata``, which the write-back carries
        by design. A structural cone says nothing about masking, because both shares
        of a value are listed alike. The cut of the PUF status hides any path from a
@@ -2389,6 +2460,18 @@ Key and response cone (``key_cone``)
        because the helper takes record rows by design (``top_ro`` compares the
        stored record with the model's).
 
+The engine's check codes and status are cut because they are readable by design
+as ``ERR_FAULT`` and ``ERR_RETRY``, and they compare d, k, s and the ladder's
+points, so without the cut the whole ALU would be in the cone. ``MEASURE0`` to
+``MEASURE7`` are public, and M is a hash of public values only. The engine's joined
+Keccak output lane carries c_d and c_k in the other operations, so the check cuts
+the MEASURE result register and shows with SAT that the lane reaches it only in a
+PH_MEASURE operation. ``ATTEST_OUT`` is readable by design, and it is cut in the
+same way, after the check that its cone holds the output register and no other
+listed register. Each of these cuts removes the flip-flops that drive the net,
+because Yosys ``connect -unset`` on these names left connected the readers that
+use another name of the same net.
+
 The lockstep error is cut because it is readable by design, as
 ``ALERT_CAUSE.lockstep`` and through ``ERR_FAULT``. It compares every output of
 both decoder copies, so without the cut the whole decoder would be in the cone.
@@ -2397,6 +2480,16 @@ held a clock whenever the two compare stages of its side differed, because those
 stages hold copy A's symbols, margins and candidate symbols. The decoded data then
 reached the clock enables and, through the gated clocks, the APB outputs. With
 the requests on control flags only, it passes without a cut of the clock requests.
+
+The simulator runs the same checks in every engine and top-level test:
+``a_attest_out_source``, ``a_attest_load_good`` and ``a_attest_out_clear``
+(``dv/sva/igp_attest_sva.sv``) and ``a_measure_lane_public``
+(``dv/sva/igp_pka_sva.sv``).
+
+On copies of the release 2.1 RTL, ``attest`` failed when the engine's output was
+its output register XORed with the ALU operands and when the MEASURE lane was not
+gated by its valid, and ``apb`` failed when the engine's busy flag took a bit of
+the executed-scalar register.
 
 The check was run on copies of the release 1.3 RTL with one leak planted in each,
 and failed on every leak but the one into the PUF status: ``o_prdata`` ORed with an
@@ -2474,7 +2567,8 @@ Zeroize (``vault_zeroize``)
      - From the second cycle of the zeroize flag until it drops, both shares of the
        root key, its pending and valid bits and both shares of the eight slot keys,
        their policies and valid bits are all zero, under any other inputs, the key
-       shares and the refresh word driven in free. This meets the 64-cycle bound
+       shares, the refresh word and the root stream request driven in free. This
+       meets the 64-cycle bound
        with 63 cycles to spare. While the flag is set, no sideload port carries a
        non-zero key, every sideload acknowledge is an error acknowledge and every
        clock enable is high. The start pulse marks the first flag cycle. The zeroize
@@ -2490,11 +2584,52 @@ Zeroize (``vault_zeroize``)
        flag, a flag of 8 cycles, and a flag raised by a posted ``ERR_FAULT`` with no
        other fatal cause.
    * - Run time
-     - 74 s and 4 s
+     - 74 s and 4 s (66 s and 6 s on the release 2.1 RTL)
    * - Leaves out
      - The clock gate (the vault runs on the ungated clock here, and the zeroize
        wiring check covers its enable), a fault that flips vault flops directly,
        and the end of the zeroize (the wipe and dispatcher inputs are free).
+
+Engine zeroize (``pka_zeroize``)
+
+.. list-table::
+   :widths: 22 78
+
+   * - Unit
+     - ``igp_pka`` with its sequencer, program table, ALU and multiplier, driven
+       by the zeroize flag of ``igp_alert_pwr``
+   * - Size
+     - Full size, 320 ladder steps
+   * - Property
+     - From the second cycle of the zeroize flag until it drops, the output
+       register, the ALU operands, accumulator, carries, word factor and swap mask,
+       the scalar and executed-scalar registers, the multiplier's operand and
+       product registers and the ALU's own empty flag are all zero
+       (``a_datapath_empty``), the sequencer is idle with its program counter,
+       fetched and held instruction, step count, loop registers, command and load
+       registers at zero (``a_sequencer_idle``), and the engine's step state,
+       entropy word, lanes, output index, done, retry flag, status (``UNIT_CHECK``)
+       and nine codes (``CODE_BAD``) are at their reset values
+       (``a_control_idle``). From the second flag cycle no work RAM or entropy
+       request, lane, MEASURE lane or done leaves the engine (``a_quiet``). Every
+       other input is free, so the flag may come in any step and any cycle of the
+       program. This meets the vault's 64-cycle bound with 63 cycles to spare.
+   * - Engine
+     - smtbmc with Bitwuzla, and with Yices for the cover task
+   * - Mode and bound
+     - Prove, k-induction, k = 2. Cover, depth 24, reaches a flag whose first
+       cycle meets a loaded ALU operand, a drawn entropy word, a lane in flight, a
+       work RAM request and an entropy request, and a flag of two cycles.
+   * - Run time
+     - 8 s and 17 s
+   * - Leaves out
+     - The clock gate (the zeroize wiring check covers it). In the first flag
+       cycle the engine may still make a work RAM or entropy request, because the
+       clear does not reach its ports, to keep it off their timing paths. The work
+       RAM wipe that the flag starts follows that request. The listed registers
+       are named one by one, so a register added to the engine later is not
+       checked until it is listed. The simulator runs the same properties as
+       ``a_zeroize_empty`` and ``a_zeroize_quiet`` (``dv/sva/igp_pka_sva.sv``).
 
 Zeroize wiring (``zeroize_wiring``)
 
@@ -2506,20 +2641,24 @@ Zeroize wiring (``zeroize_wiring``)
    * - Size
      - Full size
    * - Property
-     - The vault's zeroize input is the flag register of ``igp_alert_pwr``. The
-       vault's flops run on the output of clock gate 8, whose enable is high
-       whenever the flag is set. The start pulse of the flag requests the work RAM
-       wipe.
+     - The vault's and the engine's zeroize inputs are the flag register of
+       ``igp_alert_pwr``. The vault's flops run on the output of clock gate 8 and
+       the engine's on that of clock gate 11, and both enables are high whenever
+       the flag is set. The next value of ``ATTEST_OUT`` is zero whenever the flag
+       is set, so it reads zero from the second flag cycle. The start pulse of the
+       flag requests the work RAM wipe.
    * - Engine
-     - Yosys ``sat`` on the logic between registers and latches
+     - Yosys ``sat`` on the logic between registers, latches and memory read ports
    * - Mode and bound
-     - Combinational, with every register and latch output free
+     - Combinational, with every register, latch and read port output free
    * - Run time
-     - 11 s
+     - 11 s (16 s on the release 2.1 RTL)
    * - Leaves out
      - The clock-gate latch itself. Its enable is sampled while the clock is low,
        and the flag changes only at a rising edge, so the edge that ends the
-       first flag cycle reaches the vault.
+       first flag cycle reaches the vault. The simulator checks the engine's
+       zeroize input, its clock enable and the ``ATTEST_OUT`` clear as
+       ``a_pka_zeroize``, ``a_pka_clock_on`` and ``a_attest_out_clear``.
 
 Sideload arbiter (``sideload_arb``)
 
@@ -2555,15 +2694,15 @@ Work RAM mux (``wram_mux``)
    * - Unit
      - ``igp_wram`` with the array replaced by a stand-in with free read data
    * - Size
-     - Four clients, 256 rows
+     - Five clients, 256 rows
    * - Property
      - At most one grant per cycle, only to a requester, and the lowest requesting
        client wins. No grant during a full or ranged wipe, and a grant whenever a
        client requests outside one. A full wipe starts in the cycle after its
        request, writes zeros under a full mask to rows 0 to 255 in order, one per
        cycle, and ends. A ranged wipe writes zeros to the rows from its first to its
-       last in the same way, reads its last row once and ends, and a full wipe
-       request takes over from it. Only the granted client reaches the RAM port, and
+       last in the same way, reads its last row once with its done pulse and ends,
+       and a full wipe request takes over from it. Only the granted client reaches the RAM port, and
        the port is idle without a grant or a wipe.
    * - Engine
      - ``abc pdr``
