@@ -326,7 +326,7 @@ class Cases:
 
         if out_check is None:
             out_check = OUT_EXACT
-        if (self.compare and kind != KIND_MEASURE and not (stall or withhold) and
+        if (self.compare and kind != KIND_MEASURE and not stall and
                 fault not in (FAULT_ZEROIZE, FAULT_CLEAR) and not flags & FLAG_TRACE_REF):
             flags |= FLAG_TRACE_CMP
 
@@ -407,14 +407,15 @@ def retry_case(cases, above, flags=0):
 
 def ci_cases(cases):
     """Two MEASUREs, a KEY and a SIGN, a deposit in each and a SIGN with s = 0, the last
-    three repeating the trace of their clean command."""
+    three repeating the trace of their clean command, which starts after the draw."""
     rng = cases.rng
     cases.add(KIND_MEASURE, "from zero", measure=0)
     cases.add(KIND_MEASURE, "random")
     cases.add(KIND_KEY, "random d", flags=FLAG_TRACE_REF)
     cases.add(KIND_SIGN, "random k and e", flags=FLAG_TRACE_REF)
     mask = rng.getrandbits(64) | 1
-    cases.add(KIND_KEY, "d copy 1 deposit", flags=FLAG_TRACE_CMP, **deposit_d(1, mask))
+    cases.add(KIND_KEY, "d copy 1 deposit, withheld acknowledges", flags=FLAG_TRACE_CMP,
+              withhold=60, **deposit_d(1, mask))
     cases.add(KIND_SIGN, "k copy 2 deposit", flags=FLAG_TRACE_CMP, **deposit_k(2, mask))
     retry_case(cases, False, flags=FLAG_TRACE_CMP)
 
