@@ -285,10 +285,14 @@ module igp_dispatch_attest
   a_seed_outside_steps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_seed_start |-> !i_step_en);
 
-  // MEASURE runs one hash and never the program, and ATTEST_KEY never hashes M || D
+  // MEASURE runs one hash and never the program, its hash runs in no other command, and
+  // ATTEST_KEY never hashes M || D
   a_measure_no_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pka_start_nxt && (pka_step_nxt != PKA_HASH || pka_hash_nxt != PH_MEASURE) |-> !measure);
+  a_measure_hash_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pka_start_nxt && (pka_step_nxt == PKA_HASH) && (pka_hash_nxt == PH_MEASURE) |-> measure);
   a_key_no_message :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pka_start_nxt && (pka_step_nxt == PKA_HASH) && (pka_hash_nxt inside {PH_E, PH_K1, PH_K2})
