@@ -34,7 +34,11 @@ UNIT_TESTS = {
     "common": "top_reconstruct",
     "pair": "pair",
     "top": "top_reconstruct",
+    "pka": "pka",
 }
+
+# Generated constant tables, whose lines are never drawn
+CONSTANT_TABLES = {"rtl/pka/igp_pka_rom.sv"}
 
 # Fixed operator list, tried in this order on a drawn line
 OPERATORS = [
@@ -115,6 +119,8 @@ def candidates(places=None, changed=None):
             if not name.endswith(".sv"):
                 continue
             path = os.path.join("rtl", unit, name)
+            if path in CONSTANT_TABLES:
+                continue
             if places is not None and not inside(path, places):
                 continue
             in_assert = False
@@ -172,18 +178,24 @@ def main():
     parser.add_argument("--files", nargs="+", metavar="PATH", help="draw only from these RTL files or folders")
     parser.add_argument("--since", metavar="REV", help="draw only from lines changed since this revision")
     parser.add_argument("--test", action="append", default=[], metavar="UNIT=TEST",
-                        help="run the drawn rows of a unit against this test instead of its default")
+                        help="run the drawn rows of a unit, or of one RTL file, against this test "
+                             "instead of its default")
     parser.add_argument("--list", action="store_true", help="print the pool and write nothing")
     args = parser.parse_args()
 
-    # Check the per-unit tests before drawing
+    # Check the per-unit and per-file tests before drawing
     tests = dict(UNIT_TESTS)
+    file_tests = {}
     for choice in args.test:
-        unit, _, test = choice.partition("=")
-        if unit not in UNIT_TESTS or not test:
-            print(f"draw: bad --test {choice}, expected UNIT=TEST with a unit of {', '.join(sorted(UNIT_TESTS))}")
+        place, _, test = choice.partition("=")
+        if place.endswith(".sv") and os.path.isfile(os.path.join(ROOT, place)) and test:
+            file_tests[os.path.relpath(os.path.join(ROOT, place), ROOT)] = test
+            continue
+        if place not in UNIT_TESTS or not test:
+            print(f"draw: bad --test {choice}, expected UNIT=TEST with a unit of {', '.join(sorted(UNIT_TESTS))}"
+                  " or FILE=TEST with an RTL file")
             return 1
-        tests[unit] = test
+        tests[place] = test
 
     # Find the files and lines the draw may take
     places = None
@@ -233,10 +245,10 @@ def main():
         for row in existing:
             writer.writerow(row)
         for unit, kind, path, number, old, new in picked:
+            test = file_tests.get(path, tests[unit])
             writer.writerow({"id": f"M{next_id:02d}", "unit": unit, "kind": kind, "file": path,
-                             "line": number, "old": old.strip(), "new": new.strip(),
-                             "test": tests[unit]})
-            print(f"draw: M{next_id:02d} {kind} {path}:{number} against {tests[unit]}")
+                             "line": number, "old": old.strip(), "new": new.strip(), "test": test})
+            print(f"draw: M{next_id:02d} {kind} {path}:{number} against {test}")
             next_id += 1
     print(f"draw: table has {next_id - 1} rows")
 
