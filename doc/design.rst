@@ -1919,10 +1919,16 @@ nothing between instructions.
    * - ``executed_r``
      - 320
      - Swap masks as the select used them, one bit per step
+   * - ``chain_k_r``
+     - 64
+     - Modulus word of the next add chain step, zero outside the execute phase
 
 The multiplier forms sixteen 8 x 8 partial products, compresses them in six
-carry-save levels and adds the low half of the two vectors in the same cycle and the
-high half in the next, so a product leaves it four cycles after its issue. A
+carry-save levels and adds the low half of the two vectors in the same cycle. The
+high half is added a quarter at a time, the lower quarter in the next cycle and the
+upper quarter behind the output register, so a product leaves it four cycles after
+its issue. Only the accumulator carry register takes the upper quarter, so its add
+has a cycle of its own. A
 Montgomery multiplication (R = 2^256, modulo p or n) runs the eight iterations of the
 operand-scanning method, 19 issue slots each: slots 0 to 4 and 6 to 8 issue a_j b_i,
 slot 5 issues m = t_0 n' (n' = -p^-1 or -n^-1 mod 2^32) once t_0 has left the
@@ -1935,7 +1941,9 @@ operands.
 
 The add chain forms a + b, a - b or 2r plus the next input bit one 64-bit word a
 cycle into ``a_r``, and subtracts the modulus from each word of that (or adds it
-after a subtraction) one cycle behind into ``b_r``. A sixth cycle selects the result
+after a subtraction) one cycle behind into ``b_r``. The modulus word of each step is
+taken into ``chain_k_r`` a cycle ahead, so that the modulus select stays off the
+adder. A sixth cycle selects the result
 by a mask from the two carries. The adders are Kogge-Stone prefix adders, and no add
 in the unit runs over more than 64 bits in a cycle, because the synthesis builds a
 plain sum as a ripple adder, which misses 80 MHz at the slow corner. The reduction of {``src2``, ``src1``} modulo p - 1 or

@@ -106,6 +106,7 @@ module igp_pka_alu
   logic [WORD_W-1:0] mul_x;
   logic [WORD_W-1:0] mul_y;
   logic [2*WORD_W-1:0] product;
+  logic mul_empty;
   tag_t issue_tag;
   tag_t [MUL_LATENCY-1:0] tag_r;
   tag_t leaving;
@@ -151,10 +152,11 @@ module igp_pka_alu
   logic [CHAIN_W:0] reduce_sum;
   logic [CHAIN_W-1:0] chain_a;
   logic [CHAIN_W-1:0] chain_b;
-  logic [CHAIN_W-1:0] chain_k;
+  logic [CHAIN_W-1:0] chain_k_r;
+  logic [CHAIN_W-1:0] chain_k_nxt;
   logic chain_carry_in;
   logic reduce_carry_in;
-  logic [CHAIN_INDEX_W-1:0] reduce_word;
+  logic [CHAIN_INDEX_W-1:0] next_reduce_word;
 
   // Decode the operation one cycle after the fetch, off the adder paths. Every
   // operation that uses these flags loads its operands first, so they are settled when
@@ -244,7 +246,8 @@ module igp_pka_alu
       .i_clear  (i_clear),
       .i_x      (mul_x),
       .i_y      (mul_y),
-      .o_product(product)
+      .o_product(product),
+      .o_empty  (mul_empty)
   );
 
   // Tags travel beside the product
@@ -299,11 +302,20 @@ module igp_pka_alu
   assign chain_sum_step = chaining && (phase_r <= LAST_SUM_PHASE);
   assign chain_reduce_step = chaining && (phase_r != '0) && (phase_r != SELECT_PHASE);
   assign chain_select = chaining && (phase_r == SELECT_PHASE);
-  assign reduce_word = CHAIN_INDEX_W'(phase_r - 1'b1);
   assign chain_a = a_r[CHAIN_W-1:0];
   assign chain_b = op_sub_r ? ~b_r[CHAIN_W-1:0] : op_red_r ? a_r[CHAIN_W-1:0] : b_r[CHAIN_W-1:0];
-  assign chain_k = op_sub_r ? reduce_value[CHAIN_W*reduce_word+:CHAIN_W] :
-      ~reduce_value[CHAIN_W*reduce_word+:CHAIN_W];
+
+  // Fetch the modulus word of the next reduce step a cycle ahead, so that the modulus
+  // select and the phase decode stay off the adder. Phase p subtracts word p - 1, and
+  // the phases only count up, so the next word is the current phase.
+  assign next_reduce_word = CHAIN_INDEX_W'(phase_r);
+  always_comb begin
+    chain_k_nxt = '0;
+    if (i_exec) begin
+      chain_k_nxt = op_sub_r ? reduce_value[CHAIN_W*next_reduce_word+:CHAIN_W] :
+          ~reduce_value[CHAIN_W*next_reduce_word+:CHAIN_W];
+    end
+  end
   assign chain_carry_in = (phase_r != '0) ? chain_carry_r : (op_sub_r || (op_red_r && acc_r[P256_W-1]));
   assign reduce_carry_in = (phase_r != PHASE_W'(1)) ? reduce_carry_r : !op_sub_r;
 
@@ -320,7 +332,7 @@ module igp_pka_alu
       .WIDTH(CHAIN_W)
   ) u_reduce_add (
       .i_a    (a_r[P256_W-1:P256_W-CHAIN_W]),
-      .i_b    (chain_k),
+      .i_b    (chain_k_r),
       .i_carry(reduce_carry_in),
       .o_sum  (reduce_sum)
   );
@@ -547,6 +559,7 @@ module igp_pka_alu
       slot_r <= '0;
       iteration_r <= '0;
       phase_r <= '0;
+      chain_k_r <= '0;
     end else begin
       a_r <= a_nxt;
       b_r <= b_nxt;
@@ -565,6 +578,7 @@ module igp_pka_alu
       slot_r <= slot_nxt;
       iteration_r <= iteration_nxt;
       phase_r <= phase_nxt;
+      chain_k_r <= chain_k_nxt;
     end
   end
 
@@ -576,7 +590,7 @@ module igp_pka_alu
   assign o_empty = (a_r == '0) && (b_r == '0) && (acc_r == '0) && !top_r &&
       (pending_r == '0) && (carry_r == '0) && (low_r == '0) && (factor_r == '0) && !extra_r &&
       !chain_carry_r && !reduce_carry_r && !mask_r && (scalar_r == '0) &&
-      (executed_r == '0) && (product == '0) && (tag_r == '0);
+      (executed_r == '0) && mul_empty && (tag_r == '0) && (chain_k_r == '0);
 
 `ifndef SYNTHESIS
   // Antecedents that span an edge also check the reset, because a reset held low for one

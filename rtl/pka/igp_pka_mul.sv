@@ -8,7 +8,8 @@ module igp_pka_mul
     input  logic                i_clear,
     input  logic [  WORD_W-1:0] i_x,
     input  logic [  WORD_W-1:0] i_y,
-    output logic [2*WORD_W-1:0] o_product
+    output logic [2*WORD_W-1:0] o_product,
+    output logic                o_empty
 );
 
   localparam int unsigned PRODUCT_W = 2 * WORD_W;
@@ -18,6 +19,7 @@ module igp_pka_mul
   localparam int unsigned Y_PARTS = WORD_W / Y_PART_W;
   localparam int unsigned PARTS = X_PARTS * Y_PARTS;
   localparam int unsigned PART_W = X_PART_W + Y_PART_W;
+  localparam int unsigned HALF_W = WORD_W / 2;
 
   typedef logic [PRODUCT_W-1:0] wide_t;
 
@@ -32,10 +34,15 @@ module igp_pka_mul
   logic low_carry_r;
   logic [WORD_W-1:0] high_sum_r;
   logic [WORD_W-1:0] high_carry_r;
-  wide_t product_r;
-  // The product fits 64 bits, so the carry out of the high half is always zero
+  logic [HALF_W:0] middle_sum;
+  logic [WORD_W-1:0] product_low_r;
+  logic [HALF_W-1:0] product_middle_r;
+  logic product_middle_carry_r;
+  logic [HALF_W-1:0] product_high_sum_r;
+  logic [HALF_W-1:0] product_high_carry_r;
+  // The product fits 64 bits, so the carry out of its top quarter is always zero
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [WORD_W:0] high_sum;
+  logic [HALF_W:0] top_sum;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // One carry-save step: three vectors in, their sum and carries out
@@ -136,24 +143,49 @@ module igp_pka_mul
     end
   end
 
+  // Add the high halves a quarter at a time, the lower quarter before the output
+  // register and the upper one behind it, where only the accumulator carry register
+  // takes it. A 32-bit add in one cycle was built as a ripple chain that missed the
+  // clock.
   igp_pka_add #(
-      .WIDTH(WORD_W)
-  ) u_high_add (
-      .i_a    (high_sum_r),
-      .i_b    (high_carry_r),
+      .WIDTH(HALF_W)
+  ) u_middle_add (
+      .i_a    (high_sum_r[HALF_W-1:0]),
+      .i_b    (high_carry_r[HALF_W-1:0]),
       .i_carry(low_carry_r),
-      .o_sum  (high_sum)
+      .o_sum  (middle_sum)
   );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      product_r <= '0;
+      product_low_r <= '0;
+      product_middle_r <= '0;
+      product_middle_carry_r <= 1'b0;
+      product_high_sum_r <= '0;
+      product_high_carry_r <= '0;
     end else begin
-      product_r <= {high_sum[WORD_W-1:0], low_r};
+      product_low_r <= low_r;
+      product_middle_r <= middle_sum[HALF_W-1:0];
+      product_middle_carry_r <= middle_sum[HALF_W];
+      product_high_sum_r <= high_sum_r[WORD_W-1:HALF_W];
+      product_high_carry_r <= high_carry_r[WORD_W-1:HALF_W];
     end
   end
 
-  assign o_product = product_r;
+  igp_pka_add #(
+      .WIDTH(HALF_W)
+  ) u_top_add (
+      .i_a    (product_high_sum_r),
+      .i_b    (product_high_carry_r),
+      .i_carry(product_middle_carry_r),
+      .o_sum  (top_sum)
+  );
+
+  assign o_product = {top_sum[HALF_W-1:0], product_middle_r, product_low_r};
+  assign o_empty = (x_r == '0) && (y_r == '0) && (part_r == '0) && (low_r == '0) &&
+      !low_carry_r && (high_sum_r == '0) && (high_carry_r == '0) && (product_low_r == '0) &&
+      (product_middle_r == '0) && !product_middle_carry_r && (product_high_sum_r == '0) &&
+      (product_high_carry_r == '0);
 
 `ifndef SYNTHESIS
   logic running;
