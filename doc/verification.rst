@@ -23,16 +23,16 @@ ro-agree`` runs the RO agreement responses that ``top_ro_agree`` leaves out, and
 ``make keccak-leak`` runs the Keccak leakage test with ten times the runs of
 ``keccak_leak``. All three run in Verilator only.
 
-A top-level attest command takes about two million cycles, about 50 s in Verilator
-and 10 to 70 s in the simulator on the shared 8-core machine. ``make test``
-therefore runs one or two of them in each of six tests that run in parallel
+A top-level attest command takes about two million cycles. ``make test`` therefore
+runs one or two of them in each of six tests that run in parallel
 (``top_attest_key``, ``top_attest_sign``, ``top_attest_fault``,
 ``top_attest_fault_alu``, ``top_attest_reset`` and ``top_attest_zeroize``, the last
-with two), and ``top_measure`` runs no engine at all. The longest,
-``top_attest_zeroize``, took 102 s in Verilator and 31 s in the simulator. ``make
-attest-long`` runs the rest in both simulators: ``top_attest_long0`` to
-``top_attest_long2``, one root each, with the keys and signatures that the
-testbench guide lists.
+with two), and ``top_measure`` runs no engine at all. On RTL revision 759a03c, on the
+shared 8-core machine with a load average of 8 to 16, each test with one command took
+64 to 91 s in Verilator and 36 to 117 s in the simulator, ``top_attest_zeroize`` took
+125 s and 43 s, and ``top_measure`` less than 6 s in each. ``make attest-long`` runs
+the rest in both simulators: ``top_attest_long0`` to ``top_attest_long2``, one root
+each, with the keys and signatures that the testbench guide lists.
 
 CI (``.ci/run``) runs ``make lint``, ``make elab``, ``make test`` with the coverage
 points in its Verilator builds, ``make coverage`` over those runs, ``make formal``
