@@ -2257,6 +2257,46 @@ ALU free in a proof of the control. ``igp_pka`` passes ``LADDER_COUNT`` (320) an
 ``EXP_COUNT`` (256) to the sequencer, and a proof can replace ``igp_pka_rom`` with a
 short table of its own.
 
+Synthesis
+~~~~~~~~~
+
+The engine is timed inside ``igp_top`` by ``make synth``. No add in the engine runs
+over more than 64 bits in a cycle, and no count compare or modulus select sits in
+front of an adder. The multiplication flags ``move_r`` and ``mul_chain_r`` are set a
+cycle ahead from the execute count. At the slow corner the engine's worst path is an
+8 x 8 partial product of the multiplier (``u_mul.x_r`` to ``u_mul.part_r``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18
+
+   * - Figure (``make synth``, setup, ideal clock)
+     - Slow corner
+     - Fast corner
+   * - Worst path inside the engine
+     - 3.00 ns
+     - 8.41 ns
+   * - Worst path into the engine from another unit
+     - 5.81 ns
+     - 9.60 ns
+   * - Worst path out of the engine into another unit
+     - 4.97 ns
+     - 9.25 ns
+
+The figures were read from the reports of ``make synth`` with the engine added to
+its instance and register path reports. The paths into and out of the engine are
+those between its registers and the registers of the units it is wired to. A path
+into the work RAM macro has no figure of its own, but it is no worse than the worst
+path from the engine's registers. The engine is built flat into the top level, so
+the layout estimate of the synthesis gives no figure for it alone.
+
+Built as a kept module, the engine has 24,717 cells, 2,923 flip-flops and
+344,930 um² of cell area. Its worst inner path by the layout estimate then runs from
+the operation flag ``op_sub_r`` through the add chain into ``a_r``, with 0.40 ns of
+slack, and by the ideal clock with 0.82 ns. Note that this figure is not a stable
+margin. A build of the same logic with other register names gave 1.05 ns by the
+layout estimate and 2.37 ns by the ideal clock.
+
 Zeroize
 -------
 

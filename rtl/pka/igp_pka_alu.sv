@@ -147,6 +147,13 @@ module igp_pka_alu
   logic op_mul_r;
   logic minus_one_r;
 
+  // Steps of a multiplication, known a cycle ahead: the move of the Montgomery sum and
+  // the add chain after it
+  logic move_r;
+  logic move_nxt;
+  logic mul_chain_r;
+  logic mul_chain_nxt;
+
   // Add chain
   logic [CHAIN_W:0] chain_sum;
   logic [CHAIN_W:0] reduce_sum;
@@ -176,6 +183,21 @@ module igp_pka_alu
       op_chain_r <= (i_op == PO_ADD) || (i_op == PO_SUB) || (i_op == PO_RED);
       op_mul_r <= (i_op == PO_MUL);
       minus_one_r <= i_less || (i_op == PO_RED);
+    end
+  end
+
+  // Flag the move and the add chain of a multiplication from registers, so that the
+  // count compares stay off the operand registers' select
+  assign move_nxt = i_exec && op_mul_r && (i_count == MOVE_COUNT - 1'b1);
+  assign mul_chain_nxt = move_r || (mul_chain_r && (phase_r != SELECT_PHASE));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      move_r <= 1'b0;
+      mul_chain_r <= 1'b0;
+    end else begin
+      move_r <= move_nxt;
+      mul_chain_r <= mul_chain_nxt;
     end
   end
 
@@ -298,7 +320,7 @@ module igp_pka_alu
   // Add chain: a + b, a - b or 2r plus the next input bit one word a cycle in phases 0
   // to 3, the modulus subtracted from each word (or added after a subtraction) one
   // cycle behind in phases 1 to 4, and the masked select in phase 5
-  assign chaining = i_exec && (op_chain_r || (op_mul_r && (i_count > MOVE_COUNT)));
+  assign chaining = (i_exec && op_chain_r) || mul_chain_r;
   assign chain_sum_step = chaining && (phase_r <= LAST_SUM_PHASE);
   assign chain_reduce_step = chaining && (phase_r != '0) && (phase_r != SELECT_PHASE);
   assign chain_select = chaining && (phase_r == SELECT_PHASE);
@@ -441,7 +463,7 @@ module igp_pka_alu
     endcase
 
     // Move the Montgomery sum into the add chain, which subtracts the modulus once
-    if (i_exec && (i_op == PO_MUL) && (i_count == MOVE_COUNT)) begin
+    if (move_r) begin
       a_nxt = acc_r[P256_W-1:0];
       b_nxt = '0;
       extra_nxt = acc_r[P256_W];
@@ -628,6 +650,14 @@ module igp_pka_alu
       (op_sel_r == (i_op == PO_SEL)) && (op_mul_r == (i_op == PO_MUL)) &&
       (minus_one_r == (i_less || (i_op == PO_RED))) &&
       (op_chain_r == (i_op inside {PO_ADD, PO_SUB, PO_RED})));
+
+  // The multiplication flags follow the execute count
+  a_move_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      move_r == (i_exec && (i_op == PO_MUL) && (i_count == MOVE_COUNT)));
+  a_mul_chain_steps :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mul_chain_r == (i_exec && (i_op == PO_MUL) && (i_count > MOVE_COUNT)));
 
   // The schedule counters stay in range
   a_phase_range :

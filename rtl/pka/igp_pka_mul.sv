@@ -23,6 +23,16 @@ module igp_pka_mul
 
   typedef logic [PRODUCT_W-1:0] wide_t;
 
+  // Output register: the low half and the lower quarter of the high half as sums, the
+  // upper quarter still as two vectors
+  typedef struct packed {
+    logic [HALF_W-1:0] high_sum;
+    logic [HALF_W-1:0] high_carry;
+    logic              middle_carry;
+    logic [HALF_W-1:0] middle;
+    logic [WORD_W-1:0] low;
+  } product_t;
+
   logic [WORD_W-1:0] x_r;
   logic [WORD_W-1:0] y_r;
   logic [PARTS-1:0][PART_W-1:0] part_r;
@@ -35,11 +45,7 @@ module igp_pka_mul
   logic [WORD_W-1:0] high_sum_r;
   logic [WORD_W-1:0] high_carry_r;
   logic [HALF_W:0] middle_sum;
-  logic [WORD_W-1:0] product_low_r;
-  logic [HALF_W-1:0] product_middle_r;
-  logic product_middle_carry_r;
-  logic [HALF_W-1:0] product_high_sum_r;
-  logic [HALF_W-1:0] product_high_carry_r;
+  product_t product_r;
   // The product fits 64 bits, so the carry out of its top quarter is always zero
   /* verilator lint_off UNUSEDSIGNAL */
   logic [HALF_W:0] top_sum;
@@ -158,34 +164,28 @@ module igp_pka_mul
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      product_low_r <= '0;
-      product_middle_r <= '0;
-      product_middle_carry_r <= 1'b0;
-      product_high_sum_r <= '0;
-      product_high_carry_r <= '0;
+      product_r <= '0;
     end else begin
-      product_low_r <= low_r;
-      product_middle_r <= middle_sum[HALF_W-1:0];
-      product_middle_carry_r <= middle_sum[HALF_W];
-      product_high_sum_r <= high_sum_r[WORD_W-1:HALF_W];
-      product_high_carry_r <= high_carry_r[WORD_W-1:HALF_W];
+      product_r.low <= low_r;
+      product_r.middle <= middle_sum[HALF_W-1:0];
+      product_r.middle_carry <= middle_sum[HALF_W];
+      product_r.high_sum <= high_sum_r[WORD_W-1:HALF_W];
+      product_r.high_carry <= high_carry_r[WORD_W-1:HALF_W];
     end
   end
 
   igp_pka_add #(
       .WIDTH(HALF_W)
   ) u_top_add (
-      .i_a    (product_high_sum_r),
-      .i_b    (product_high_carry_r),
-      .i_carry(product_middle_carry_r),
+      .i_a    (product_r.high_sum),
+      .i_b    (product_r.high_carry),
+      .i_carry(product_r.middle_carry),
       .o_sum  (top_sum)
   );
 
-  assign o_product = {top_sum[HALF_W-1:0], product_middle_r, product_low_r};
+  assign o_product = {top_sum[HALF_W-1:0], product_r.middle, product_r.low};
   assign o_empty = (x_r == '0) && (y_r == '0) && (part_r == '0) && (low_r == '0) &&
-      !low_carry_r && (high_sum_r == '0) && (high_carry_r == '0) && (product_low_r == '0) &&
-      (product_middle_r == '0) && !product_middle_carry_r && (product_high_sum_r == '0) &&
-      (product_high_carry_r == '0);
+      !low_carry_r && (high_sum_r == '0) && (high_carry_r == '0) && (product_r == '0);
 
 `ifndef SYNTHESIS
   logic running;
