@@ -93,8 +93,7 @@ NUM_ELEMENTS = 64
 # Elements that may hold a value when the output register loads: the constants, and
 # the output's own sources with the rows its check compares against. Every other
 # element is wiped to zero first. The ladder's points, the scalar copies and Z^-1 are
-# wiped as soon as the affine result is formed, which also keeps the signature at the
-# instruction numbers it had before the wipe was added.
+# wiped as soon as the affine result is formed, because nothing reads them later.
 PUBLIC_ALWAYS = ["ZERO", "ONE", "ONE_P", "ONE_N", "R2_P", "R2_N", "GX_M", "GY_M", "BC"]
 PUBLIC_KEY = ["DX", "DY"]
 PUBLIC_SIGN = ["R", "S1", "S2"]
