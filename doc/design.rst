@@ -1928,8 +1928,7 @@ carry-save levels and adds the low half of the two vectors in the same cycle. Th
 high half is added a quarter at a time, the lower quarter in the next cycle and the
 upper quarter behind the output register, so a product leaves it four cycles after
 its issue. Only the accumulator carry register takes the upper quarter, so its add
-has a cycle of its own. A
-Montgomery multiplication (R = 2^256, modulo p or n) runs the eight iterations of the
+has a cycle of its own. A Montgomery multiplication (R = 2^256, modulo p or n) runs the eight iterations of the
 operand-scanning method, 19 issue slots each: slots 0 to 4 and 6 to 8 issue a_j b_i,
 slot 5 issues m = t_0 n' (n' = -p^-1 or -n^-1 mod 2^32) once t_0 has left the
 accumulator, slot 9 folds the carry into t_8, slots 10 to 17 issue m n_j and slot 18
@@ -1943,10 +1942,10 @@ The add chain forms a + b, a - b or 2r plus the next input bit one 64-bit word a
 cycle into ``a_r``, and subtracts the modulus from each word of that (or adds it
 after a subtraction) one cycle behind into ``b_r``. The modulus word of each step is
 taken into ``chain_k_r`` a cycle ahead, so that the modulus select stays off the
-adder. A sixth cycle selects the result
-by a mask from the two carries. The adders are Kogge-Stone prefix adders, and no add
-in the unit runs over more than 64 bits in a cycle, because the synthesis builds a
-plain sum as a ripple adder, which misses 80 MHz at the slow corner. The reduction of {``src2``, ``src1``} modulo p - 1 or
+adder. A sixth cycle selects the result by a mask from the two carries. The adders
+are Kogge-Stone prefix adders, and no add in the unit runs over more than 64 bits in
+a cycle, because the synthesis builds a plain sum as a ripple adder, which misses
+80 MHz at the slow corner. The reduction of {``src2``, ``src1``} modulo p - 1 or
 n - 1 runs 256 such steps, one input bit each from ``acc_r``, and needs the high half
 below the modulus. The multiply-add forms the 64-bit row of its third source times
 n or n - 1 plus {``src2``, ``src1``} in 32 issue slots into {``b_r``, ``a_r``}.
@@ -2122,9 +2121,9 @@ The count runs from the edge that takes ``i_start`` to the edge that first sees
 Output wipe
 ~~~~~~~~~~~
 
-The program writes zero to every element that held a secret before its ``OUT``
-instruction, with ``CONST`` instructions in a fixed order, so that a row address upset
-in the output register's load can bring in only a zero row or a public one. The
+Before its ``OUT`` instruction the program writes zero to every element that held a
+secret, with ``CONST`` instructions in a fixed order, so that a row address upset in
+the output register's load can bring in only a zero row or a public one. The
 ladder points, Z^-1, ``T`` and the copies of k' are wiped as soon as the affine result
 is formed. The second part wipes the entropy rows, c_d, c_k, d, k, lambda, e and the
 temporaries. At the ``OUT`` instruction only these elements can be non-zero:
