@@ -709,7 +709,7 @@ Features
        flop bits are among those counted, and the count fails when the engine has
        none. On RTL revision 759a03c ``make py-idle_power`` counted no toggle in any
        of the 31,204 flop bits, the 2,915 of the engine included. ``make
-       attest-long``: see below
+       attest-long``: see above
      - the engine's ``a_wram_gnt``, ``a_lane_held``, ``a_out_source`` and
        ``a_wipe_clears``
      -
