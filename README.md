@@ -148,7 +148,7 @@ make gate       # gate-level simulation of the synthesized netlist (not in CI)
 make pair-campaign # flip every flip-flop bit of the decoder pair, about 20,000 runs in Verilator (not in CI)
 make ro-agree   # the RO agreement responses that CI leaves out, one long Verilator run (not in CI)
 make keccak-leak # first-order leakage test of the Keccak unit with 10,000 runs a group, about 7 minutes (not in CI)
-make share-check # gated share nets in the synthesized, layout and routed netlists, 5 to 10 minutes (not in CI)
+make share-check # gated share nets in the synthesized, layout and routed netlists, 2 to 4 minutes (not in CI)
 make signoff    # synthesis, unit report, layout, equivalence, gate-level runs and share check on one revision (not in CI)
 ```
 
