@@ -604,14 +604,14 @@
   endtask
 
   // A deposit in the ladder, then a reconstruct and a derive after the reset
-  task test_attest_fault();
+  task test_attest_fault(string what);
     attest_start("nvm0");
     attest_steps("main");
     attest_fault("fault");
     do_reconstruct("after");
     do_derive("after.derive");
     do_sideload("after.sideload");
-    attest_report("attest_fault");
+    attest_report(what);
   endtask
 
   // A zeroize in the ladder of an ATTEST_SIGN that follows an ATTEST_KEY: M kept,
