@@ -1109,22 +1109,25 @@ Checks
      - From the first hash step to the run's done, each cycle's program counter,
        sequencer phase and phase cycle, work RAM request, write enable and row, lane
        valid, entropy request, MEASURE lane valid, busy and done equal those of the
-       reference command of its kind
+       reference command of its kind. The draw is left out, because its length
+       follows the entropy source
 
 ``dv/unit/pka/list_pka_flops.py`` elaborates the engine and lists every flip-flop
 by register. The testbench checks each register for zero, except the sequencer, the
 step state, the check codes, the status, the output register, the latched command
 and hash operation, the draw and lane counters and handshake flags, and the ALU's
-instruction decode. Of the 2,875 flip-flop bits at the time of writing, 2,205 in 27
-registers are checked.
+instruction decode. Of the engine's 2,915 flip-flop bits at the time of writing,
+2,205 in 27 registers are checked.
 
 Faults
 ^^^^^^
 
 A fault fires when the program counter enters a given instruction for the given
-time, after a given delay, and a held one is lifted when the program next enters
-another instruction. The positions come from the engine's program map in the design
-guide. The model takes each fault as its effect on the engine's values (a changed
+time, after a given delay counted from the entry or from the first cycle of a given
+sequencer phase, and a held one is lifted when the program next enters another
+instruction. The positions come from the engine's program map in the design
+guide, except that the output load faults take the instruction at which the first
+run of the command loaded the output register. The model takes each fault as its effect on the engine's values (a changed
 copy of d, a flipped swap bit, a changed coordinate) and gives the codes, the status
 and, where it follows the fault exactly, the output. Every check that a fault hits
 must hold ``CODE_BAD`` and every other one ``CODE_GOOD``. The status must be
@@ -1174,8 +1177,9 @@ changes either s also fails the output check.
    * - Low row of s_1 flipped once it is stored
      -
      - s, output
-   * - Output load: its first row read from d_1's low row, every row read flipped,
-       or its load source forced
+   * - Output load: its first row read from d_1's low row (which the program has
+       cleared, so the word reads zero), every row read flipped, or its load source
+       forced
      - output
      - output
    * - r set to zero once it is stored
@@ -1204,8 +1208,8 @@ Cases
      - Cases
    * - ``pka``
      - MEASURE from M = 0 and from a random M. ATTEST_KEY and ATTEST_SIGN with random
-       values, the references of the trace. ATTEST_KEY with d_1's row flipped,
-       ATTEST_SIGN with k_2's row flipped, and ATTEST_SIGN with s = 0 from
+       values, the references of the trace. ATTEST_KEY with d_1's row flipped and
+       its entropy acknowledges withheld, ATTEST_SIGN with k_2's row flipped, and ATTEST_SIGN with s = 0 from
        e = -r d mod n (``UNIT_RETRY``), each with the trace compared
    * - ``make pka-full``
      - MEASURE with M and V all ones, with V zero, and with stalls. ATTEST_KEY with
@@ -1225,12 +1229,12 @@ Cases
 Runs
 ^^^^
 
-A full command is about two million cycles: the run step takes 1,973,904 cycles in
-ATTEST_KEY and 2,132,812 in ATTEST_SIGN, and the hash steps add 338 and 898 with
-the testbench's Keccak timing. One ATTEST_SIGN took 3 s in the simulator,
-compile included, and 23 s in Verilator after a 10 s build
-(measured on the 8-core build machine with a load average of about 7). The runs of
-the table below were measured with a load average of about 10.
+A full command is about two million cycles: the run step takes 2,002,439 cycles in
+ATTEST_KEY and 2,162,362 in ATTEST_SIGN, and the hash steps add 338 and 898 with
+the testbench's Keccak timing. One ATTEST_SIGN took 3 s in the simulator, compile
+included, and 23 s in Verilator after a 10 s build, on the 8-core build machine
+with a load average of about 7. The machine was busier for the runs below, with a
+load average of 10 to 20, which explains the spread.
 
 .. list-table::
    :header-rows: 1
@@ -1241,13 +1245,13 @@ the table below were measured with a load average of about 10.
      - Simulator
      - Verilator
    * - ``pka``
-     - 10,352,422
-     - 15 s, compile included
-     - 180 s, of which 151 s for the run
+     - 10,498,142
+     - 15 to 49 s, compile included
+     - 180 to 239 s, of which 151 to 195 s for the run
    * - ``make pka-full``
-     - 126,985,268
-     - 204 s, compile included
-     - RUNS_FULL_VLT
+     - 128,782,948
+     - 176 to 260 s, compile included
+     - 29 min 14 s, build included
 
 Limits
 ^^^^^^
@@ -1269,6 +1273,8 @@ Limits
   within 2,500,000 cycles.
 * A fault is placed by program counter. If the program moves, a fault can land on
   another value, which shows as codes other than the model's, not as a pass.
+* Verilator stops at the first failed check, so its run of ``make pka-full`` shows
+  only the first failure. The simulator runs every case and lists each failure.
 
 Decoder pair fault campaign
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
