@@ -1234,7 +1234,9 @@ ATTEST_KEY and 2,162,362 in ATTEST_SIGN, and the hash steps add 338 and 898 with
 the testbench's Keccak timing. One ATTEST_SIGN took 3 s in the simulator, compile
 included, and 23 s in Verilator after a 10 s build, on the 8-core build machine
 with a load average of about 7. The machine was busier for the runs below, with a
-load average of 10 to 20, which explains the spread.
+load average of 10 to 20, which explains the spread. The cycle counts differ by a
+few hundred between the two, because the withheld acknowledges are drawn from each
+simulator's own random numbers.
 
 .. list-table::
    :header-rows: 1
@@ -1245,11 +1247,11 @@ load average of 10 to 20, which explains the spread.
      - Simulator
      - Verilator
    * - ``pka``
-     - 10,498,142
+     - 10.5 million
      - 15 to 49 s, compile included
      - 180 to 239 s, of which 151 to 195 s for the run
    * - ``make pka-full``
-     - 128,782,948
+     - 128.8 million
      - 176 to 260 s, compile included
      - 29 min 14 s, build included
 
