@@ -115,6 +115,16 @@ module tb_igp_top;
     if (ctl.cycle > watchdog_cycles) $fatal(1, "watchdog expired after %0d cycles", ctl.cycle);
   end
 
+  // Hold every assertion off until the internal reset is applied. The block registers
+  // i_rst_n before its units use it, so at the first edge with the port reset low the
+  // units still see the power-up value of their reset copy.
+  initial begin
+    $assertoff;
+    do @(posedge clk); while (ctl.rst_n !== 1'b0);
+    @(negedge clk);
+    $asserton;
+  end
+
   // Checks start after two reset edges, once every $past value is defined
   logic reset_seen = 1'b0;
   logic started = 1'b0;
