@@ -1769,9 +1769,26 @@ Timing
 The count of an attest command or a MEASURE runs from the cycle in which the
 acknowledge of its last entropy word is taken to the cycle in which ``RESULT`` first
 shows its result. The count is one constant per opcode, at most 2,500,000 cycles:
-CYCLES_ATTEST_KEY for ATTEST_KEY, CYCLES_ATTEST_SIGN for ATTEST_SIGN and
-CYCLES_MEASURE for MEASURE. It is the same for every root key, M, D and entropy
-value, and for ``OK``, ``ERR_RETRY`` and ``ERR_FAULT``. The entropy source may
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Command
+     - Constant
+     - Cycles
+   * - MEASURE
+     - ``CYCLES_MEASURE``
+     - 198
+   * - ATTEST_KEY
+     - ``CYCLES_ATTEST_KEY``
+     - 2,003,047
+   * - ATTEST_SIGN
+     - ``CYCLES_ATTEST_SIGN``
+     - 2,163,538
+
+The count is the same for every root key, M, D and entropy value, and for ``OK``,
+``ERR_RETRY`` and ``ERR_FAULT``. The entropy source may
 withhold an acknowledge for any number of cycles before the count starts, and
 sideload requests and APB accesses do not change the count. The engine's
 instruction sequence and every work RAM address it uses are the same for every
