@@ -2,9 +2,11 @@
 """Public-key engine program."""
 
 import argparse
+import filecmp
 import os
 import random
 import sys
+import tempfile
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
@@ -975,6 +977,8 @@ def check_package(prog):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--write", action="store_true", help="write the program table")
+    parser.add_argument("--compare", action="store_true",
+                        help="fail unless the committed program table is what this script writes")
     parser.add_argument("--check", type=int, default=0, metavar="RUNS",
                         help="run each command RUNS times and the fault cases")
     parser.add_argument("--report", action="store_true", help="print elements and cycles")
@@ -988,6 +992,14 @@ def main():
     if args.write:
         write_table(prog, words, TABLE)
         print(f"wrote {os.path.relpath(TABLE, ROOT)}: {len(words)} instructions")
+    if args.compare:
+        with tempfile.TemporaryDirectory() as folder:
+            fresh = os.path.join(folder, os.path.basename(TABLE))
+            write_table(prog, words, fresh)
+            if not filecmp.cmp(fresh, TABLE, shallow=False):
+                print(f"{os.path.relpath(TABLE, ROOT)} differs from the generated table, run --write")
+                return 1
+        print(f"{os.path.relpath(TABLE, ROOT)} matches the generated table")
     if args.report:
         report(prog, words)
     if args.listing:
