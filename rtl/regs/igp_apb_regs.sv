@@ -63,11 +63,74 @@ module igp_apb_regs
 );
 
   localparam int unsigned LABEL_WORDS = LABEL_W / 32;
-  localparam logic [11:0] LABEL_LAST = REG_LABEL0 + 12'(4 * (LABEL_WORDS - 1));
   localparam int unsigned MEASURE_WORDS = MEASURE_W / 32;
   localparam int unsigned OUT_WORDS = OUT_W / 32;
-  localparam logic [11:0] MEASURE_LAST = REG_MEASURE0 + 12'(4 * (MEASURE_WORDS - 1));
-  localparam logic [11:0] ATTEST_OUT_LAST = REG_ATTEST_OUT0 + 12'(4 * (OUT_WORDS - 1));
+
+  // Word of the register map at a byte address
+  function automatic int unsigned word_of(logic [11:0] address);
+    return int'(address) >> 2;
+  endfunction
+
+  localparam int unsigned MAP_WORDS = word_of(REG_ATTEST_OUT0) + OUT_WORDS;
+  localparam int unsigned MAP_INDEX_W = $clog2(MAP_WORDS);
+
+  // Words of the configuration registers, which refuse a write while a command runs
+  function automatic logic [MAP_WORDS-1:0] config_words();
+    logic [MAP_WORDS-1:0] mask;
+    mask = '0;
+    mask[word_of(REG_NVM_BASE)] = 1'b1;
+    mask[word_of(REG_BUS_RETRY)] = 1'b1;
+    mask[word_of(REG_PWR_TIMEOUT)] = 1'b1;
+    mask[word_of(REG_PWR_SETTLE)] = 1'b1;
+    mask[word_of(REG_PWR_OFF)] = 1'b1;
+    mask[word_of(REG_HEALTH_HW)] = 1'b1;
+    mask[word_of(REG_HEALTH_STUCK)] = 1'b1;
+    mask[word_of(REG_AGE_CTRL)] = 1'b1;
+    mask[word_of(REG_RO_CTRL)] = 1'b1;
+    mask[word_of(REG_RO_THRESH_LO)] = 1'b1;
+    mask[word_of(REG_RO_THRESH_HI)] = 1'b1;
+    mask[word_of(REG_RO_WINDOW_MIN)] = 1'b1;
+    mask[word_of(REG_RO_WINDOW_MAX)] = 1'b1;
+    return mask;
+  endfunction
+
+  // Words of every register in the map
+  function automatic logic [MAP_WORDS-1:0] mapped_words();
+    logic [MAP_WORDS-1:0] mask;
+    mask = config_words();
+    mask[word_of(REG_ID)] = 1'b1;
+    mask[word_of(REG_STATUS)] = 1'b1;
+    mask[word_of(REG_INTR_STATE)] = 1'b1;
+    mask[word_of(REG_INTR_ENABLE)] = 1'b1;
+    mask[word_of(REG_INTR_TEST)] = 1'b1;
+    mask[word_of(REG_CMD)] = 1'b1;
+    mask[word_of(REG_RESULT)] = 1'b1;
+    mask[word_of(REG_ZEROIZE)] = 1'b1;
+    mask[word_of(REG_DISCARDED)] = 1'b1;
+    mask[word_of(REG_ALERT_CAUSE)] = 1'b1;
+    mask[word_of(REG_ALERT_CLEAR)] = 1'b1;
+    mask[word_of(REG_VAULT_STATUS)] = 1'b1;
+    mask[word_of(REG_SLOT_POLICY)] = 1'b1;
+    for (int unsigned word = 0; word < LABEL_WORDS; word++) begin
+      mask[word_of(REG_LABEL0)+word] = 1'b1;
+    end
+    for (int unsigned word = 0; word < MEASURE_WORDS; word++) begin
+      mask[word_of(REG_MEASURE0)+word] = 1'b1;
+    end
+    for (int unsigned word = 0; word < OUT_WORDS; word++) begin
+      mask[word_of(REG_ATTEST_OUT0)+word] = 1'b1;
+    end
+    return mask;
+  endfunction
+
+  localparam logic [MAP_WORDS-1:0] CONFIG_WORDS = config_words();
+  localparam logic [MAP_WORDS-1:0] MAPPED_WORDS = mapped_words();
+
+  // Address decode, registered in every cycle
+  logic [MAP_WORDS-1:0] word_sel;
+  logic refused;
+  logic [MAP_WORDS-1:0] word_sel_r;
+  logic refused_r;
 
   // Access phase registers
   logic ready_r;
@@ -103,19 +166,9 @@ module igp_apb_regs
   logic [LABEL_W-1:0] label_r;
   logic zeroize_active_r;
 
-  // Access decode
-  logic [11:0] addr;
+  // Access checks and data
   logic access;
   logic sample;
-  logic mapped;
-  logic is_config;
-  logic is_label;
-  logic [2:0] label_index;
-  logic is_measure;
-  logic [2:0] measure_index;
-  logic is_attest_out;
-  logic [3:0] attest_out_index;
-  logic err_strobe;
   logic err_opcode;
   logic [RO_GATE_W-1:0] gate_written;
   logic err_gate;
@@ -125,31 +178,34 @@ module igp_apb_regs
   logic error;
   logic write_ok;
   command_t push_cmd;
+  logic [MAP_WORDS-1:0][31:0] word_value;
   logic [31:0] read_value;
   logic [31:0] keep_bits;
   logic [31:0] write_bits;
   logic [NUM_INTR-1:0] intr_set;
   logic [NUM_INTR-1:0] intr_clear;
 
-  assign addr   = {i_paddr[11:2], 2'b00};
   assign access = i_psel && i_penable;
   assign sample = access && !ready_r;
 
+  // Decode the word select, the map check and the strobe check
   always_comb begin
-    is_label = (addr >= REG_LABEL0) && (addr <= LABEL_LAST);
-    label_index = 3'((addr - REG_LABEL0) >> 2);
-    is_measure = (addr >= REG_MEASURE0) && (addr <= MEASURE_LAST);
-    measure_index = 3'((addr - REG_MEASURE0) >> 2);
-    is_attest_out = (addr >= REG_ATTEST_OUT0) && (addr <= ATTEST_OUT_LAST);
-    attest_out_index = 4'((addr - REG_ATTEST_OUT0) >> 2);
-    is_config   = addr inside {REG_NVM_BASE, REG_BUS_RETRY, REG_PWR_TIMEOUT, REG_PWR_SETTLE,
-                               REG_PWR_OFF, REG_HEALTH_HW, REG_HEALTH_STUCK, REG_AGE_CTRL,
-                               REG_RO_CTRL, REG_RO_THRESH_LO, REG_RO_THRESH_HI,
-                               REG_RO_WINDOW_MIN, REG_RO_WINDOW_MAX};
-    mapped      = is_label || is_measure || is_attest_out || is_config ||
-        (addr inside {REG_ID, REG_STATUS, REG_INTR_STATE, REG_INTR_ENABLE, REG_INTR_TEST,
-        REG_CMD, REG_RESULT, REG_ZEROIZE, REG_DISCARDED, REG_ALERT_CAUSE, REG_ALERT_CLEAR,
-        REG_VAULT_STATUS, REG_SLOT_POLICY});
+    word_sel = '0;
+    if (i_paddr[11:2] < 10'(MAP_WORDS)) begin
+      word_sel[i_paddr[2+:MAP_INDEX_W]] = 1'b1;
+    end
+    refused = !(|(word_sel & MAPPED_WORDS)) || !i_pprot[0] ||
+        (i_pwrite && (word_sel[word_of(REG_CMD)] || word_sel[word_of(REG_ZEROIZE)]) &&
+         (i_pstrb != 4'hf));
+  end
+
+  // Register the decode in every cycle, reset included, so that it is ready in the first
+  // access cycle. A setup phase can fall in the last cycle of the reset, and APB holds the
+  // address, direction, strobes and protection from the setup phase to ready, so the
+  // registered decode always belongs to the transfer on the port.
+  always_ff @(posedge i_clk) begin
+    word_sel_r <= word_sel;
+    refused_r  <= refused;
   end
 
   // Command fields of a push
@@ -162,19 +218,18 @@ module igp_apb_regs
     push_cmd.label  = label_r;
   end
 
-  // Errors decided by the access alone
+  // Check the write data of the access
   always_comb begin
-    err_strobe = i_pwrite && (addr inside {REG_CMD, REG_ZEROIZE}) && (i_pstrb != 4'hf);
-    err_opcode = i_pwrite && (addr == REG_CMD) &&
+    err_opcode = i_pwrite && word_sel_r[word_of(REG_CMD)] &&
         (!(opcode_e'(i_pwdata[3:0]) inside {[OP_ENROLL : OP_MEASURE]}) ||
          ((opcode_e'(i_pwdata[3:0]) == OP_DERIVE) && (i_pwdata[11:8] > PARENT_ROOT)));
 
     // Gate field as the write would leave it
     gate_written = i_pstrb[1] ? i_pwdata[8+:RO_GATE_W] : ro_gate_r;
-    err_gate = i_pwrite && (addr == REG_RO_CTRL) &&
+    err_gate = i_pwrite && word_sel_r[word_of(REG_RO_CTRL)] &&
         ((gate_written < RO_GATE_W'(RO_GATE_MIN)) || (gate_written > RO_GATE_W'(RO_GATE_MAX)));
 
-    decode_error = !mapped || !i_pprot[0] || err_strobe || err_opcode || err_gate;
+    decode_error = refused_r || err_opcode || err_gate;
   end
 
   // Register the access in its first access cycle. APB holds the address, control and
@@ -193,12 +248,12 @@ module igp_apb_regs
       ready_r  <= sample;
       prdata_r <= '0;
       if (sample) begin
-        write_r        <= i_pwrite;
-        push_r         <= i_pwrite && (addr == REG_CMD);
-        config_write_r <= i_pwrite && is_config;
+        write_r <= i_pwrite;
+        push_r <= i_pwrite && word_sel_r[word_of(REG_CMD)];
+        config_write_r <= i_pwrite && (|(word_sel_r & CONFIG_WORDS));
         decode_error_r <= decode_error;
-        result_read_r  <= !i_pwrite && !decode_error && (addr == REG_RESULT) && !i_res_empty;
-        if (!i_pwrite && !decode_error) begin
+        result_read_r <= !i_pwrite && !refused_r && word_sel_r[word_of(REG_RESULT)] && !i_res_empty;
+        if (!i_pwrite && !refused_r) begin
           prdata_r <= read_value;
         end
       end
@@ -221,9 +276,12 @@ module igp_apb_regs
   assign o_cmd_push = write_ok && push_r;
   assign o_cmd = push_cmd;
   assign o_res_pop = o_pready && result_read_r;
-  assign o_zeroize_req = write_ok && (addr == REG_ZEROIZE) && i_pwdata[0] && !i_zeroize_active;
-  assign o_recov_clear = (write_ok && (addr == REG_ALERT_CLEAR) && i_pstrb[0]) ?
-      i_pwdata[NUM_RECOV-1:0] : '0;
+  assign o_zeroize_req = write_ok && word_sel_r[word_of(
+      REG_ZEROIZE
+  )] && i_pwdata[0] && !i_zeroize_active;
+  assign o_recov_clear = (write_ok && word_sel_r[word_of(
+      REG_ALERT_CLEAR
+  )] && i_pstrb[0]) ? i_pwdata[NUM_RECOV-1:0] : '0;
 
   // Interrupt state, where a set event wins over a clear in the same cycle
   always_comb begin
@@ -233,10 +291,10 @@ module igp_apb_regs
     intr_set[INTR_ALERT] = i_recov_new;
     intr_clear = '0;
     if (write_ok && i_pstrb[0]) begin
-      if (addr == REG_INTR_TEST) begin
+      if (word_sel_r[word_of(REG_INTR_TEST)]) begin
         intr_set = intr_set | i_pwdata[NUM_INTR-1:0];
       end
-      if (addr == REG_INTR_STATE) begin
+      if (word_sel_r[word_of(REG_INTR_STATE)]) begin
         intr_clear = i_pwdata[NUM_INTR-1:0];
       end
     end
@@ -252,7 +310,7 @@ module igp_apb_regs
   end
 
   // Register writes. Each register merges the write with its own value under its own
-  // address decode, so the write data never pass through the read mux.
+  // word select, so the write data never pass through the read mux.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       intr_state_r     <= '0;
@@ -281,58 +339,58 @@ module igp_apb_regs
       intr_state_r     <= intr_state_nxt;
       zeroize_active_r <= i_zeroize_active;
       if (write_ok) begin
-        if (addr == REG_INTR_ENABLE) begin
+        if (word_sel_r[word_of(REG_INTR_ENABLE)]) begin
           intr_enable_r <= (intr_enable_r & keep_bits[NUM_INTR-1:0]) | write_bits[NUM_INTR-1:0];
         end
-        if (addr == REG_NVM_BASE) begin
+        if (word_sel_r[word_of(REG_NVM_BASE)]) begin
           nvm_base_r <= (nvm_base_r & keep_bits[31:6]) | write_bits[31:6];
         end
-        if (addr == REG_BUS_RETRY) begin
+        if (word_sel_r[word_of(REG_BUS_RETRY)]) begin
           bus_retry_r <= (bus_retry_r & keep_bits[3:0]) | write_bits[3:0];
         end
-        if (addr == REG_PWR_TIMEOUT) begin
+        if (word_sel_r[word_of(REG_PWR_TIMEOUT)]) begin
           pwr_timeout_r <= (pwr_timeout_r & keep_bits[15:0]) | write_bits[15:0];
         end
-        if (addr == REG_PWR_SETTLE) begin
+        if (word_sel_r[word_of(REG_PWR_SETTLE)]) begin
           pwr_settle_r <= (pwr_settle_r & keep_bits[15:0]) | write_bits[15:0];
         end
-        if (addr == REG_PWR_OFF) begin
+        if (word_sel_r[word_of(REG_PWR_OFF)]) begin
           pwr_off_r <= (pwr_off_r & keep_bits[15:0]) | write_bits[15:0];
         end
-        if (addr == REG_HEALTH_HW) begin
+        if (word_sel_r[word_of(REG_HEALTH_HW)]) begin
           health_min_r <= (health_min_r & keep_bits[12:0]) | write_bits[12:0];
           health_max_r <= (health_max_r & keep_bits[28:16]) | write_bits[28:16];
         end
-        if (addr == REG_HEALTH_STUCK) begin
+        if (word_sel_r[word_of(REG_HEALTH_STUCK)]) begin
           health_stuck_r <= (health_stuck_r & keep_bits[7:0]) | write_bits[7:0];
         end
-        if (addr == REG_AGE_CTRL) begin
+        if (word_sel_r[word_of(REG_AGE_CTRL)]) begin
           age_enable_r <= (age_enable_r & keep_bits[0]) | write_bits[0];
           age_dwell_r  <= (age_dwell_r & keep_bits[31:16]) | write_bits[31:16];
         end
-        if (addr == REG_RO_CTRL) begin
+        if (word_sel_r[word_of(REG_RO_CTRL)]) begin
           ro_source_r <= (ro_source_r & keep_bits[0]) | write_bits[0];
           ro_gate_r <= (ro_gate_r & keep_bits[8+:RO_GATE_W]) | write_bits[8+:RO_GATE_W];
           ro_class0_max_r <= (ro_class0_max_r & keep_bits[16+:RO_CLASS0_W]) |
               write_bits[16+:RO_CLASS0_W];
         end
-        if (addr == REG_RO_THRESH_LO) begin
+        if (word_sel_r[word_of(REG_RO_THRESH_LO)]) begin
           ro_t1_r <= (ro_t1_r & keep_bits[0+:RO_THRESH_W]) | write_bits[0+:RO_THRESH_W];
           ro_t2_r <= (ro_t2_r & keep_bits[16+:RO_THRESH_W]) | write_bits[16+:RO_THRESH_W];
         end
-        if (addr == REG_RO_THRESH_HI) begin
+        if (word_sel_r[word_of(REG_RO_THRESH_HI)]) begin
           ro_t3_r <= (ro_t3_r & keep_bits[0+:RO_THRESH_W]) | write_bits[0+:RO_THRESH_W];
         end
-        if (addr == REG_RO_WINDOW_MIN) begin
+        if (word_sel_r[word_of(REG_RO_WINDOW_MIN)]) begin
           ro_window_min_r <= (ro_window_min_r & keep_bits[0+:RO_WINDOW_W]) |
               write_bits[0+:RO_WINDOW_W];
         end
-        if (addr == REG_RO_WINDOW_MAX) begin
+        if (word_sel_r[word_of(REG_RO_WINDOW_MAX)]) begin
           ro_window_max_r <= (ro_window_max_r & keep_bits[0+:RO_WINDOW_W]) |
               write_bits[0+:RO_WINDOW_W];
         end
         for (int unsigned word = 0; word < LABEL_WORDS; word++) begin
-          if (is_label && (label_index == 3'(word))) begin
+          if (word_sel_r[word_of(REG_LABEL0)+word]) begin
             label_r[32*word+:32] <= (label_r[32*word+:32] & keep_bits) | write_bits;
           end
         end
@@ -340,81 +398,70 @@ module igp_apb_regs
     end
   end
 
-  // Read mux
+  // Read value of every word, zero where nothing is mapped
+  always_comb begin
+    word_value = '0;
+    word_value[word_of(REG_ID)] = ID_VALUE;
+    word_value[word_of(REG_STATUS)][0] = i_running;
+    word_value[word_of(REG_STATUS)][3:1] = i_cmd_count;
+    word_value[word_of(REG_STATUS)][6:4] = i_res_count;
+    word_value[word_of(REG_STATUS)][7] = i_root_valid;
+    word_value[word_of(REG_STATUS)][8] = i_locked;
+    word_value[word_of(REG_STATUS)][9] = i_zeroize_active;
+    word_value[word_of(REG_STATUS)][10] = i_wipe_busy;
+    word_value[word_of(REG_STATUS)][11] = i_fatal;
+    word_value[word_of(REG_INTR_STATE)][NUM_INTR-1:0] = intr_state_r;
+    word_value[word_of(REG_INTR_ENABLE)][NUM_INTR-1:0] = intr_enable_r;
+    if (!i_res_empty) begin
+      word_value[word_of(REG_RESULT)][7:0]  = i_res_head.status;
+      word_value[word_of(REG_RESULT)][11:8] = i_res_head.opcode;
+      word_value[word_of(REG_RESULT)][31]   = 1'b1;
+    end
+    word_value[word_of(REG_DISCARDED)][2:0] = i_discarded;
+    word_value[word_of(REG_NVM_BASE)][31:6] = nvm_base_r;
+    word_value[word_of(REG_BUS_RETRY)][3:0] = bus_retry_r;
+    word_value[word_of(REG_PWR_TIMEOUT)][15:0] = pwr_timeout_r;
+    word_value[word_of(REG_PWR_SETTLE)][15:0] = pwr_settle_r;
+    word_value[word_of(REG_PWR_OFF)][15:0] = pwr_off_r;
+    word_value[word_of(REG_HEALTH_HW)][12:0] = health_min_r;
+    word_value[word_of(REG_HEALTH_HW)][28:16] = health_max_r;
+    word_value[word_of(REG_HEALTH_STUCK)][7:0] = health_stuck_r;
+    word_value[word_of(REG_AGE_CTRL)][0] = age_enable_r;
+    word_value[word_of(REG_AGE_CTRL)][31:16] = age_dwell_r;
+    word_value[word_of(REG_RO_CTRL)][0] = ro_source_r;
+    word_value[word_of(REG_RO_CTRL)][8+:RO_GATE_W] = ro_gate_r;
+    word_value[word_of(REG_RO_CTRL)][16+:RO_CLASS0_W] = ro_class0_max_r;
+    word_value[word_of(REG_RO_THRESH_LO)][0+:RO_THRESH_W] = ro_t1_r;
+    word_value[word_of(REG_RO_THRESH_LO)][16+:RO_THRESH_W] = ro_t2_r;
+    word_value[word_of(REG_RO_THRESH_HI)][0+:RO_THRESH_W] = ro_t3_r;
+    word_value[word_of(REG_RO_WINDOW_MIN)][0+:RO_WINDOW_W] = ro_window_min_r;
+    word_value[word_of(REG_RO_WINDOW_MAX)][0+:RO_WINDOW_W] = ro_window_max_r;
+    word_value[word_of(REG_ALERT_CAUSE)][NUM_RECOV-1:0] = i_recov_cause;
+    word_value[word_of(REG_ALERT_CAUSE)][16+:NUM_FATAL] = i_fatal_cause;
+    word_value[word_of(REG_VAULT_STATUS)][7:0] = i_slot_valid;
+    word_value[word_of(REG_VAULT_STATUS)][15:8] = i_slot_locked;
+    word_value[word_of(REG_VAULT_STATUS)][16] = i_root_valid;
+    for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
+      word_value[word_of(REG_SLOT_POLICY)][POLICY_W*slot+:POLICY_W] = i_slot_policy[slot];
+    end
+    for (int unsigned word = 0; word < LABEL_WORDS; word++) begin
+      word_value[word_of(REG_LABEL0)+word] = label_r[32*word+:32];
+    end
+    for (int unsigned word = 0; word < MEASURE_WORDS; word++) begin
+      word_value[word_of(REG_MEASURE0)+word] = i_measure[32*word+:32];
+    end
+
+    // Word 0 holds the most significant word of the first value
+    for (int unsigned word = 0; word < OUT_WORDS; word++) begin
+      word_value[word_of(REG_ATTEST_OUT0)+word] = i_attest_out[32*(OUT_WORDS-1-word)+:32];
+    end
+  end
+
+  // Read mux, an AND-OR tree under the one-hot word select
   always_comb begin
     read_value = '0;
-    if (is_label) begin
-      read_value = label_r[{label_index, 5'b0}+:32];
-    end else if (is_measure) begin
-      read_value = i_measure[{measure_index, 5'b0}+:32];
-    end else if (is_attest_out) begin
-      // Word 0 holds the most significant word of the first value
-      read_value = i_attest_out[{~attest_out_index, 5'b0}+:32];
-    end else begin
-      case (addr)
-        REG_ID:            read_value = ID_VALUE;
-        REG_STATUS: begin
-          read_value[0]   = i_running;
-          read_value[3:1] = i_cmd_count;
-          read_value[6:4] = i_res_count;
-          read_value[7]   = i_root_valid;
-          read_value[8]   = i_locked;
-          read_value[9]   = i_zeroize_active;
-          read_value[10]  = i_wipe_busy;
-          read_value[11]  = i_fatal;
-        end
-        REG_INTR_STATE:    read_value[NUM_INTR-1:0] = intr_state_r;
-        REG_INTR_ENABLE:   read_value[NUM_INTR-1:0] = intr_enable_r;
-        REG_RESULT: begin
-          if (!i_res_empty) begin
-            read_value[7:0]  = i_res_head.status;
-            read_value[11:8] = i_res_head.opcode;
-            read_value[31]   = 1'b1;
-          end
-        end
-        REG_DISCARDED:     read_value[2:0] = i_discarded;
-        REG_NVM_BASE:      read_value[31:6] = nvm_base_r;
-        REG_BUS_RETRY:     read_value[3:0] = bus_retry_r;
-        REG_PWR_TIMEOUT:   read_value[15:0] = pwr_timeout_r;
-        REG_PWR_SETTLE:    read_value[15:0] = pwr_settle_r;
-        REG_PWR_OFF:       read_value[15:0] = pwr_off_r;
-        REG_HEALTH_HW: begin
-          read_value[12:0]  = health_min_r;
-          read_value[28:16] = health_max_r;
-        end
-        REG_HEALTH_STUCK:  read_value[7:0] = health_stuck_r;
-        REG_AGE_CTRL: begin
-          read_value[0]     = age_enable_r;
-          read_value[31:16] = age_dwell_r;
-        end
-        REG_RO_CTRL: begin
-          read_value[0]               = ro_source_r;
-          read_value[8+:RO_GATE_W]    = ro_gate_r;
-          read_value[16+:RO_CLASS0_W] = ro_class0_max_r;
-        end
-        REG_RO_THRESH_LO: begin
-          read_value[0+:RO_THRESH_W]  = ro_t1_r;
-          read_value[16+:RO_THRESH_W] = ro_t2_r;
-        end
-        REG_RO_THRESH_HI:  read_value[0+:RO_THRESH_W] = ro_t3_r;
-        REG_RO_WINDOW_MIN: read_value[0+:RO_WINDOW_W] = ro_window_min_r;
-        REG_RO_WINDOW_MAX: read_value[0+:RO_WINDOW_W] = ro_window_max_r;
-        REG_ALERT_CAUSE: begin
-          read_value[NUM_RECOV-1:0] = i_recov_cause;
-          read_value[16+:NUM_FATAL] = i_fatal_cause;
-        end
-        REG_VAULT_STATUS: begin
-          read_value[7:0]  = i_slot_valid;
-          read_value[15:8] = i_slot_locked;
-          read_value[16]   = i_root_valid;
-        end
-        REG_SLOT_POLICY: begin
-          for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
-            read_value[POLICY_W*slot+:POLICY_W] = i_slot_policy[slot];
-          end
-        end
-        default:           read_value = '0;
-      endcase
+    for (int unsigned word = 0; word < MAP_WORDS; word++) begin
+      read_value = read_value | (word_value[word] & {32{word_sel_r[word]}});
     end
   end
 
@@ -470,6 +517,23 @@ module igp_apb_regs
   ) && $stable(
       i_pstrb
   ))));
+
+  // Every access cycle carries the transfer of the cycle before it, whose decode it uses
+  a_apb_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> $stable(
+      i_paddr
+  ) && $stable(
+      i_pwrite
+  ) && $stable(
+      i_pprot
+  ) && (!i_pwrite || $stable(
+      i_pstrb
+  )));
+
+  // The registered decode is that of the access on the port
+  a_decode_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      access |-> (word_sel_r == word_sel) && (refused_r == refused));
 
   // Ready lasts one cycle, and an error only comes with ready
   a_ready_pulse :
