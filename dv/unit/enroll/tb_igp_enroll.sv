@@ -300,14 +300,21 @@ module tb_igp_enroll;
       .o_fsm_err      (enroll_fsm_err)
   );
 
-  // Idle clients: the encoder and keystream slots, and the testbench reader on the helper slot
+  // Idle clients: the encoder, keystream and engine slots, and the testbench reader on the
+  // helper slot
   assign client_ent_req[EC_ENCODER] = 1'b0;
   assign client_ent_req[EC_KEYSTREAM] = 1'b0;
+  assign client_ent_req[EC_PKA] = 1'b0;
   assign ram_req[WC_ENCODER] = 1'b0;
   assign ram_we[WC_ENCODER] = 1'b0;
   assign ram_addr[WC_ENCODER] = '0;
   assign ram_wdata[WC_ENCODER] = '0;
   assign ram_wmask[WC_ENCODER] = '0;
+  assign ram_req[WC_PKA] = 1'b0;
+  assign ram_we[WC_PKA] = 1'b0;
+  assign ram_addr[WC_PKA] = '0;
+  assign ram_wdata[WC_PKA] = '0;
+  assign ram_wmask[WC_PKA] = '0;
   assign ram_req[TB_CLIENT] = tb_req;
   assign ram_we[TB_CLIENT] = 1'b0;
   assign ram_addr[TB_CLIENT] = tb_addr;

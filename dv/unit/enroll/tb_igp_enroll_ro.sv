@@ -161,12 +161,17 @@ module tb_igp_enroll_ro;
   assign ram_wdata[NOISE_CLIENT] = '0;
   assign ram_wmask[NOISE_CLIENT] = '0;
 
-  // Idle encoder, and the testbench on the helper slot
+  // Idle encoder and engine, and the testbench on the helper slot
   assign ram_req[WC_ENCODER] = 1'b0;
   assign ram_we[WC_ENCODER] = 1'b0;
   assign ram_addr[WC_ENCODER] = '0;
   assign ram_wdata[WC_ENCODER] = '0;
   assign ram_wmask[WC_ENCODER] = '0;
+  assign ram_req[WC_PKA] = 1'b0;
+  assign ram_we[WC_PKA] = 1'b0;
+  assign ram_addr[WC_PKA] = '0;
+  assign ram_wdata[WC_PKA] = '0;
+  assign ram_wmask[WC_PKA] = '0;
   assign ram_req[TB_CLIENT] = tb_req;
   assign ram_we[TB_CLIENT] = tb_we;
   assign ram_addr[TB_CLIENT] = tb_addr;
