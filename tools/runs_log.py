@@ -10,7 +10,8 @@ from pathlib import Path
 SYNTH_NOTES = re.compile(r"^Note: \[FLOW-04[0-6]\]")
 LAYOUT_NOTES = re.compile(r"^Note: \[FLOW-0(4[0-6]|5[01])\]")
 SYNTH_CLOSING = re.compile(r"^synth: (slow|fast) corner setup slack|^synth:   failing path|^synth: setup missed"
-                           r"|^synth: (PASS|FAIL)")
+                           r"|^synth:   worst path .*\bu_pka\b|^synth: paths of .* margin|^synth:   under the margin"
+                           r"|^synth: .* (has no figure|fails at)|^synth: (PASS|FAIL)")
 ROUTER_COUNT = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = \d+\.")
 ROUTER_DONE = re.compile(r"\[INFO DRT-0198\] Complete detail routing\.")
 ANTENNA = re.compile(r"\[INFO ANT-0002\] Found \d+ net violations\.")

@@ -29,7 +29,7 @@ SYN_NUM_CG := $(shell sed -n 's/^ *localparam int unsigned NUM_CG = \([0-9]*\);.
 # that the report by module gives its own figures.
 SYN_UNITS := u_regs=igp_regs u_wram=igp_wram u_keystream=igp_keystream u_puf_seq=igp_puf_seq \
              u_enroll=igp_enroll u_encoder=igp_encoder u_helper=igp_helper u_keccak=igp_keccak \
-             u_vault=igp_vault
+             u_vault=igp_vault u_pka=igp_pka
 SYN_UNIT_MODULES := $(foreach unit,$(SYN_UNITS),$(word 2,$(subst =, ,$(unit))))
 
 # Modules kept whole, so that the two decoder copies stay apart and the reported units
@@ -41,12 +41,29 @@ SYN_COPIES := A=u_pair.u_rm_a,u_pair.u_gmd_a B=u_pair.u_rm_b,u_pair.u_gmd_b
 SYN_PAIR := u_pair
 
 # Instances whose worst paths in and out are reported: the top-two tracker of each
-# decoder copy and the RO front end
-SYN_REPORT_IN := u_pair.u_rm_a.u_top_two u_pair.u_rm_b.u_top_two u_puf_seq.u_ro
+# decoder copy, the RO front end and the public-key engine
+SYN_REPORT_IN := u_pair.u_rm_a.u_top_two u_pair.u_rm_b.u_top_two u_puf_seq.u_ro u_pka
 
-# Register paths reported as FROM:TO,TO: the RO pair sum adder, from the head of the
-# sums into the sums and the total
-SYN_REPORT_PATH := u_puf_seq.u_ro.sum_r:u_puf_seq.u_ro.sum_r,u_puf_seq.u_ro.total_r
+# Input pins of the work RAM macro
+SYN_MACRO := u_wram.u_ram.u_macro
+SYN_MACRO_PINS := $(SYN_MACRO)/A_ADDR*,$(SYN_MACRO)/A_DIN*,$(SYN_MACRO)/A_BM*,$(SYN_MACRO)/A_MEN,$(SYN_MACRO)/A_WEN,$(SYN_MACRO)/A_REN
+
+# Paths between the engine and the units it is wired to: the register front end, the
+# Keccak unit, the entropy port and the work RAM macro. The engine's requests reach no
+# register of the work RAM wrapper, only the macro's pins.
+SYN_PKA_PEERS := u_regs u_keccak u_entropy
+SYN_PKA_PATHS := u_pka:u_pka $(foreach peer,$(SYN_PKA_PEERS),$(peer):u_pka u_pka:$(peer)) \
+                 $(SYN_MACRO):u_pka u_pka:$(SYN_MACRO_PINS)
+
+# Register paths reported as FROM:TO,TO, a target with a / being pins of an instance:
+# the RO pair sum adder, from the head of the sums into the sums and the total, and the
+# engine's paths
+SYN_REPORT_PATH := u_puf_seq.u_ro.sum_r:u_puf_seq.u_ro.sum_r,u_puf_seq.u_ro.total_r $(SYN_PKA_PATHS)
+
+# Setup margin of the engine's paths before layout, reported and not judged, and its
+# inner path by the layout estimate
+SYN_PKA_MARGIN := 1.25
+SYN_REPORT_OPTIONS := --estimate-module u_pka=igp_pka --margin u_pka=$(SYN_PKA_MARGIN)
 
 # Modules of one copy, and of the pair, for the report by module
 SYN_COPY_MODULES := igp_rm_dec,igp_gmd
@@ -62,7 +79,7 @@ SYN_COPY_CHECK = $(PYTHON) tools/copy_report.py --name $(1) --netlist $(or $(4),
 # One run: $(1) target, $(2) top, $(3) file list, $(4) SDC, $(5) instances to report on, $(6) defines,
 # $(7) options of the report, $(8) modules to keep, $(9) register paths to report on
 SYN_WORDS = top=$(2) sdc=$(4) threads=$(SYN_THREADS) effort=$(SYN_EFFORT) $(addprefix lef=,$(SYN_LEFS)) \
-            $(addprefix report_in=,$(5)) $(addprefix define=,$(6)) $(addprefix report_path=,$(9))
+            $(addprefix report_in=,$(5)) $(addprefix define=,$(6)) $(foreach path,$(9),'report_path=$(path)')
 
 define SYN_FLOW
 	@rm -rf $(SYN_OUT)/$(2); mkdir -p $(SYN_OUT)/$(2)
@@ -82,7 +99,7 @@ define SYN_FLOW
 	$(if $(8),@$(call SYN_COPY_CHECK,$(1),$(SYN_OUT)/$(2)/slow,$(SYN_OUT)/$(2)/synth.log); \
 	  echo $$? > $(SYN_OUT)/$(2)/copies.rc)
 	@$(PYTHON) tools/synth_report.py --name $(1) --dir $(SYN_OUT)/$(2) $(addprefix --instance ,$(5)) \
-	  $(addprefix --path ,$(9)) $(7)
+	  $(foreach path,$(9),--path '$(path)') $(7)
 	$(if $(8),@exit $$(cat $(SYN_OUT)/$(2)/copies.rc))
 endef
 
@@ -92,7 +109,7 @@ endef
 # reach an output port through logic alone.
 synth:
 	$(call SYN_FLOW,synth,igp_top,rtl/igp_sg13g2.f,syn/igp_top.sdc,$(SYN_REPORT_IN),,\
-	  --clock-gates $(SYN_NUM_CG),$(SYN_KEEP),$(SYN_REPORT_PATH))
+	  --clock-gates $(SYN_NUM_CG) $(SYN_REPORT_OPTIONS),$(SYN_KEEP),$(SYN_REPORT_PATH))
 
 # RM decoder alone, for the top-two tracker
 synth-rmdec:
@@ -128,6 +145,11 @@ SYN_UNITS_TABLE := igp_rm_dec igp_gmd igp_dec_pair $(SYN_UNIT_MODULES)
 SYN_UNITS_LABEL ?= current
 SYN_UNITS_COMPARE ?=
 
+# Units that the RTL of a compared run does not have yet, each as LABEL:MODULE. Such a
+# unit must then be missing from that report.
+SYN_UNITS_ABSENT ?=
+
 synth-units:
 	@$(PYTHON) tools/unit_report.py --name synth-units --report $(SYN_UNITS_LABEL)=$(SYN_OUT)/igp_top/slow \
-	  $(addprefix --report ,$(SYN_UNITS_COMPARE)) --top igp_top $(addprefix --module ,$(SYN_UNITS_TABLE))
+	  $(addprefix --report ,$(SYN_UNITS_COMPARE)) $(addprefix --absent ,$(SYN_UNITS_ABSENT)) --top igp_top \
+	  $(addprefix --module ,$(SYN_UNITS_TABLE))

@@ -163,7 +163,7 @@ proc name_spellings {dotted} {
   return $spellings
 }
 
-# Find the cells of an instance
+# Find the cells of an instance, or nothing
 proc instance_pattern {instance} {
   foreach name [name_spellings $instance] {
     foreach separator {. /} {
@@ -172,7 +172,7 @@ proc instance_pattern {instance} {
       }
     }
   }
-  error "synth.tcl: no cells in $instance"
+  return ""
 }
 
 # Find the registers whose names begin with a dotted name
@@ -185,37 +185,67 @@ proc register_pattern {register} {
   return $register
 }
 
+# Find the end pins of one target: the data pins of the registers whose names begin
+# with a dotted name, or, for INSTANCE/PIN, the matching pins of that instance (the
+# input pins of a RAM macro)
+proc target_pins {target} {
+  if {[regexp {^([^/]+)/(.+)$} $target -> instance pin]} {
+    foreach name [name_spellings $instance] {
+      set pins [get_pins -quiet $name/$pin]
+      if {[llength $pins] > 0} {
+        return $pins
+      }
+    }
+    return {}
+  }
+  return [get_pins -quiet [register_pattern $target]*/D]
+}
+
+# Append one line to a report
+proc section_line {file text} {
+  set channel [open $file a]
+  puts $channel $text
+  close $channel
+}
+
 # Report the worst paths into and out of each named instance
 set section_file $out/instances.txt
 set channel [open $section_file w]
 close $channel
 foreach instance [dict get $settings report_in] {
-  set channel [open $section_file a]
-  puts $channel "=== to $instance"
-  close $channel
   set prefix [instance_pattern $instance]
-  report_checks -to [get_pins $prefix*/D] >> $section_file
-  set channel [open $section_file a]
-  puts $channel "=== from $instance"
-  close $channel
-  report_checks -from [get_cells $prefix*] >> $section_file
+  foreach direction {to from} {
+    section_line $section_file "=== $direction $instance"
+    if {$prefix eq ""} {
+      section_line $section_file "no figure: no cells in $instance"
+      continue
+    }
+    if {$direction eq "to"} {
+      report_checks -to [get_pins $prefix*/D] >> $section_file
+    } else {
+      report_checks -from [get_cells $prefix*] >> $section_file
+    }
+  }
 }
 
-# Report the worst path from one register into others, each given as FROM:TO,TO..
+# Report the worst path from one instance or register into others, each given as
+# FROM:TO,TO.. A target with a / names pins. A side without cells or pins leaves the
+# figure missing, which the parser fails, and the other reports are still written.
 foreach path [dict get $settings report_path] {
   lassign [split $path :] from to
   set from_cells [get_cells -quiet [register_pattern $from]*]
   set to_pins {}
-  foreach register [split $to ,] {
-    lappend to_pins {*}[get_pins -quiet [register_pattern $register]*/D]
+  foreach target [split $to ,] {
+    lappend to_pins {*}[target_pins $target]
   }
-  if {[llength $from_cells] == 0 || [llength $to_pins] == 0} {
-    error "synth.tcl: no registers on the path $path"
+  section_line $section_file "=== path $path"
+  if {[llength $from_cells] == 0} {
+    section_line $section_file "no figure: no cells at $from"
+  } elseif {[llength $to_pins] == 0} {
+    section_line $section_file "no figure: no end pins at $to"
+  } else {
+    report_checks -from $from_cells -to $to_pins >> $section_file
   }
-  set channel [open $section_file a]
-  puts $channel "=== path $path"
-  close $channel
-  report_checks -from $from_cells -to $to_pins >> $section_file
 }
 
 # Write the netlist flat, with the path of each kept module in front of its names

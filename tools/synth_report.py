@@ -165,38 +165,76 @@ def parse_paths(text, corner):
     return [(start, end, float(slack)) for end, slack, start in paths]
 
 
+def section_path(text, heading, what):
+    """Worst path of one report section, or the reason it has no figure. A section that
+    is missing, says no path was found or cannot be parsed fails that figure alone."""
+    match = re.search(rf"^=== {re.escape(heading)}\n(.*?)(?=^=== |\Z)", text, re.MULTILINE | re.DOTALL)
+    if not match:
+        return {"missing": f"no section for {what}"}
+    section = match.group(1)
+    end = re.search(r"^Endpoint (\S+), slack (-?[\d.]+)", section, re.MULTILINE)
+    start = re.search(r"^Startpoint (\S+?),? ", section, re.MULTILINE)
+    arrival = re.search(r"^\s+([\d.]+)\s+arrival at", section, re.MULTILINE)
+    if not (end and start and arrival):
+        first = next((line.strip() for line in section.splitlines() if line.strip()), "an empty section")
+        return {"missing": f"no path parsed for {what}: {first}"}
+    return {"start": start.group(1), "end": end.group(1), "slack": float(end.group(2)),
+            "arrival": float(arrival.group(1))}
+
+
 def parse_instance(text, instance):
     """Worst paths that end in and start from one instance."""
-    paths = {}
-    for direction in ("to", "from"):
-        section = find(
-            rf"^=== {direction} {re.escape(instance)}\n(.*?)(?=^=== |\Z)",
-            text,
-            f"the paths {direction} {instance}",
-            re.DOTALL,
-        ).group(1)
-        end = find(r"^Endpoint (\S+), slack (-?[\d.]+)", section, f"the endpoint {direction} {instance}")
-        start = find(r"^Startpoint (\S+?),? ", section, f"the startpoint {direction} {instance}")
-        arrival = find(r"^\s+([\d.]+)\s+arrival at", section, f"the arrival {direction} {instance}")
-        paths[direction] = {
-            "start": start.group(1),
-            "end": end.group(1),
-            "slack": float(end.group(2)),
-            "arrival": float(arrival.group(1)),
-        }
-    return paths
+    return {direction: section_path(text, f"{direction} {instance}", f"the paths {direction} {instance}")
+            for direction in ("to", "from")}
 
 
 def parse_path(text, path):
     """Worst path of one register path section."""
-    section = find(
-        rf"^=== path {re.escape(path)}\n(.*?)(?=^=== |\Z)", text, f"the section of the path {path}", re.DOTALL
-    ).group(1)
-    end = find(r"^Endpoint (\S+), slack (-?[\d.]+)", section, f"the endpoint of the path {path}")
-    start = find(r"^Startpoint (\S+?),? ", section, f"the startpoint of the path {path}")
-    arrival = find(r"^\s+([\d.]+)\s+arrival at", section, f"the arrival of the path {path}")
-    return {"start": start.group(1), "end": end.group(1), "slack": float(end.group(2)),
-            "arrival": float(arrival.group(1))}
+    return section_path(text, f"path {path}", f"the path {path}")
+
+
+def parse_module_estimate(text, module):
+    """Worst register-to-register path inside one kept module by the layout estimate. The
+    estimate lists the latest paths of each kind, so one between two registers of the
+    module is among them unless the module has none."""
+    match = re.search(rf"^Module {re.escape(module)}: .*?(?=^Module |\Z)", text, re.MULTILINE | re.DOTALL)
+    if not match:
+        return {"missing": f"no section for {module} in estimate.txt"}
+    paths = re.findall(r"^Path from (\S+/\S+) to (\S+/\S+): .*, slack (-?[\d.]+)$", match.group(0), re.MULTILINE)
+    if not paths:
+        return {"missing": f"no register-to-register path of {module} in estimate.txt"}
+    start, end, slack = min(paths, key=lambda path: float(path[2]))
+    return {"start": start, "end": end, "slack": float(slack)}
+
+
+def in_instance(name, instance):
+    """Whether a dotted name lies in an instance, or is the instance itself."""
+    return name == instance or name.startswith(instance + ".") or name.startswith(instance + "/")
+
+
+def name_targets(targets):
+    """Targets of a path for a report line, the pins of one instance named together."""
+    names = []
+    pins = {}
+    for target in targets.split(","):
+        if "/" in target:
+            instance, pin = target.split("/", 1)
+            if instance not in pins:
+                pins[instance] = []
+                names.append(instance)
+            pins[instance].append(pin)
+        else:
+            names.append(target)
+    return " and ".join(f"the pins {' '.join(pins[name])} of {name}" if name in pins else name for name in names)
+
+
+def describe(path):
+    if "missing" in path:
+        return f"no figure ({path['missing']})"
+    text = f"{path['start']} -> {path['end']}"
+    if "arrival" in path:
+        text += f", arrives {path['arrival']:.2f} ns"
+    return text + f", slack {path['slack']:.3f} ns"
 
 
 def main():
@@ -209,11 +247,32 @@ def main():
     parser.add_argument(
         "--port-path", action="append", default=[], help="allowed input:output pair with no register between"
     )
+    parser.add_argument(
+        "--estimate-module", action="append", default=[],
+        help="INSTANCE=MODULE of a kept module whose inner path by the layout estimate is reported"
+    )
+    parser.add_argument(
+        "--margin", action="append", default=[],
+        help="INSTANCE=NS: compare every reported path that starts or ends in INSTANCE with this margin",
+    )
     args = parser.parse_args()
     name = args.name
 
     try:
         estimate = parse_estimate(read(args.dir / "synth.log"))
+        estimate_text = read(args.dir / "slow" / "estimate.txt") if args.estimate_module else ""
+        module_estimates = {}
+        for pair in args.estimate_module:
+            if pair.count("=") != 1:
+                raise ReportError(f"--estimate-module {pair} is not INSTANCE=MODULE")
+            instance, module = pair.split("=")
+            module_estimates[(instance, module)] = parse_module_estimate(estimate_text, module)
+        margins = {}
+        for margin in args.margin:
+            if not re.fullmatch(r"[\w.]+=[\d.]+", margin):
+                raise ReportError(f"--margin {margin} is not INSTANCE=NS")
+            instance, value = margin.split("=")
+            margins[instance] = float(value)
         cells = parse_cells(read(args.dir / "slow" / "cells.txt"))
         results = {}
         instances = {}
@@ -274,17 +333,12 @@ def main():
                 print(f"{name}:   failing path {start} -> {end}, slack {slack:.3f} ns")
         for instance, paths in instances[corner].items():
             for direction in ("to", "from"):
-                path = paths[direction]
-                print(
-                    f"{name}:   worst path {direction} {instance}: {path['start']} -> {path['end']}, "
-                    f"arrives {path['arrival']:.2f} ns, slack {path['slack']:.3f} ns"
-                )
+                print(f"{name}:   worst path {direction} {instance}: {describe(paths[direction])}")
         for label, path in register_paths[corner].items():
             source, targets = label.split(":")
-            print(
-                f"{name}:   worst path from {source} into {' and '.join(targets.split(','))}: "
-                f"{path['start']} -> {path['end']}, arrives {path['arrival']:.2f} ns, slack {path['slack']:.3f} ns"
-            )
+            print(f"{name}:   worst path from {source} into {name_targets(targets)}: {describe(path)}")
+    for (_, module), path in module_estimates.items():
+        print(f"{name}: slow corner setup slack, layout estimate, inside {module}: {describe(path)}")
     print(
         f"{name}: fast corner hold slack, ideal clock: worst {hold['hold_wns']:.3f} ns, "
         f"total {hold['hold_tns']:.1f} ns, {int(hold['hold_failing_endpoints'])} of "
@@ -304,6 +358,33 @@ def main():
         )
     for line in unchecked.splitlines():
         print(f"{name}: constraint check: {line.strip()}")
+
+    # Compare the paths of an instance with its margin. A figure under the margin is
+    # reported, and only a negative one fails.
+    for instance, margin in margins.items():
+        figures = []
+        for corner in CORNERS:
+            for other, paths in instances[corner].items():
+                if in_instance(other, instance):
+                    figures += [(corner, f"{direction} {other}", paths[direction]) for direction in ("to", "from")]
+            for label, path in register_paths[corner].items():
+                source, targets = label.split(":")
+                if in_instance(source, instance) or any(in_instance(target, instance) for target in targets.split(",")):
+                    figures.append((corner, f"from {source} into {targets}", path))
+        for (other, module), path in module_estimates.items():
+            if in_instance(other, instance):
+                figures.append(("slow", f"inside {module} by the layout estimate", path))
+        timed = [figure for figure in figures if "missing" not in figure[2]]
+        if not timed:
+            problems.append(f"no path of {instance} is timed")
+            continue
+        corner, what, worst = min(timed, key=lambda figure: figure[2]["slack"])
+        under = [figure for figure in timed if figure[2]["slack"] < margin]
+        verdict = "met" if not under else f"missed by {len(under)} of {len(timed)}"
+        print(f"{name}: paths of {instance} against the {margin:.2f} ns margin: {verdict}, worst {worst['slack']:.3f} ns "
+              f"at the {corner} corner, {what}")
+        for corner, what, path in under:
+            print(f"{name}:   under the margin at the {corner} corner: {what}, {path['slack']:.3f} ns")
 
     # Judge the clock gates, latches and port-to-port paths
     if cells["clock_gates"] != args.clock_gates:
@@ -326,11 +407,20 @@ def main():
             problems.append(f"setup missed by {-results[corner]['wns']:.3f} ns at the {corner} corner")
         for instance, paths in instances[corner].items():
             for direction in ("to", "from"):
-                if paths[direction]["slack"] < 0:
+                if "missing" in paths[direction]:
+                    problems.append(f"the worst path {direction} {instance} has no figure at the {corner} corner")
+                elif paths[direction]["slack"] < 0:
                     problems.append(f"the worst path {direction} {instance} fails at the {corner} corner")
         for label, path in register_paths[corner].items():
-            if path["slack"] < 0:
+            if "missing" in path:
+                problems.append(f"the path {label} has no figure at the {corner} corner")
+            elif path["slack"] < 0:
                 problems.append(f"the path {label} fails at the {corner} corner")
+    for (_, module), path in module_estimates.items():
+        if "missing" in path:
+            problems.append(f"the layout estimate inside {module} has no figure")
+        elif path["slack"] < 0:
+            problems.append(f"the layout estimate inside {module} misses setup")
 
     if problems:
         for problem in problems:

@@ -77,12 +77,19 @@ def main():
                         help="LABEL=FOLDER of a synthesis run with cells_by_module.txt")
     parser.add_argument("--top", required=True)
     parser.add_argument("--module", action="append", required=True, help="kept module to report")
+    parser.add_argument("--absent", action="append", default=[],
+                        help="LABEL:MODULE, a module that the RTL of that report does not have yet")
     args = parser.parse_args()
     name = args.name
 
     # Read every report and check that the modules add up to the whole design
     builds = []
+    absent = set()
     try:
+        for text in args.absent:
+            if text.count(":") != 1:
+                raise ReportError(f"--absent {text} is not LABEL:MODULE")
+            absent.add(tuple(text.split(":")))
         for text in args.report:
             if text.count("=") != 1:
                 raise ReportError(f"--report {text} is not LABEL=FOLDER")
@@ -95,7 +102,10 @@ def main():
                     raise ReportError(f"{label}: the modules hold {summed} {figure}, "
                                       f"the whole design {modules[HIERARCHY][figure]}")
             for module in args.module:
-                if module not in modules:
+                if (label, module) in absent:
+                    if module in modules:
+                        raise ReportError(f"{label}: {module} is given as absent, but the report has it")
+                elif module not in modules:
                     raise ReportError(f"{label}: {module} is not kept whole, so it has no figures")
             builds.append((label, modules, counts))
     except ReportError as error:
@@ -104,18 +114,21 @@ def main():
 
     # Print each unit, one copy of it, then the macros, the rest of the top and the whole
     def line(what, figures):
-        parts = [f"{label} {cells:,} cells, {flops:,} flip-flops, {area:,.0f} um2"
+        parts = [f"{label} none" if cells is None else f"{label} {cells:,} cells, {flops:,} flip-flops, {area:,.0f} um2"
                  for label, cells, flops, area in figures]
         print(f"{name}: {what}: " + "; ".join(parts))
 
     for module in args.module:
         figures = []
         for label, modules, counts in builds:
+            if module not in modules:
+                figures.append((label, None, None, None))
+                continue
             unit = modules[module]
             macro_cells = sum(count for count, _ in unit["macros"].values())
             macro_area = sum(area for _, area in unit["macros"].values())
             figures.append((label, unit["cells"] - macro_cells, unit["flops"], unit["area"] - macro_area))
-        numbers = sorted({counts[module] for _, _, counts in builds})
+        numbers = sorted({counts[module] for _, _, counts in builds if module in counts})
         if numbers != [1]:
             line(f"{module} (one of {' or '.join(map(str, numbers))} instances)", figures)
         else:
