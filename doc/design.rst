@@ -156,6 +156,30 @@ its two seed words when the dispatcher asks, and then gives a fresh 32-bit mask 
 each time the PUF sequencer advances it. Its output is registered and sums the two
 state halves byte by byte.
 
+APB registers
+~~~~~~~~~~~~~
+
+The register front end decodes the APB address in the setup phase, which APB gives
+one cycle ahead of the access phase. At every clock edge it registers a one-hot
+select of the 64 words from ``0x000`` to ``0x0fc`` (``word_sel_r``) and the refusal
+of an unmapped word, an unprivileged access or a partial write to ``CMD`` or
+``ZEROIZE`` (``refused_r``). In the first access cycle the read mux is an AND-OR tree
+under the select, and its result is loaded into ``prdata_r``. In the ready cycle the
+same select drives the write enables. The input delay of the address, strobes and
+protection therefore ends at the decode registers and reaches neither the read mux
+nor the write enables. The write data checks (the opcode of a push and the gate
+field of ``RO_CTRL``) still read ``i_pwdata`` in the first access cycle, because they
+feed only the error flag.
+
+The decode registers have no reset and load in every cycle. A setup phase can fall in
+the last cycle of the internal reset, and the decode must be loaded there, or the
+access that follows could not keep its three cycles. APB holds the address,
+direction, strobes and protection from the setup phase until ready, so the registered
+decode always belongs to the transfer on the port. An assertion checks that every
+access cycle carries the same transfer as the cycle before it, and a second one that
+the registered decode equals the decode of the port. The timing at the ports is that
+given in the Igil-PUF interface specification, section APB4.
+
 Work RAM map
 ------------
 
