@@ -2,8 +2,9 @@
 
   // A netlist keeps none of the hierarchical names that the fault test forces or
   // reads, so this file stands in for the one in dv/top. It is found first through
-  // the include path. The wipe flag and the response peeks stay unknown, so that no
-  // check on them can pass here, and a fault request or a response watch stops the run.
+  // the include path. The wipe flag, the response peeks and the engine peeks stay
+  // unknown, so that no check on them can pass here, and a fault request, an engine
+  // deposit or a response watch stops the run.
   // The decode checks of each reconstruct are skipped and counted as skipped.
   igp_fault_if fault (.clk(clk));
 
@@ -23,6 +24,12 @@
     fault.datapath_clear = 1'bx;
     fault.flag_state = 'x;
     fault.decode_peeks = 1'b0;
+    fault.pka_run = 1'bx;
+    fault.pka_busy = 1'bx;
+    fault.pka_clock = 1'bx;
+    fault.pka_set = 'x;
+    fault.pka_codes = 'x;
     if (fault.served != fault.requests) $fatal(1, "fault requests need the RTL, not a netlist");
     if (fault.secret_watch === 1'b1) $fatal(1, "response peeks need the RTL, not a netlist");
+    if (fault.attest_served != fault.attest_requests) $fatal(1, "engine deposits need the RTL, not a netlist");
   end
