@@ -45,6 +45,11 @@ module tb_igp_wram_macro;
     forever #5 clk = !clk;
   end
 
+  // The client driver takes the engine's turn last
+  if (WC_PKA != NUM_WRAM_CLIENTS - 1) begin : g_engine_last
+    $error("the engine must be the last work RAM client");
+  end
+
   logic wipe = 1'b0;
   logic wipe_busy;
   logic range_wipe = 1'b0;
@@ -175,14 +180,26 @@ module tb_igp_wram_macro;
     wmask[client] = {$urandom(), $urandom()};
   endfunction
 
-  // Update every client for the new cycle, holding each request until its grant
+  // Update every client for the new cycle, holding each request until its grant. The
+  // engine runs alone during an attest command, so it issues only in a cycle in which no
+  // other client holds a request, and no other client issues while it holds one.
   function automatic void drive();
+    logic engine_waiting;
+    logic others_busy;
+
+    engine_waiting = req[WC_PKA] && !granted[WC_PKA];
+    others_busy = 1'b0;
+    // The engine is the last client, so the others are settled when its turn comes
     for (int unsigned client = 0; client < NUM_WRAM_CLIENTS; client++) begin
       if (req[client] && !granted[client]) begin
+        others_busy |= (client != WC_PKA);
         continue;
       end
       granted[client] = 1'b0;
       idle(client);
+      if ((client != WC_PKA) ? engine_waiting : others_busy) begin
+        continue;
+      end
       unique case (mode)
         TRAFFIC: begin
           if ($urandom_range(99) < REQUEST_PERCENT) begin
@@ -210,6 +227,7 @@ module tb_igp_wram_macro;
         end
         default: ;
       endcase
+      others_busy |= (client != WC_PKA) && req[client];
     end
   endfunction
 
