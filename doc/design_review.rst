@@ -10,8 +10,10 @@ review of the anti-aging plan before its design work, and R-5 from a review of t
 landed dispatcher. Rows RO-1 to RO-4 and R-6 come from the review of the
 ring-oscillator plan before its design work, rows DD-1 to DD-5 from the review
 of the duplicated decoder plan before its design work, rows MK-1 to MK-5 from
-the review of the masked Keccak plan before its design work, and rows GC-1 to GC-3
-from the review of the generalized concatenated code of release 2.0. A covering run
+the review of the masked Keccak plan before its design work, rows GC-1 to GC-3
+from the review of the generalized concatenated code of release 2.0, and rows AK-1
+to AK-5 from the review of the attestation key pair of release 2.1 before its design
+work. A covering run
 marked *planned* does not exist yet, and the known-issues list carries it.
 
 .. list-table::
@@ -509,3 +511,85 @@ marked *planned* does not exist yet, and the known-issues list carries it.
        reconstructs agreed with the model: 18 passed, 3 decoded a wrong level-1
        word and ended with ``ERR_TAG``, and 4 failed level 2 with ``ERR_DECODE``
        (``make run-top_gc_agree``).
+   * - AK-1
+     - The planned checks (result on the curve, Z not zero, s computed twice from the
+       same k and d) pass every fault that leaves a valid point or a consistent
+       signature. A stuck top byte of k at the share join or in its work RAM row
+       biases every nonce, and about 50 signatures give d by a lattice attack. A stuck
+       bit of d enters both s computations alike, and whether the signature verifies
+       tells its value. With a failed entropy source the hedged nonce is
+       deterministic, and a flipped swap in one ladder step of a message signed twice
+       gives d = e(s - s') / (s' r - s r'). ATTEST_KEY can publish a wrong Q on the
+       curve the same way.
+     - high
+     - d and k are each derived twice, into separate rows, and each pair is compared
+       in all bits. The second copies feed the second s and the executed scalar
+       check. The swap masks, taken where the ALU's select uses them, are shifted into
+       an executed-scalar register that must equal k_2 + m n (or d_2 + m n). The
+       ladder invariant R1 = R0 + G is checked in projective form, and the base point
+       is checked on the curve before the ladder. Every compare is a two-bit code
+       behind the flop wrapper.
+     - ``pka`` deposits in one copy of d and of k. ``make pka-full`` adds deposits
+       in the swap mask, a scalar bit, a work RAM row and the ALU operands in
+       mid-ladder, the base point, s_1, Z and R0 at infinity, in both commands, each
+       failing exactly the checks the fault model predicts.
+       ``top_attest_fault`` and ``top_attest_fault_alu``: deposits in the ladder's
+       work RAM rows and ALU registers at the top level end with ``ERR_FAULT``, the
+       fatal alert and ``ATTEST_OUT`` zero.
+   * - AK-2
+     - The planned s = (beta k)^-1 (beta (e + r d)) forms r d before beta enters,
+       with r known and different in every signature, which is the classic
+       correlation target of ECDSA. Every command also reduces the same 384-bit c_d
+       in plain, so any number of identical traces can be averaged.
+     - medium
+     - The mod-n arithmetic is ordered (beta r) d + beta e, so d only meets fresh
+       random factors. The reduction runs on c_d + rho (n - 1) with a fresh 64-bit
+       rho. d is listed among the unmasked points with its reason.
+     - ``make pka-full``: signatures and keys with chosen beta_1, beta_2, rho, m and
+       lambda at their edges equal to the model. The model's tests show that the
+       blinded and plain reductions give the same d, and the program generator's
+       interpreter (``make py-pka_program``) runs the program in the blinded order
+       against the model. The order is in the generated program table.
+   * - AK-3
+     - ATTEST_OUT was to be staged from work RAM rows while d, k, k', c_d and c_k
+       were still in the RAM, with the wipe after the post. One upset of a row
+       address in the staging read copies 64 bits of d, or of k (which gives d with
+       r and s), into a readable register, and the key cone proof exempted
+       ATTEST_OUT entirely.
+     - medium
+     - Every secret row is zeroed by the engine's program before its output register
+       is loaded, the output register is then checked from its own contents, every
+       work RAM row is wiped before the post, and ATTEST_OUT is loaded only from the
+       engine's output register in the posting cycle of an ``OK``. The key cone check
+       shows that ATTEST_OUT's input cone is that register alone.
+     - ``key_cone`` (``make formal``). ``make pka-full``: the load address of the
+       output register redirected to a row of d in both commands, which fails the
+       output check and brings only a zeroed row into the register. The generator's
+       interpreter fails a program that leaves a secret element non-zero at the
+       output load.
+   * - AK-4
+     - After LOCK any software can sign any digest with a key that does not depend on
+       the firmware. Modified firmware hashes a challenge with the genuine
+       firmware's measurements and pushes ATTEST_SIGN, and the verifier accepts it as
+       the genuine firmware.
+     - medium
+     - A 256-bit measurement register M, extended by MEASURE (M = SHA3-256(M ||
+       label)), frozen by LOCK, cleared by reset only and readable. ATTEST_SIGN signs
+       the message M || D with ECDSA and SHA3-256.
+     - ``top_measure``: MEASURE bit for bit, refused after LOCK, kept over a zeroize
+       and zero after a reset. ``top_attest_sign`` and ``make attest-long``:
+       signatures over M || D equal to the model, whose tests verify every signature
+       with the ``cryptography`` package.
+   * - AK-5
+     - The generator is cleared after every derive, and the keystream check treats a
+       busy Keccak cycle with an unseeded generator as a fatal fault. ATTEST_SIGN's
+       second derive would then start unseeded, so every ATTEST_SIGN after a
+       reconstruct would raise the fatal alert and zeroize the block.
+     - medium
+     - The generator is seeded once per command, before its first Keccak operation,
+       and every Keccak operation of the command runs in that one seeded session with
+       no unit clear between them. The generator is cleared after the last.
+     - Every top-level ATTEST_SIGN test, with every assertion on, the keystream
+       check included. The attest tests withhold acknowledges in the seed draw and
+       in the engine's draw. ``keccak``: two attest-like sessions on one seed with
+       no clear between them.
