@@ -873,6 +873,15 @@ decodes in its eight responses. The stressed device's class 0 limit is 602 bits,
        at trial 0 of both levels, and the drifted ones with a right level-1 word
        pass first at level-1 trials 0 to 4 in 85, 8, 9, 5 and 1 cases. Every window
        is 3,468 cycles, and the run took 153 s
+   * - ``make ro-agree``, in Verilator
+     - The 672 RO responses that ``top_ro_agree`` leaves out, from 35 enrolled
+       devices, agree with the model in all 63,168 compare words, in status, pass
+       flags, fetched record, vault and key. The 90 at lambda 0.0378 and the 490 at
+       0.8273 pass at level-1 trial 0. Of the 92 noisy ones, enrolled at 0.0378 and
+       reconstructed at 1.10, 63, 8 and 2 pass first at level-1 trials 0, 1 and 2
+       and 19 end with ``ERR_DECODE`` or ``ERR_TAG``. No response fails a health
+       test, every window is 3,468 cycles, and the run passed its 49,035 checks in
+       46 min 40 s of one core, on revision ``9dbb262``, the release 2.0 RTL
 
 Leakage tests
 ~~~~~~~~~~~~~
@@ -1291,7 +1300,7 @@ sequencer and gives the pair its pass pulse, so its flip-flop list differs from
 that of release 1.x. The figures of this section, the tables included, were
 measured on the single-level pair of release 1.x: the flip-flop list and the
 campaign results on release 1.3, whose pair differs from release 1.4's only in its
-assertions. The release 2.0 figures are not in this guide.
+assertions. The release 2.0 campaign follows the run commands below.
 
 Flip-flop list
 ^^^^^^^^^^^^^^
@@ -1427,6 +1436,20 @@ On the release 1.x pair, ``pair`` took about 50 s of processor time in Verilator
 and about 10 to 15 s in the simulator, without the builds, on a shared machine.
 ``pair-campaign`` tracks every element in every fault-free cycle and took about 15
 minutes in Verilator.
+
+On the release 2.0 pair (revision ``9dbb262``), ``make pair-campaign`` covered all
+182 registers and all 7,362 bits of the two-level pair in 20,000 runs: 5,079
+detected, 14,921 masked (10,100 of them back on the fault-free state before their
+end) and none silent, 1,698 of the flips after the GMD done. The largest detection
+latency was 1,414 cycles from the flip and 3 cycles from the first output
+difference. The clock requests were low in all 93,971 idle RM cycles of 891 gaps and
+all 5,795 idle GMD cycles of 380 gaps. All 1,140 deposits of copy A's GMD done in
+the read pauses were detected within 3 cycles of the first difference. Of the 400
+runs that flip the same bit in both copies in the same cycle, 107 (26%) were
+detected and 46 changed a copy A output without a lockstep error. The run passed
+its 27,827 checks in 1 min 26 s in Verilator, 67 s of it simulation, on a shared
+machine. The release 2.0 pair is smaller than the release 1.x pair of the tables
+above (7,362 against 12,514 bits), and the campaign runs at its own, shorter words.
 
 Clock requests in idle
 ^^^^^^^^^^^^^^^^^^^^^^
