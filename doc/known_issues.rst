@@ -18,19 +18,20 @@ Not built or not run yet
   Release 1.4 took 32 min 22 s on the otherwise idle machine, and a clean clone of it
   took 13 min 54 s on another idle machine of the same kind, so the figure depends on
   the machine more than on the release. No test was moved out of CI.
-* ``make ro-agree`` (the 672 RO agreement responses that CI leaves out) and ``make
-  pair-campaign`` (every flip-flop bit of the decoder pair) were not run on release
-  2.0, because each takes over an hour on one core. Their CI parts ran:
-  ``top_ro_agree`` with 28 responses and the ``pair`` campaign over every register.
-  ``make keccak-leak`` with 10,000 runs a group was not repeated either. The Keccak
-  unit's RTL is the same as in release 1.4, and the keystream generator only gained
-  its check, so the CI leakage test with 1,000 runs a group stands for it.
+* ``make keccak-leak`` with 10,000 runs a group was last run on release 1.4. Release
+  2.1 gave the Keccak unit two output modes, its output port and the vault's root
+  stream, and the leakage tests (``keccak_leak`` in CI with 1,000 runs a group, and
+  ``make keccak-leak``) still measure only the KDF and HMAC modes, so the new modes,
+  the output port and the root stream are not leakage-tested. ``make ro-agree`` and
+  ``make pair-campaign`` ran on release 2.0 (see the verification guide) and were
+  not repeated on release 2.1, whose decoder and RO front end differ from release 2.0
+  only in their reset copy.
 * The kit's KLayout DRC deck has not been run in full on the merged layout (only its
   front-end tables, on an earlier layout), and its LVS not at all. DRC rests on the
   router's own check (``make pnr``).
-* Later work of the requirements that is not started: an attestation key pair.
-  Anti-aging writes, the ring-oscillator input, the duplicated decoder, the masked
-  Keccak unit and the generalized concatenated code are built.
+* The attest tests cannot run on a netlist, because their deposits and peeks reach
+  engine names that a netlist does not keep, so ``make gate`` runs no attest
+  command.
 
 Limits of the design
 --------------------
@@ -187,8 +188,65 @@ Limits of the design
   differences between the sums of neighbouring pairs to a power or probing attacker,
   beside the counts and sums that the front end already holds unmasked.
 
+* The engine's checks compare two copies or an invariant, so a fault that acts on
+  both copies alike is not seen: a fault in the root key lanes, the key label, the
+  nonce label or the engine's constant table (p, n, b, G) before both derives or
+  both computations, or a fault in e, which is hashed once. Such a fault gives a
+  wrong key or a signature that does not verify, which a verifier rejects, and it
+  does not reuse a nonce, because the nonce hashes the same e. r is computed once,
+  from the ladder's x, and checked against its own row only. The executed scalar
+  takes the swap mask once per ladder step, at the step's last select, so a mask
+  flip between that select and the record is caught by the curve and ladder checks
+  alone. A consistent fault of that kind in one ladder step of a message signed
+  twice while the entropy source has failed (the nonce then deterministic) is the
+  case the checks leave to the curve and ladder invariants.
+* The engine holds d, k, k', c_d, c_k, the blinding values and the point coordinates
+  unmasked in its registers and in the work RAM, and the shares of c_d, c_k, e and
+  the next M meet at the engine's input, as the specification's list of unmasked
+  points says. Its protection is the fixed sequence, scalar blinding, randomized
+  projective coordinates, the blinded reduction of c_d and the blinded mod-n
+  arithmetic. No leakage test covers the engine.
+* The hedged nonce is deterministic when the entropy source fails, as the
+  specification states. It is still secret and different for every message.
+* ``ERR_RETRY`` (r or s zero) has a probability of about 2^-256, so only the engine's
+  unit test reaches it, with chosen d, k and e and, for r = 0, a deposit.
+* In the first cycle of a zeroize the engine can still raise one work RAM or entropy
+  request, because the clear was taken off those ports for timing. The engine's
+  registers are clear from the second cycle (the ``pka_zeroize`` proof), the request
+  is dropped with them, and the work RAM wipe follows.
+* The APB address decode registers of the register front end have no reset. They
+  load in every cycle, because a setup phase can fall in the last cycle of the
+  internal reset, and every access cycle follows a cycle in which they loaded, so no
+  result depends on their initial value.
+* The attest sequencer has no time-out in the step that waits for the vault's root
+  lanes. A Keccak done that came in that step would leave the command waiting until
+  a zeroize. The design has no such path, and an assertion checks the step order.
+* ``syn/share_check.py`` is 225 lines (172 without blanks and comments), above the
+  200 lines aimed at for it.
+
 Limits of the tests
 -------------------
+
+* The top-level attest fault tests place several deposits in one run, each run
+  failing several checks. That a single deposit gives ``ERR_FAULT`` with exactly its
+  own checks failing is shown by the engine's unit test (``make pka-full``), whose
+  Keccak unit, vault, entropy source and dispatcher are testbench models. CI's
+  ``pka`` runs two of those deposits, and the rest run in ``make pka-full``.
+* A digest whose e is at least n is tested at the top level with M = 0 only
+  (``dv/tests/cases/attest_digest.txt``, found by a search of about 2.3 x 10^9
+  hashes). The engine's unit test covers e at n, n - 1 and 2^256 - 1 directly.
+* The engine's modular operations are tested at their edges through the commands'
+  inputs only. No ALU instruction is run alone.
+* The engine's constant-time proof (``ct_pka``) and its zeroize proof list the
+  engine's control registers by name. A new register fails the proof until it is
+  listed, so nothing passes silently, but the list is kept by hand.
+* No proof covers the dispatcher's attest sequence: that the MEASURE hash runs only
+  in a MEASURE, that ATTEST_OUT is loaded only after the work RAM wipe, and that the
+  result comes at the same cycle for every outcome are checked by assertions and
+  by the top-level tests in simulation.
+* The simulator's step trace check (``a_step_trace``) compares only steps that saw
+  the same handshake inputs, which is strong for the program run and weak for the
+  draw and hash steps. The ``ct_pka`` proof covers those.
 
 * The formal proofs run every unit on the ungated clock. The zeroize wiring check
   shows that the vault's clock enable is high during a zeroize, but no proof
