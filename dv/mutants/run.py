@@ -6,7 +6,8 @@ or the testbench's cycle watchdog). A build error or a wall-clock time-out kills
 nothing. Each row runs its test in the team's simulator first, which needs no build,
 and counts as killed there only when a check failed in simulation time; any other
 ending runs the test in Verilator, as before. The copy is removed after its run and
-the row's logs are kept as ROW.log beside results.csv.
+the row's logs are kept as ROW.log beside results.csv. A row that survives both and
+has a proof in equiv/ counts as equivalent only when prove.py passes it on the same tree.
 """
 import argparse
 import concurrent.futures
@@ -19,6 +20,7 @@ import sys
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv", "mutants", "table.csv")
 ENABLED = os.path.join(ROOT, "dv", "mutants", "enabled.txt")
+EQUIV = os.path.join(ROOT, "dv", "mutants", "equiv")
 
 
 def make_copy(dest):
@@ -137,6 +139,19 @@ def run_one(row, build_root, python, timeout, keep):
                         outcome = "survived"
     except subprocess.TimeoutExpired:
         outcome = "time-out"
+
+    # A survivor with a proof in equiv/ counts only once its proof passes on this tree
+    if outcome == "survived" and any(os.path.exists(os.path.join(EQUIV, row["id"] + suffix))
+                                     for suffix in (".sby", ".ys")):
+        try:
+            proof = subprocess.run([python, os.path.join(ROOT, "dv", "mutants", "prove.py"), "--build",
+                                    os.path.join(build_root, "equiv"), row["id"]], capture_output=True,
+                                   text=True, timeout=timeout)
+            logs.append(("proof", proof.stdout + proof.stderr))
+            if proof.returncode == 0:
+                outcome = "proved equivalent"
+        except subprocess.TimeoutExpired:
+            logs.append(("proof", "wall-clock time-out"))
     save_log(build_root, row["id"], logs)
     if not keep:
         shutil.rmtree(dest, ignore_errors=True)
@@ -199,7 +214,7 @@ def main():
                                  rows))
     for row, (outcome, where) in zip(rows, outcomes):
         waived = row.get("waiver", "").strip()
-        ok = outcome == "killed" or (outcome == "survived" and waived)
+        ok = outcome in ("killed", "proved equivalent") or (outcome == "survived" and waived)
         failures += 0 if ok else 1
         results.append((row["id"], outcome, where))
         note = f" (waived: {waived})" if waived and outcome == "survived" else ""
@@ -210,8 +225,9 @@ def main():
         for ident, outcome, where in results:
             handle.write(f"{ident},{outcome},{where}\n")
     killed = sum(1 for _, outcome, _ in results if outcome == "killed")
-    waived = len(results) - killed - failures
-    print(f"mutants: {killed} killed, {waived} waived, {failures} not caught")
+    proved = sum(1 for _, outcome, _ in results if outcome == "proved equivalent")
+    waived = len(results) - killed - proved - failures
+    print(f"mutants: {killed} killed, {proved} proved equivalent, {waived} waived, {failures} not caught")
     return 1 if failures else 0
 
 
