@@ -2902,38 +2902,55 @@ under Leakage tests above.
 Each row runs its test in the simulator first and counts as caught there when a check
 fails at a simulation time. Otherwise the test runs in Verilator, and a failure there
 catches the row. A row that survives both needs a new check or a proof that it is
-equivalent to the design, and at most two rows may be waived. You prove a row with
-``python3 dv/mutants/prove.py ROW``, which runs the row's miter from
-``dv/mutants/equiv`` on a copy of the tree that holds the design and the mutated
-module side by side.
+equivalent to the design, and at most two rows may be waived. A proof is a miter
+from ``dv/mutants/equiv``, run in SymbiYosys on a copy of the tree that holds the
+design and the mutated module side by side, or a Yosys script there that pairs the
+nets of both modules and proves every pair. You run one with ``python3
+dv/mutants/prove.py ROW``. ``run.py`` runs the proof of every surviving row that has
+one, and such a row counts as equivalent only when its proof passes in the same run.
 
-Release 2.0 moved 30 rows, and 10 left the table because their lines were rewritten
-for the two-level code or for the dispatcher's step register. Twenty rows (M87 to
-M106), ten of them in control logic, were drawn over the lines of the two-level code,
-the keystream check and the registered step decode. ``make mutants JOBS=3`` ran all
-92 rows in 11 min 35 s on the shared 8-core machine. Four rows survived that run.
-M69 and M70 are now caught by the direct refresh word check of ``encoder_leak``, and
-M105 by the ranged wipe check of ``regs``. M97 sets the reset value of a flag that
-every start and clear overwrites before it is read, and its miter proves it
-equivalent in 40 s. With those checks in, ``make mutants JOBS=3`` ran all 92 rows in
-3 min 33 s.
+Release 2.1 moved 25 rows with the attest changes, and M31 left the table, because the
+registered APB address decode replaced its address compare with a select bit. Two of
+the moved rows carry a new text for the same fault (M63 on the renamed window error
+input, M72 on the vault's control call with one argument a line). Eighteen rows (M107
+to M124), nine of them in control logic, were drawn over the lines changed since
+release 2.0: sixteen over the engine's control, the register front end, the Keccak
+unit, the vault and the top, and two over the attest sequencer, which the first draw
+had missed. The engine's arithmetic unit, multiplier and adder were still being
+retimed at the draw, and the program table is never drawn. The engine's rows run
+against its unit test ``pka``, which takes about 45 s in the simulator and 4 to 5
+minutes in Verilator.
 
-.. list-table:: Mutant results of release 2.0
+Three new rows survived their first run. M114 and M122 are equivalent and proved so.
+M114 takes the exponent bit at the old count in the one cycle after a loop end, a
+fetch cycle in which nothing reads the bit, and its miter proves it in about 1 s.
+M122 changes a row index whose two bits are the same for both expressions, and its
+Yosys script proves all 12,192 paired nets of the engine in about 46 s. M117 stops a
+write of ``PWR_SETTLE`` from clearing bits and is not caught yet, because the
+register test has no partial-strobe or bit-clearing write of ``PWR_SETTLE``,
+``PWR_TIMEOUT``, ``PWR_OFF``, ``BUS_RETRY`` or ``AGE_CTRL``. M97 now counts as
+proved by its miter in every run, so M22 is the only waived row. ``make mutants
+JOBS=4`` ran all 109 rows on the release 2.1 RTL in 6 min 14 s on the shared 8-core
+machine, and it failed on M117.
+
+.. list-table:: Mutant results of release 2.1
    :header-rows: 1
    :widths: 60 40
 
    * - Rows
      - Count
    * - In the table
-     - 92
+     - 109
    * - Caught in the simulator
-     - 90
+     - 104
    * - Caught only in Verilator
      - 0
-   * - Waived as equivalent (M22, M97)
-     - 2
-   * - Not caught
-     - 0
+   * - Proved equivalent in the run (M97, M114, M122)
+     - 3
+   * - Waived as equivalent (M22)
+     - 1
+   * - Not caught (M117)
+     - 1
 
 .. list-table:: What catches each row
    :header-rows: 1
@@ -2943,11 +2960,12 @@ equivalent in 40 s. With those checks in, ``make mutants JOBS=3`` ran all 92 row
      - Rows
      - Caught by
    * - ``regs``
-     - M01, M09, M10, M11, M14, M31, M54, M55, M57, M58, M63, M64, M82, M83, M84,
-       M92, M93, M94, M95, M104, M105
-     - Start sequences, results, the window and wipe checks, ``a_step_change_ends``
-       (M57), ``a_lockstep_cause`` (M64), ``a_quiet_when_idle`` (M84),
-       ``a_secret_clear_in_kdf`` (M92) and ``a_one_stage`` (M93 to M95)
+     - M01, M09, M10, M11, M14, M54, M55, M57, M58, M63, M64, M82, M83, M84, M92,
+       M93, M94, M95, M104, M105, M107, M115, M116, M119, M120, M121, M123, M124
+     - Start sequences, results, the window and wipe checks, the APB error, read
+       and strobe checks, ``a_step_change_ends`` (M57), ``a_lockstep_cause`` (M64),
+       ``a_quiet_when_idle`` (M84, M123), ``a_secret_clear_in_kdf`` (M92) and
+       ``a_one_stage`` (M93 to M95)
    * - ``enroll``
      - M02, M03, M13, M20, M23, M25, M26, M28, M33 to M40, M46, M48, M49, M51, M52,
        M90, M98, M99, M101
@@ -2962,8 +2980,13 @@ equivalent in 40 s. With those checks in, ``make mutants JOBS=3`` ran all 92 row
      - M69, M70
      - The refresh word check of every lane
    * - ``keccak``, ``keccak_leak``
-     - M04, M07, M76, M80, and M67, M68
-     - ``a_chi_shares`` (M76, M80), the working cycle count and the t-test
+     - M04, M07, M76, M80, M111, M118, and M67, M68
+     - ``a_chi_shares`` (M76, M80), ``a_done_formed`` (M111), the vault's one-hot
+       check (M118), the busy and working cycle checks and the t-test
+   * - ``pka``
+     - M108, M109, M110, M112, M113
+     - Status, codes and lanes against the model, the done and lane checks outside
+       a step, ``a_wipe_clears`` (M110) and the hash done watchdog (M113)
    * - ``keystream``
      - M73, M77, M78, M89
      - The flag checks and ``a_seed_words_max`` (M73)
@@ -2991,6 +3014,12 @@ equivalent in 40 s. With those checks in, ``make mutants JOBS=3`` ran all 92 row
    * - ``top_derive_leak``, ``top_derive_refresh``
      - M85, M86
      - The toggle check of lane B and the repeated share words
-   * - ``regs``, ``encoder``
-     - M22, M97
-     - Not caught. Both are waived as equivalent, with the reasons in the table.
+   * - ``encoder``, ``pka``
+     - M97, and M114, M122
+     - Not caught, proved equivalent in the run
+   * - ``regs``
+     - M22
+     - Not caught, waived as equivalent, with the reason in the table
+   * - ``regs``
+     - M117
+     - Not caught. The register test needs the strobe checks above.
