@@ -1,7 +1,8 @@
-// Engine prefix adder
+// Engine carry-select adder
 
 module igp_pka_add #(
-    parameter int unsigned WIDTH = 64
+    parameter int unsigned WIDTH   = 64,
+    parameter int unsigned BLOCK_W = 16
 ) (
     input  logic [WIDTH-1:0] i_a,
     input  logic [WIDTH-1:0] i_b,
@@ -9,35 +10,45 @@ module igp_pka_add #(
     output logic [  WIDTH:0] o_sum
 );
 
-  localparam int unsigned LEVELS = $clog2(WIDTH);
+  localparam int unsigned BLOCKS = (WIDTH + BLOCK_W - 1) / BLOCK_W;
+  localparam int unsigned PAD_W = BLOCKS * BLOCK_W;
 
-  logic [LEVELS:0][WIDTH-1:0] generate_bits;
-  logic [LEVELS:0][WIDTH-1:0] propagate_bits;
-  logic [WIDTH:0] carry;
+  logic [PAD_W-1:0] a_pad;
+  logic [PAD_W-1:0] b_pad;
+  // A padded width takes its carry out of the padding, above which nothing is read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [PAD_W-1:0] sum_pad;
+  logic [ BLOCKS:0] carry;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // Kogge-Stone carries. The synthesis builds a plain + as a ripple adder, which
-  // misses 80 MHz at the slow corner from 40 bits on.
-  assign generate_bits[0]  = i_a & i_b;
-  assign propagate_bits[0] = i_a ^ i_b;
+  always_comb begin
+    a_pad = '0;
+    b_pad = '0;
+    a_pad[WIDTH-1:0] = i_a;
+    b_pad[WIDTH-1:0] = i_b;
+  end
+  assign carry[0] = i_carry;
 
-  for (genvar level = 0; level < LEVELS; level++) begin : g_level
-    for (genvar bit_index = 0; bit_index < WIDTH; bit_index++) begin : g_bit
-      if (bit_index >= (1 << level)) begin : g_merge
-        assign generate_bits[level+1][bit_index] = generate_bits[level][bit_index] |
-            (propagate_bits[level][bit_index] & generate_bits[level][bit_index-(1<<level)]);
-        assign propagate_bits[level+1][bit_index] = propagate_bits[level][bit_index] &
-            propagate_bits[level][bit_index-(1<<level)];
-      end else begin : g_pass
-        assign generate_bits[level+1][bit_index]  = generate_bits[level][bit_index];
-        assign propagate_bits[level+1][bit_index] = propagate_bits[level][bit_index];
-      end
-    end
+  // Form each block for both carries in, and pick one by the carry of the block below.
+  // The synthesis builds a carry network as a ripple chain wherever it sees time to
+  // spare, and a 64-bit chain then misses 80 MHz at the slow corner, so no carry runs
+  // over more than one block.
+  for (genvar block = 0; block < BLOCKS; block++) begin : g_block
+    logic [BLOCK_W:0] sum_zero;
+    logic [BLOCK_W:0] sum_one;
+
+    assign sum_zero = {1'b0, a_pad[BLOCK_W*block+:BLOCK_W]} + {1'b0, b_pad[BLOCK_W*block+:BLOCK_W]};
+    assign sum_one = {1'b0, a_pad[BLOCK_W*block+:BLOCK_W]} +
+        {1'b0, b_pad[BLOCK_W*block+:BLOCK_W]} + (BLOCK_W + 1)'(1);
+    assign sum_pad[BLOCK_W*block+:BLOCK_W] = carry[block] ? sum_one[BLOCK_W-1:0] :
+        sum_zero[BLOCK_W-1:0];
+    assign carry[block+1] = carry[block] ? sum_one[BLOCK_W] : sum_zero[BLOCK_W];
   end
 
-  // Carry into bit i + 1 from bits i to 0 and the carry in
-  assign carry[0] = i_carry;
-  assign carry[WIDTH:1] = generate_bits[LEVELS] | (propagate_bits[LEVELS] & {WIDTH{i_carry}});
-
-  assign o_sum = {carry[WIDTH], propagate_bits[0] ^ carry[WIDTH-1:0]};
+  if (PAD_W == WIDTH) begin : g_exact
+    assign o_sum = {carry[BLOCKS], sum_pad};
+  end else begin : g_padded
+    assign o_sum = sum_pad[WIDTH:0];
+  end
 
 endmodule

@@ -35,6 +35,8 @@ module igp_pka_alu
   localparam logic [MUL_SLOT_W-1:0] LAST_SLOT = MUL_SLOT_W'(MUL_SLOTS - 1);
   localparam logic [STEP_COUNT_W-1:0] MOVE_COUNT = STEP_COUNT_W'(MUL_MOVE);
   localparam logic [STEP_COUNT_W-1:0] MAD_LAST = STEP_COUNT_W'(MAD_CYCLES - 1);
+  localparam logic [STEP_COUNT_W-1:0] RED_LAST = STEP_COUNT_W'(RED_CYCLES - 1);
+  localparam logic [LOAD_INDEX_W-1:0] LAST_LOAD = LOAD_INDEX_W'(2 * ELEMENT_ROWS - 1);
   localparam int unsigned SMALL_W = 2;
   localparam int unsigned TOTAL_W = 36;
 
@@ -61,6 +63,18 @@ module igp_pka_alu
     logic fresh;  // start a carry chain
     logic low;    // keep the sum as t_0 for the word factor
   } tag_t;
+
+  // The tag of the product that leaves next, decoded into one flag for each kind
+  typedef struct packed {
+    logic t;
+    logic drop;
+    logic carry;
+    logic fold;
+    logic factor;
+    logic wide;
+    logic fresh;
+    logic low;
+  } leave_t;
 
   // Operands, accumulator and mask
   logic [P256_W-1:0] a_r;
@@ -108,8 +122,10 @@ module igp_pka_alu
   logic [2*WORD_W-1:0] product;
   logic mul_empty;
   tag_t issue_tag;
-  tag_t [MUL_LATENCY-1:0] tag_r;
-  tag_t leaving;
+  tag_t [MUL_LATENCY-2:0] tag_r;
+  tag_t next_tag;
+  leave_t leaving_r;
+  leave_t leaving_nxt;
 
   logic [P256_W-1:0] modulus_value;
   logic [P256_W-1:0] reduce_value;
@@ -129,6 +145,8 @@ module igp_pka_alu
 
   // Accumulator add
   logic [WORD_W:0] head;
+  logic [WORD_W-1:0] head_r;
+  logic [WORD_W-1:0] head_nxt;
   logic [WORD_W-1:0] pending_in;
   logic [SMALL_W-1:0] carry_in;
   logic [TOTAL_W-1:0] add_a;
@@ -161,8 +179,11 @@ module igp_pka_alu
   logic [CHAIN_W-1:0] chain_b;
   logic [CHAIN_W-1:0] chain_k_r;
   logic [CHAIN_W-1:0] chain_k_nxt;
-  logic chain_carry_in;
-  logic reduce_carry_in;
+  logic [CHAIN_W-1:0] addend_r;
+  logic [CHAIN_W-1:0] addend_nxt;
+  logic [CHAIN_W-1:0] next_word;
+  logic chain_prepare;
+  logic chain_restart;
   logic [CHAIN_INDEX_W-1:0] next_reduce_word;
 
   // Decode the operation one cycle after the fetch, off the adder paths. Every
@@ -272,27 +293,36 @@ module igp_pka_alu
       .o_empty  (mul_empty)
   );
 
-  // Tags travel beside the product
+  // Tags travel beside the product, and the last stage holds the tag decoded, so that
+  // no kind compare sits in front of the accumulator add
+  assign next_tag = tag_r[MUL_LATENCY-2];
+  always_comb begin
+    leaving_nxt = '0;
+    leaving_nxt.t = (next_tag.kind == ACC_T);
+    leaving_nxt.drop = (next_tag.kind == ACC_DROP);
+    leaving_nxt.carry = (next_tag.kind == ACC_CARRY);
+    leaving_nxt.fold = (next_tag.kind == ACC_FOLD);
+    leaving_nxt.factor = (next_tag.kind == ACC_FACTOR);
+    leaving_nxt.wide = (next_tag.kind == ACC_WIDE);
+    leaving_nxt.fresh = next_tag.fresh;
+    leaving_nxt.low = next_tag.low;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       tag_r <= '0;
+      leaving_r <= '0;
     end else begin
-      tag_r <= {tag_r[MUL_LATENCY-2:0], issue_tag};
+      tag_r <= {tag_r[MUL_LATENCY-3:0], issue_tag};
+      leaving_r <= leaving_nxt;
     end
   end
-  assign leaving = tag_r[MUL_LATENCY-1];
 
   // Accumulate the product that leaves the multiplier: its low word, the head word and
   // the carry, compressed to two vectors and added
-  always_comb begin
-    case (leaving.kind)
-      ACC_FOLD: head = {top_r, acc_r[WORD_W-1:0]};
-      ACC_WIDE: head = {1'b0, a_r[WORD_W-1:0]};
-      default:  head = {1'b0, acc_r[WORD_W-1:0]};
-    endcase
-  end
-  assign pending_in = leaving.fresh ? '0 : pending_r;
-  assign carry_in   = leaving.fresh ? '0 : carry_r;
+  assign head = {leaving_r.fold && top_r, head_r};
+  assign pending_in = leaving_r.fresh ? '0 : pending_r;
+  assign carry_in = leaving_r.fresh ? '0 : carry_r;
 
   always_comb begin
     logic [TOTAL_W-1:0] first_sum;
@@ -325,7 +355,16 @@ module igp_pka_alu
   assign chain_reduce_step = chaining && (phase_r != '0) && (phase_r != SELECT_PHASE);
   assign chain_select = chaining && (phase_r == SELECT_PHASE);
   assign chain_a = a_r[CHAIN_W-1:0];
-  assign chain_b = op_sub_r ? ~b_r[CHAIN_W-1:0] : op_red_r ? a_r[CHAIN_W-1:0] : b_r[CHAIN_W-1:0];
+  assign chain_b = addend_r;
+
+  // Take the second operand and the carry of each sum step a cycle ahead, so that no
+  // operation flag sits in front of the adders. The operands shift down a word a step,
+  // so the next word is always the second one, also in the last load cycle. A further
+  // reduction step takes its first word from the select.
+  assign chain_prepare = (i_load && op_chain_r && (i_load_index == LAST_LOAD)) ||
+      (chaining && (phase_r < LAST_SUM_PHASE));
+  assign chain_restart = chain_select && op_red_r && (i_count != RED_LAST);
+  assign next_word = op_red_r ? a_r[2*CHAIN_W-1:CHAIN_W] : b_r[2*CHAIN_W-1:CHAIN_W];
 
   // Fetch the modulus word of the next reduce step a cycle ahead, so that the modulus
   // select and the phase decode stay off the adder. Phase p subtracts word p - 1, and
@@ -338,15 +377,13 @@ module igp_pka_alu
           ~reduce_value[CHAIN_W*next_reduce_word+:CHAIN_W];
     end
   end
-  assign chain_carry_in = (phase_r != '0) ? chain_carry_r : (op_sub_r || (op_red_r && acc_r[P256_W-1]));
-  assign reduce_carry_in = (phase_r != PHASE_W'(1)) ? reduce_carry_r : !op_sub_r;
 
   igp_pka_add #(
       .WIDTH(CHAIN_W)
   ) u_chain_add (
       .i_a    (chain_a),
       .i_b    (chain_b),
-      .i_carry(chain_carry_in),
+      .i_carry(chain_carry_r),
       .o_sum  (chain_sum)
   );
 
@@ -355,7 +392,7 @@ module igp_pka_alu
   ) u_reduce_add (
       .i_a    (a_r[P256_W-1:P256_W-CHAIN_W]),
       .i_b    (chain_k_r),
-      .i_carry(reduce_carry_in),
+      .i_carry(reduce_carry_r),
       .o_sum  (reduce_sum)
   );
 
@@ -424,43 +461,39 @@ module igp_pka_alu
     end
 
     // Accumulate
-    case (leaving.kind)
-      ACC_T: begin
-        acc_nxt = {sum[WORD_W-1:0], acc_r[ACC_W-1:WORD_W]};
-        pending_nxt = product[2*WORD_W-1:WORD_W];
-        carry_nxt = sum[WORD_W+:SMALL_W];
-        if (leaving.low) begin
-          low_nxt = sum[WORD_W-1:0];
-        end
+    if (leaving_r.t) begin
+      acc_nxt = {sum[WORD_W-1:0], acc_r[ACC_W-1:WORD_W]};
+      pending_nxt = product[2*WORD_W-1:WORD_W];
+      carry_nxt = sum[WORD_W+:SMALL_W];
+      if (leaving_r.low) begin
+        low_nxt = sum[WORD_W-1:0];
       end
-      ACC_DROP: begin
-        acc_nxt = {{WORD_W{1'b0}}, acc_r[ACC_W-1:WORD_W]};
-        pending_nxt = product[2*WORD_W-1:WORD_W];
-        carry_nxt = sum[WORD_W+:SMALL_W];
-      end
-      ACC_CARRY: begin
-        acc_nxt = {sum[WORD_W-1:0], acc_r[ACC_W-1:WORD_W]};
-        top_nxt = sum[WORD_W];
-        pending_nxt = '0;
-        carry_nxt = '0;
-      end
-      ACC_FOLD: begin
-        acc_nxt = {WORD_W'(sum[WORD_W+:SMALL_W]), sum[WORD_W-1:0], acc_r[ACC_W-1:2*WORD_W]};
-        top_nxt = 1'b0;
-        pending_nxt = '0;
-        carry_nxt = '0;
-      end
-      ACC_FACTOR: begin
-        factor_nxt = product[WORD_W-1:0];
-      end
-      ACC_WIDE: begin
-        {b_nxt, a_nxt} = {sum[WORD_W-1:0], b_r, a_r[P256_W-1:WORD_W]};
-        pending_nxt = product[2*WORD_W-1:WORD_W];
-        carry_nxt = sum[WORD_W+:SMALL_W];
-      end
-      default: begin
-      end
-    endcase
+    end
+    if (leaving_r.drop) begin
+      acc_nxt = {{WORD_W{1'b0}}, acc_r[ACC_W-1:WORD_W]};
+      pending_nxt = product[2*WORD_W-1:WORD_W];
+      carry_nxt = sum[WORD_W+:SMALL_W];
+    end
+    if (leaving_r.carry) begin
+      acc_nxt = {sum[WORD_W-1:0], acc_r[ACC_W-1:WORD_W]};
+      top_nxt = sum[WORD_W];
+      pending_nxt = '0;
+      carry_nxt = '0;
+    end
+    if (leaving_r.fold) begin
+      acc_nxt = {WORD_W'(sum[WORD_W+:SMALL_W]), sum[WORD_W-1:0], acc_r[ACC_W-1:2*WORD_W]};
+      top_nxt = 1'b0;
+      pending_nxt = '0;
+      carry_nxt = '0;
+    end
+    if (leaving_r.factor) begin
+      factor_nxt = product[WORD_W-1:0];
+    end
+    if (leaving_r.wide) begin
+      {b_nxt, a_nxt} = {sum[WORD_W-1:0], b_r, a_r[P256_W-1:WORD_W]};
+      pending_nxt = product[2*WORD_W-1:WORD_W];
+      carry_nxt = sum[WORD_W+:SMALL_W];
+    end
 
     // Move the Montgomery sum into the add chain, which subtracts the modulus once
     if (move_r) begin
@@ -486,6 +519,9 @@ module igp_pka_alu
     end
     if (chain_reduce_step) begin
       reduce_carry_nxt = reduce_sum[CHAIN_W];
+    end
+    if (chaining && (phase_r == '0)) begin
+      reduce_carry_nxt = !op_sub_r;
     end
     if (chain_select) begin
       a_nxt = chosen;
@@ -560,6 +596,25 @@ module igp_pka_alu
       chain_carry_nxt = 1'b0;
       reduce_carry_nxt = 1'b0;
     end
+
+    // Keep the next head word in a register of its own, the multiply-add's from {b, a}
+    // and every other from the accumulator, so that the tag flags do not select it in
+    // front of the add
+    head_nxt   = leaving_nxt.wide ? a_nxt[WORD_W-1:0] : acc_nxt[WORD_W-1:0];
+
+    // Prepare the next sum step: its second operand, and for a first step its carry in,
+    // the borrow of a difference or the next input bit of a reduction
+    addend_nxt = '0;
+    if (chain_prepare) begin
+      addend_nxt = op_sub_r ? ~next_word : next_word;
+    end
+    if (i_load && op_chain_r && (i_load_index == LAST_LOAD)) begin
+      chain_carry_nxt = op_sub_r || (op_red_r && acc_r[P256_W-1]);
+    end
+    if (chain_restart) begin
+      addend_nxt = chosen[CHAIN_W-1:0];
+      chain_carry_nxt = acc_r[P256_W-2];
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -582,6 +637,8 @@ module igp_pka_alu
       iteration_r <= '0;
       phase_r <= '0;
       chain_k_r <= '0;
+      addend_r <= '0;
+      head_r <= '0;
     end else begin
       a_r <= a_nxt;
       b_r <= b_nxt;
@@ -601,6 +658,8 @@ module igp_pka_alu
       iteration_r <= iteration_nxt;
       phase_r <= phase_nxt;
       chain_k_r <= chain_k_nxt;
+      addend_r <= addend_nxt;
+      head_r <= head_nxt;
     end
   end
 
@@ -612,7 +671,8 @@ module igp_pka_alu
   assign o_empty = (a_r == '0) && (b_r == '0) && (acc_r == '0) && !top_r &&
       (pending_r == '0) && (carry_r == '0) && (low_r == '0) && (factor_r == '0) && !extra_r &&
       !chain_carry_r && !reduce_carry_r && !mask_r && (scalar_r == '0) &&
-      (executed_r == '0) && mul_empty && (tag_r == '0) && (chain_k_r == '0);
+      (executed_r == '0) && mul_empty && (tag_r == '0) && (leaving_r == '0) &&
+      (chain_k_r == '0) && (addend_r == '0) && (head_r == '0);
 
 `ifndef SYNTHESIS
   // Antecedents that span an edge also check the reset, because a reset held low for one
@@ -629,7 +689,7 @@ module igp_pka_alu
   // The accumulator is idle outside the execute phase, with the multiplier drained
   a_acc_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_exec |-> (leaving.kind == ACC_NONE) && (issue_tag.kind == ACC_NONE));
+      !i_exec |-> (leaving_r == '0) && (issue_tag.kind == ACC_NONE));
 
   // A Montgomery sum is below twice the modulus when it moves into the chain
   a_mul_bound :
@@ -640,7 +700,7 @@ module igp_pka_alu
   // The accumulator sum never needs its top bits
   a_sum_width :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (leaving.kind != ACC_NONE) |-> (total[TOTAL_W:WORD_W+SMALL_W] == '0));
+      (leaving_r != '0) |-> (total[TOTAL_W:WORD_W+SMALL_W] == '0));
 
   // The operation flags match the held operation whenever they are used
   a_flags_settled :
@@ -658,6 +718,22 @@ module igp_pka_alu
   a_mul_chain_steps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       mul_chain_r == (i_exec && (i_op == PO_MUL) && (i_count > MOVE_COUNT)));
+
+  // The registered head, operand and carries equal what they stand in for
+  a_head_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_r == (leaving_r.wide ? a_r[WORD_W-1:0] : acc_r[WORD_W-1:0]));
+  a_addend_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      chain_sum_step |-> (addend_r == (op_sub_r ? ~b_r[CHAIN_W-1:0] :
+      op_red_r ? a_r[CHAIN_W-1:0] : b_r[CHAIN_W-1:0])));
+  a_first_carry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      chain_sum_step && (phase_r == '0) |->
+      (chain_carry_r == (op_sub_r || (op_red_r && acc_r[P256_W-1]))));
+  a_first_borrow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      chain_reduce_step && (phase_r == PHASE_W'(1)) |-> (reduce_carry_r == !op_sub_r));
 
   // The schedule counters stay in range
   a_phase_range :
