@@ -12,6 +12,11 @@
   // the read of pair 31
   localparam int unsigned CV_GAP_ZEROIZE_PAIR = RO_PAIRS - 5;
 
+  // The gap after the read of pair 31 is one cycle long, and the units take a port
+  // reset one edge late. A reset started after the sampled read of pair 30 is first
+  // low in the read of pair 31 and resets the front end at the end of the gap cycle.
+  localparam int unsigned CV_GAP_RESET_PAIR = RO_PAIRS - 2;
+
   typedef enum int unsigned {
     CV_STOP,
     CV_READS,
@@ -36,11 +41,11 @@
     cover_zeroize("zs", OP_RECONSTRUCT, CV_STOP_MEASURE, 1 << RO_GATE_MIN, -1, CV_STOP);
     cover_zeroize("zm", OP_ENROLL, CV_GAP_MEASURE, 0, CV_GAP_ZEROIZE_PAIR, CV_GAP);
 
-    // Reset in the first cycle of the stop wait, in the read after pair 12 and in the
-    // cycle after the read of pair 31 of an enroll measurement
+    // Reset from the first cycle of the stop wait, from the read after pair 12 and
+    // from the read of pair 31 of an enroll measurement
     cover_reset("rs", OP_RECONSTRUCT, CV_STOP_MEASURE, 1 << RO_GATE_MIN, -1, CV_STOP);
     cover_reset("rd", OP_RECONSTRUCT, CV_READ_MEASURE, 0, CV_READ_PAIR, CV_READS);
-    cover_reset("rm", OP_ENROLL, CV_GAP_MEASURE, 0, CV_LAST_PAIR, CV_GAP);
+    cover_reset("rm", OP_ENROLL, CV_GAP_MEASURE, 0, CV_GAP_RESET_PAIR, CV_GAP);
 
     // Readouts that fail the bias test alone and the stuck-word test alone
     ro_timing(PWR_OFF_RESET);
