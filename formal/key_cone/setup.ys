@@ -118,6 +118,7 @@ select -assert-min 1 w:u_pka.u_alu.extra_r %ci1 t:$dff %i
 select -assert-min 1 w:u_pka.u_alu.chain_carry_r %ci1 t:$dff %i
 select -assert-min 1 w:u_pka.u_alu.reduce_carry_r %ci1 t:$dff %i
 select -assert-min 1 w:u_pka.u_alu.addend_r %ci1 t:$dff %i
+select -assert-min 1 w:u_pka.u_alu.head_r %ci1 t:$dff %i
 select -assert-min 1 w:u_pka.u_alu.mask_r %ci1 t:$dff %i
 select -assert-min 1 w:u_pka.u_alu.scalar_r %ci1 t:$dff %i
 select -assert-min 1 w:u_pka.u_alu.executed_r %ci1 t:$dff %i
@@ -129,7 +130,7 @@ select -assert-min 1 w:u_pka.u_alu.u_mul.low_carry_r %ci1 t:$dff %i
 select -assert-min 1 w:u_pka.u_alu.u_mul.high_sum_r %ci1 t:$dff %i
 select -assert-min 1 w:u_pka.u_alu.u_mul.high_carry_r %ci1 t:$dff %i
 select -assert-min 1 w:u_pka.u_alu.u_mul.product_r %ci1 t:$dff %i
-select -set pka_secret w:u_pka.word_r w:u_pka.lane_r w:u_pka.out_lane_r w:u_pka.out_r w:u_pka.u_alu.a_r w:u_pka.u_alu.b_r w:u_pka.u_alu.acc_r w:u_pka.u_alu.top_r w:u_pka.u_alu.pending_r w:u_pka.u_alu.carry_r w:u_pka.u_alu.low_r w:u_pka.u_alu.factor_r w:u_pka.u_alu.extra_r w:u_pka.u_alu.chain_carry_r w:u_pka.u_alu.reduce_carry_r w:u_pka.u_alu.addend_r w:u_pka.u_alu.mask_r w:u_pka.u_alu.scalar_r w:u_pka.u_alu.executed_r w:u_pka.u_alu.u_mul.x_r w:u_pka.u_alu.u_mul.y_r w:u_pka.u_alu.u_mul.part_r w:u_pka.u_alu.u_mul.low_r w:u_pka.u_alu.u_mul.low_carry_r w:u_pka.u_alu.u_mul.high_sum_r w:u_pka.u_alu.u_mul.high_carry_r w:u_pka.u_alu.u_mul.product_r
+select -set pka_secret w:u_pka.word_r w:u_pka.lane_r w:u_pka.out_lane_r w:u_pka.out_r w:u_pka.u_alu.a_r w:u_pka.u_alu.b_r w:u_pka.u_alu.acc_r w:u_pka.u_alu.top_r w:u_pka.u_alu.pending_r w:u_pka.u_alu.carry_r w:u_pka.u_alu.low_r w:u_pka.u_alu.factor_r w:u_pka.u_alu.extra_r w:u_pka.u_alu.chain_carry_r w:u_pka.u_alu.reduce_carry_r w:u_pka.u_alu.addend_r w:u_pka.u_alu.head_r w:u_pka.u_alu.mask_r w:u_pka.u_alu.scalar_r w:u_pka.u_alu.executed_r w:u_pka.u_alu.u_mul.x_r w:u_pka.u_alu.u_mul.y_r w:u_pka.u_alu.u_mul.part_r w:u_pka.u_alu.u_mul.low_r w:u_pka.u_alu.u_mul.low_carry_r w:u_pka.u_alu.u_mul.high_sum_r w:u_pka.u_alu.u_mul.high_carry_r w:u_pka.u_alu.u_mul.product_r
 
 # The RO read data and the RO front end's counts, differences, sums, compare
 # results, tie flags and finished word and classes, with the class registers of
