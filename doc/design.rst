@@ -1946,6 +1946,13 @@ nothing between instructions.
    * - ``chain_k_r``
      - 64
      - Modulus word of the next add chain step, zero outside the execute phase
+   * - ``addend_r``
+     - 64
+     - Second operand of the next add chain sum step, taken a cycle ahead
+   * - ``head_r``
+     - 32
+     - Accumulator head word of the next product, taken a cycle ahead from
+       ``acc_r`` or, for the multiply-add, from ``a_r``
 
 The multiplier forms sixteen 8 x 8 partial products, compresses them in six
 carry-save levels and adds the low half of the two vectors in the same cycle. The
@@ -1957,7 +1964,9 @@ operand-scanning method, 19 issue slots each: slots 0 to 4 and 6 to 8 issue a_j 
 slot 5 issues m = t_0 n' (n' = -p^-1 or -n^-1 mod 2^32) once t_0 has left the
 accumulator, slot 9 folds the carry into t_8, slots 10 to 17 issue m n_j and slot 18
 folds the last carry. Each product is added to the head of the accumulator with the
-running carry. After the last product the sum, which is below twice the modulus,
+running carry. The head word is taken into ``head_r`` and the product's tag is
+decoded into one flag for each kind a cycle ahead, so that no select sits in front of
+that add. After the last product the sum, which is below twice the modulus,
 moves into ``a_r``. The add chain then subtracts the modulus and keeps the difference
 or the sum by a mask, so a multiplication takes 163 execute cycles whatever its
 operands.
@@ -1965,13 +1974,12 @@ operands.
 The add chain forms a + b, a - b or 2r plus the next input bit one 64-bit word a
 cycle into ``a_r``, and subtracts the modulus from each word of that (or adds it
 after a subtraction) one cycle behind into ``b_r``. The modulus word of each step is
-taken into ``chain_k_r`` a cycle ahead, so that the modulus select stays off the
-adder. A sixth cycle selects the result by a mask from the two carries. The adders
-are Kogge-Stone prefix adders, and no add in the unit runs over more than 64 bits in
-a cycle, because the synthesis builds a plain sum as a ripple adder, which misses
-80 MHz at the slow corner. The reduction of {``src2``, ``src1``} modulo p - 1 or
-n - 1 runs 256 such steps, one input bit each from ``acc_r``, and needs the high half
-below the modulus. The multiply-add forms the 64-bit row of its third source times
+taken into ``chain_k_r`` a cycle ahead, and the second operand of each sum step
+into ``addend_r`` with its carry in, so that neither the modulus select nor an
+operation flag sits in front of an adder. A sixth cycle selects the result by a mask
+from the two carries. The adders are carry-select adders over 16-bit blocks. The
+reduction of {``src2``, ``src1``} modulo p - 1 or n - 1 runs 256 such steps, one
+input bit each from ``acc_r``, and needs the high half below the modulus. The multiply-add forms the 64-bit row of its third source times
 n or n - 1 plus {``src2``, ``src1``} in 32 issue slots into {``b_r``, ``a_r``}.
 
 Program
@@ -2283,42 +2291,65 @@ short table of its own.
 Synthesis
 ~~~~~~~~~
 
-The engine is timed inside ``igp_top`` by ``make synth``. No add in the engine runs
-over more than 64 bits in a cycle, and no count compare or modulus select sits in
-front of an adder. The multiplication flags ``move_r`` and ``mul_chain_r`` are set a
-cycle ahead from the execute count. At the slow corner the engine's worst path is an
-8 x 8 partial product of the multiplier (``u_mul.x_r`` to ``u_mul.part_r``).
+The engine is timed inside ``igp_top`` by ``make synth``, which keeps it as a unit
+(``u_pka=igp_pka``) and reports its inner paths, its paths to the units it is wired
+to and to the work RAM macro's pins, its layout estimate and its setup margin against
+1.25 ns. No add in the engine runs over more than 64 bits in a cycle, and no carry
+runs over more than one 16-bit block, because the synthesis builds a carry network as
+a ripple chain wherever it sees time to spare. No count compare, modulus select,
+operation flag or tag decode sits in front of an adder. The multiplication flags
+``move_r`` and ``mul_chain_r``, the add chain's operand ``addend_r`` and its carries,
+and the accumulator's head word ``head_r`` and tag flags are set a cycle ahead.
 
-.. list-table::
+.. list-table:: Engine setup slack, RTL revision ``6b55f85``
    :header-rows: 1
-   :widths: 46 18 18
+   :widths: 40 20 20 20
 
-   * - Figure (``make synth``, setup, ideal clock)
-     - Slow corner
-     - Fast corner
-   * - Worst path inside the engine
-     - 3.00 ns
-     - 8.41 ns
-   * - Worst path into the engine from another unit
-     - 5.81 ns
-     - 9.60 ns
-   * - Worst path out of the engine into another unit
-     - 4.97 ns
-     - 9.25 ns
+   * - Figure
+     - ``make synth``, slow corner
+     - Release 1.4 keep list, slow corner
+     - ``make synth``, fast corner
+   * - Whole design by the layout estimate
+     - 0.14 ns
+     - 0.42 ns
+     -
+   * - Whole design by the ideal clock
+     - 0.536 ns
+     - 0.417 ns
+     - 5.435 ns
+   * - Worst path inside the engine, ideal clock
+     - 0.705 ns
+     - 0.417 ns
+     - 7.470 ns
+   * - Worst path inside the engine, layout estimate
+     - 0.142 ns
+     - no figure
+     -
+   * - Worst path into the engine from another unit or the work RAM macro
+     - 4.048 ns
+     - 5.576 ns
+     - 8.886 ns
+   * - Worst path out of the engine into another unit or the work RAM macro
+     - 5.306 ns
+     - 6.113 ns
+     - 9.428 ns
 
-The figures were read from the reports of ``make synth`` with the engine added to
-its instance and register path reports. The paths into and out of the engine are
-those between its registers and the registers of the units it is wired to. A path
-into the work RAM macro has no figure of its own, but it is no worse than the worst
-path from the engine's registers. The engine is built flat into the top level, so
-the layout estimate of the synthesis gives no figure for it alone.
+The release 1.4 keep list is ``make synth SYN_UNITS="u_keccak=igp_keccak
+u_keystream=igp_keystream"``, which builds the engine flat, so its layout estimate
+has no figure for the engine alone. With every large unit kept, the worst inner path
+by the ideal clock runs from ``a_r`` through the reduce adder into ``b_r``, and by the
+layout estimate from the multiplier's output register through the accumulator add
+into ``acc_r``. Built flat, the worst path runs from the tag flags through the
+accumulator add into ``top_r``. The engine has 25,324 cells, 3,024 flip-flops and
+356,736 um² of cell area when it is kept. Both builds meet setup at both corners,
+and ``make synth`` passes.
 
-Built as a kept module, the engine has 24,717 cells, 2,923 flip-flops and
-344,930 um² of cell area. Its worst inner path by the layout estimate then runs from
-the operation flag ``op_sub_r`` through the add chain into ``a_r``, with 0.40 ns of
-slack, and by the ideal clock with 0.82 ns. Note that this figure is not a stable
-margin. A build of the same logic with other register names gave 1.05 ns by the
-layout estimate and 2.37 ns by the ideal clock.
+Note that the 1.25 ns margin is not met. At medium effort the synthesis trades speed
+for area up to the clock on every path that has a smaller form, so a path that is
+shortened in the RTL comes out with its slack spent on smaller cells and ripple
+carries. With the tag flags and the add chain operand alone, the same flow gave
+2.95 ns by the ideal clock inside the kept engine, but only 0.56 ns by the layout
+estimate and -0.54 ns in the flat build.
 
 Zeroize
 -------
