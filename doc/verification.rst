@@ -2078,8 +2078,10 @@ zeroize points in the stop wait and the enroll gap, the RO reset points in the s
 wait, the count reads and the enroll gap, the RO bias and stuck-word failures and
 the falling RO acknowledge timeout. ``top_ro_abort`` hits the zeroize points in a
 gate and in the count reads and the reset point in a gate. Its reset after the read
-of pair 31 finds the front end between two groups of a reconstruct, which no point
-names.
+of pair 31 meets the first gate cycle of the next group, because the units enter
+reset one cycle after the port, so it counts as a second reset in a gate. The gap of
+an enroll after its last pair read lasts one cycle, so ``top_ro_cover`` starts its
+reset for the enroll gap point after the read of pair 30.
 
 One ``make coverage JOBS=6`` of the 40 tests of release 1.2 took 12 min 0 s on the
 8-core build machine while other jobs loaded it, and used 39 min of processor time.
