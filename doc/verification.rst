@@ -2918,22 +2918,26 @@ input, M72 on the vault's control call with one argument a line). Eighteen rows 
 to M124), nine of them in control logic, were drawn over the lines changed since
 release 2.0: sixteen over the engine's control, the register front end, the Keccak
 unit, the vault and the top, and two over the attest sequencer, which the first draw
-had missed. The engine's arithmetic unit, multiplier and adder were still being
-retimed at the draw, and the program table is never drawn. The engine's rows run
-against its unit test ``pka``, which takes about 45 s in the simulator and 4 to 5
-minutes in Verilator.
+had missed. Four more rows (M125 to M128), two of them in control logic, were drawn
+over the engine's arithmetic unit, multiplier and adder once their retiming was final.
+The program table is never drawn. The engine's rows run against its unit test
+``pka``, which takes about 45 s in the simulator and 1 to 5 minutes in Verilator,
+depending on the load.
 
-Three new rows survived their first run. M114 and M122 are equivalent and proved so.
+Four new rows survived their first run. M114 and M122 are equivalent and proved so.
 M114 takes the exponent bit at the old count in the one cycle after a loop end, a
 fetch cycle in which nothing reads the bit, and its miter proves it in about 1 s.
 M122 changes a row index whose two bits are the same for both expressions, and its
 Yosys script proves all 12,192 paired nets of the engine in about 46 s. M117 stops a
 write of ``PWR_SETTLE`` from clearing bits and is not caught yet, because the
 register test has no partial-strobe or bit-clearing write of ``PWR_SETTLE``,
-``PWR_TIMEOUT``, ``PWR_OFF``, ``BUS_RETRY`` or ``AGE_CTRL``. M97 now counts as
-proved by its miter in every run, so M22 is the only waived row. ``make mutants
-JOBS=4`` ran all 109 rows on the release 2.1 RTL in 6 min 14 s on the shared 8-core
-machine, and it failed on M117.
+``PWR_TIMEOUT``, ``PWR_OFF``, ``BUS_RETRY`` or ``AGE_CTRL``. M126 keeps the
+multiplier's output register over a clear or a zeroize for one cycle and is not
+caught yet, because no CI run clears or zeroizes the engine while the multiplier
+holds data. M97 now counts as proved by its miter in every run, so M22 is the only
+waived row. ``make mutants JOBS=4`` ran all 113 rows on the release 2.1 RTL in
+10 min 14 s on the 8-core machine, shared with other runs at a load average of 12 to
+17, and it failed on M117 and M126.
 
 .. list-table:: Mutant results of release 2.1
    :header-rows: 1
@@ -2942,17 +2946,17 @@ machine, and it failed on M117.
    * - Rows
      - Count
    * - In the table
-     - 109
+     - 113
    * - Caught in the simulator
-     - 104
+     - 107
    * - Caught only in Verilator
      - 0
    * - Proved equivalent in the run (M97, M114, M122)
      - 3
    * - Waived as equivalent (M22)
      - 1
-   * - Not caught (M117)
-     - 1
+   * - Not caught (M117, M126)
+     - 2
 
 .. list-table:: What catches each row
    :header-rows: 1
@@ -2986,9 +2990,10 @@ machine, and it failed on M117.
      - ``a_chi_shares`` (M76, M80), ``a_done_formed`` (M111), the vault's one-hot
        check (M118), the busy and working cycle checks and the t-test
    * - ``pka``
-     - M108, M109, M110, M112, M113
-     - Status, codes and lanes against the model, the done and lane checks outside
-       a step, ``a_wipe_clears`` (M110) and the hash done watchdog (M113)
+     - M108, M109, M110, M112, M113, M125, M127, M128
+     - Status, codes, lanes and outputs against the model, the done and lane checks
+       outside a step, ``a_wipe_clears`` (M110), the hash done watchdog (M113),
+       ``a_mul_chain_steps`` (M125) and ``a_move_step`` (M128)
    * - ``keystream``
      - M73, M77, M78, M89
      - The flag checks and ``a_seed_words_max`` (M73)
@@ -3022,6 +3027,7 @@ machine, and it failed on M117.
    * - ``regs``
      - M22
      - Not caught, waived as equivalent, with the reason in the table
-   * - ``regs``
-     - M117
-     - Not caught. The register test needs the strobe checks above.
+   * - ``regs``, ``pka``
+     - M117, M126
+     - Not caught. The register test needs the strobe checks above, and the engine
+       test a clear and a zeroize while the multiplier holds data.
