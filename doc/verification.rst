@@ -2931,7 +2931,7 @@ M122 changes a row index whose two bits are the same for both expressions, and i
 Yosys script proves all 12,192 paired nets of the engine in about 46 s. M117 stops a
 write of ``PWR_SETTLE`` from clearing bits and is not caught yet, because the
 register test has no partial-strobe or bit-clearing write of ``PWR_SETTLE``,
-``PWR_TIMEOUT``, ``PWR_OFF``, ``BUS_RETRY`` or ``AGE_CTRL``. M126 keeps the
+``PWR_TIMEOUT``, ``PWR_OFF`` or ``BUS_RETRY``. M126 keeps the
 multiplier's output register over a clear or a zeroize for one cycle and is not
 caught yet, because no CI run clears or zeroizes the engine while the multiplier
 holds data. M97 now counts as proved by its miter in every run, so M22 is the only
