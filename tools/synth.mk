@@ -61,9 +61,11 @@ SYN_PKA_PATHS := u_pka:u_pka $(foreach peer,$(SYN_PKA_PEERS),$(peer):u_pka u_pka
 SYN_REPORT_PATH := u_puf_seq.u_ro.sum_r:u_puf_seq.u_ro.sum_r,u_puf_seq.u_ro.total_r $(SYN_PKA_PATHS)
 
 # Setup margin of the engine's paths before layout, reported and not judged, and its
-# inner path by the layout estimate
+# inner path by the layout estimate, which has a section of its own only while the
+# engine is kept whole
 SYN_PKA_MARGIN := 1.25
-SYN_REPORT_OPTIONS := --estimate-module u_pka=igp_pka --margin u_pka=$(SYN_PKA_MARGIN)
+SYN_REPORT_OPTIONS := $(if $(filter igp_pka,$(SYN_UNIT_MODULES)),--estimate-module u_pka=igp_pka) \
+                      --margin u_pka=$(SYN_PKA_MARGIN)
 
 # Modules of one copy, and of the pair, for the report by module
 SYN_COPY_MODULES := igp_rm_dec,igp_gmd
