@@ -35,6 +35,7 @@ KIND_NAMES = {KIND_KEY: "ATTEST_KEY", KIND_SIGN: "ATTEST_SIGN", KIND_MEASURE: "M
 FLAG_TRACE_REF = 1
 FLAG_TRACE_CMP = 2
 FLAG_STALL = 4
+FLAG_MUL_BUSY = 8    # the abort must land while the multiplier holds a partial product
 
 # Fault kinds the testbench applies in the run step
 FAULT_NONE = 0
@@ -406,13 +407,16 @@ def retry_case(cases, above, flags=0):
 
 
 def ci_cases(cases):
-    """Two MEASUREs, a KEY and a SIGN, a deposit in each and a SIGN with s = 0, the last
-    three repeating the trace of their clean command, which starts after the draw."""
+    """Two MEASUREs, a KEY and a SIGN, a zeroize and a clear in the first MUL, a deposit
+    in a KEY and a SIGN and a SIGN with s = 0, the last three repeating the trace of their
+    clean command, which starts after the draw."""
     rng = cases.rng
     cases.add(KIND_MEASURE, "from zero", measure=0)
     cases.add(KIND_MEASURE, "random")
     cases.add(KIND_KEY, "random d", flags=FLAG_TRACE_REF)
     cases.add(KIND_SIGN, "random k and e", flags=FLAG_TRACE_REF)
+    cases.add(KIND_KEY, "zeroize in the first MUL", **abort_in_mul(FAULT_ZEROIZE))
+    cases.add(KIND_SIGN, "clear in the first MUL", **abort_in_mul(FAULT_CLEAR))
     mask = rng.getrandbits(64) | 1
     cases.add(KIND_KEY, "d copy 1 deposit, withheld acknowledges", flags=FLAG_TRACE_CMP,
               withhold=60, **deposit_d(1, mask))
@@ -516,6 +520,7 @@ def full_cases(cases):
 PC_CMP_D = 15          # compare of the two copies of d, after both are formed
 PC_K2_FIRST = 18       # first instruction of k_2, after k_1 is formed
 PC_CMP_K = 20          # compare of the two copies of k
+PC_FIRST_MUL = 29     # first MUL, lambda into Montgomery form
 PC_CONST_GX = 6        # constant x_G R into its row
 PC_CONST_GY = 7
 PC_BASE_CHECK = 30     # base point check, up to the ladder start
@@ -528,6 +533,7 @@ PC_OUT_LOAD = 0xFFFE         # the output load, wherever the program puts it
 PC_AFTER_OUT_LOAD = 0xFFFD
 PHASE_LOAD = 2         # sequencer phases, bits of its one-hot state
 PHASE_EXECUTE = 3
+MUL_DELAY = 8          # execute cycles of the first MUL before its abort
 NO_RELEASE = 0xFFFF
 
 ROW_D = {1: 104, 2: 108}
@@ -661,6 +667,13 @@ def deposit_r_zero():
 def abort(fault):
     """A zeroize or clear in the middle of a ladder step."""
     return dict(fault=fault, out_check=OUT_ANY, **trigger(PC_STEP, MID_STEP + 1, 100))
+
+
+def abort_in_mul(fault):
+    """A zeroize or clear a few cycles into the execute phase of the first MUL, which
+    the testbench fails unless the multiplier then holds a partial product."""
+    return dict(fault=fault, out_check=OUT_ANY, flags=FLAG_MUL_BUSY,
+                **trigger(PC_FIRST_MUL, 1, MUL_DELAY, phase=PHASE_EXECUTE))
 
 
 def main():

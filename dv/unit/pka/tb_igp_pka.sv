@@ -40,6 +40,7 @@ module tb_igp_pka;
   localparam int unsigned FLAG_TRACE_REF = 0;
   localparam int unsigned FLAG_TRACE_CMP = 1;
   localparam int unsigned FLAG_STALL = 2;
+  localparam int unsigned FLAG_MUL_BUSY = 3;
 
   localparam logic [7:0] FAULT_NONE = 8'd0;
   localparam logic [7:0] FAULT_RAM = 8'd1;
@@ -149,6 +150,7 @@ module tb_igp_pka;
   int unsigned fault_waited = 0;
   bit fault_fired = 1'b0;
   bit fault_held = 1'b0;
+  bit abort_mul_busy = 1'b0;
   logic [8:0] pc_before = '0;
   logic addr_force = 1'b0;
   logic [WRAM_DATA_W-1:0] rdata_flip = '0;
@@ -558,6 +560,7 @@ module tb_igp_pka;
     fault_waited = 0;
     fault_fired = 1'b0;
     fault_held = 1'b0;
+    abort_mul_busy = 1'b0;
     pc_before = '1;
   endtask
 
@@ -608,8 +611,14 @@ module tb_igp_pka;
       FAULT_BASE: hook_force_base(fault_force[P256_W-1:0]);
       FAULT_RDATA: rdata_flip = fault_mask;
       FAULT_ADDR: addr_force = 1'b1;
-      FAULT_ZEROIZE: zeroize = 1'b1;
-      FAULT_CLEAR: clear = 1'b1;
+      FAULT_ZEROIZE: begin
+        zeroize = 1'b1;
+        abort_mul_busy = hook_mul_busy();
+      end
+      FAULT_CLEAR: begin
+        clear = 1'b1;
+        abort_mul_busy = hook_mul_busy();
+      end
       FAULT_OUTSRC: hook_force_outsrc(fault_force);
       default: $fatal(1, "%s: unknown fault kind %0d", name, fault_kind);
     endcase
@@ -885,7 +894,10 @@ module tb_igp_pka;
     trace_on = 1'b0;
     total += cycles;
     if (aborted) begin
-      $display("%s: %0d: aborted in run cycle %0d", name, cycle, cycles);
+      $display("%s: %0d: aborted in run cycle %0d, multiplier %s", name, cycle, cycles,
+               abort_mul_busy ? "busy" : "empty");
+      if (flags[FLAG_MUL_BUSY])
+        check(abort_mul_busy, $sformatf("%s: multiplier empty at the abort", name));
       check_abort(index, name);
       return;
     end

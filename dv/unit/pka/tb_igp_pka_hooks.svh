@@ -20,6 +20,12 @@
     return u_dut.out_load;
   endfunction
 
+  // Tell whether the multiplier's stages ahead of its output register hold data
+  function automatic bit hook_mul_busy();
+    return (u_dut.u_alu.u_mul.low_r != '0) || u_dut.u_alu.u_mul.low_carry_r ||
+        (u_dut.u_alu.u_mul.high_sum_r != '0) || (u_dut.u_alu.u_mul.high_carry_r != '0);
+  endfunction
+
   // Program counter, phase and phase cycle, packed for the trace
   function automatic logic [31:0] hook_step();
     return {u_dut.u_seq.pc_r, u_dut.u_seq.fsm_r, 18'(u_dut.u_seq.count_r)};

@@ -1,6 +1,6 @@
 # Public-key engine: two MEASUREs, an ATTEST_KEY and an ATTEST_SIGN at full size, a
-# deposit in one copy of d and of k, and a signature with s = 0, the last three
-# repeating the trace of their clean command
+# zeroize and a clear in the first MUL, a deposit in one copy of d and of k, and a
+# signature with s = 0, the last three repeating the trace of their clean command
 
 # Cases of one suite, and the engine's data registers with their include path
 define pka_gen
