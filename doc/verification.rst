@@ -1217,8 +1217,12 @@ Cases
      - Cases
    * - ``pka``
      - MEASURE from M = 0 and from a random M. ATTEST_KEY and ATTEST_SIGN with random
-       values, the references of the trace. ATTEST_KEY with d_1's row flipped and
-       its entropy acknowledges withheld, ATTEST_SIGN with k_2's row flipped, and ATTEST_SIGN with s = 0 from
+       values, the references of the trace. ATTEST_KEY with a zeroize and
+       ATTEST_SIGN with a unit clear 8 cycles into the execute phase of the first
+       MUL (instruction 29), each checked as an abort and failed unless the
+       multiplier's stages ahead of its output register hold data at the abort.
+       ATTEST_KEY with d_1's row flipped and its entropy acknowledges withheld,
+       ATTEST_SIGN with k_2's row flipped, and ATTEST_SIGN with s = 0 from
        e = -r d mod n (``UNIT_RETRY``), each with the trace compared
    * - ``make pka-full``
      - MEASURE with M and V all ones, with V zero, and with stalls. ATTEST_KEY with
