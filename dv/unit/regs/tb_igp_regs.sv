@@ -1264,6 +1264,16 @@ module tb_igp_regs;
     check_eq(data & mask, expected, what);
   endtask
 
+  // Write each byte of a 16-bit power register on its own strobe
+  task automatic power_byte_strobes(input logic [11:0] addr, input string name);
+    write_reg(addr, 32'hFFFF_5AC3, 1'b0, 4'b0010);
+    expect_reg(addr, 32'h0000_5AFF, $sformatf("%s byte 1 only", name));
+    write_reg(addr, 32'hFFFF_FF3C, 1'b0, 4'b0001);
+    expect_reg(addr, 32'h0000_5A3C, $sformatf("%s byte 0 only", name));
+    write_reg(addr, 32'h0000_0000, 1'b0, 4'b1100);
+    expect_reg(addr, 32'h0000_5A3C, $sformatf("%s bytes 3 and 2 hold no field", name));
+  endtask
+
   task automatic push(input logic [31:0] word, input logic expect_err = 1'b0);
     write_reg(A_CMD, word, expect_err);
   endtask
@@ -1920,6 +1930,61 @@ module tb_igp_regs;
           "configuration outputs after byte writes");
     write_reg(A_AGE_CTRL, 32'h0000_0001);
     expect_reg(A_AGE_CTRL, 32'h0000_0001, "AGE_CTRL back to its reset value");
+
+    // Power and retry registers: all ones, unlisted bits read zero
+    write_reg(A_BUS_RETRY, 32'hFFFF_FFFF);
+    write_reg(A_PWR_TIMEOUT, 32'hFFFF_FFFF);
+    write_reg(A_PWR_SETTLE, 32'hFFFF_FFFF);
+    write_reg(A_PWR_OFF, 32'hFFFF_FFFF);
+    expect_reg(A_BUS_RETRY, 32'h0000_000F, "BUS_RETRY all ones, bits 31:4 read zero");
+    expect_reg(A_PWR_TIMEOUT, 32'h0000_FFFF, "PWR_TIMEOUT all ones, bits 31:16 read zero");
+    expect_reg(A_PWR_SETTLE, 32'h0000_FFFF, "PWR_SETTLE all ones, bits 31:16 read zero");
+    expect_reg(A_PWR_OFF, 32'h0000_FFFF, "PWR_OFF all ones, bits 31:16 read zero");
+    check(
+        (cfg.bus_retry == 4'hF) && (cfg.pwr_timeout == 16'hFFFF) &&
+          (cfg.pwr_settle == 16'hFFFF) && (cfg.pwr_off == 16'hFFFF),
+        "configuration outputs follow the power and retry registers at all ones");
+
+    // Single byte strobes keep the other byte
+    write_reg(A_BUS_RETRY, 32'h0000_0000, 1'b0, 4'b1110);
+    expect_reg(A_BUS_RETRY, 32'h0000_000F, "BUS_RETRY without byte 0 strobe");
+    write_reg(A_BUS_RETRY, 32'hFFFF_FFF5, 1'b0, 4'b0001);
+    expect_reg(A_BUS_RETRY, 32'h0000_0005, "BUS_RETRY byte 0 only");
+    power_byte_strobes(A_PWR_TIMEOUT, "PWR_TIMEOUT");
+    power_byte_strobes(A_PWR_SETTLE, "PWR_SETTLE");
+    power_byte_strobes(A_PWR_OFF, "PWR_OFF");
+    check(
+        (cfg.bus_retry == 4'h5) && (cfg.pwr_timeout == 16'h5A3C) &&
+          (cfg.pwr_settle == 16'h5A3C) && (cfg.pwr_off == 16'h5A3C),
+        "configuration outputs after byte writes of the power and retry registers");
+
+    // Full writes of zero
+    write_reg(A_BUS_RETRY, 32'h0000_0000);
+    write_reg(A_PWR_TIMEOUT, 32'h0000_0000);
+    write_reg(A_PWR_SETTLE, 32'h0000_0000);
+    write_reg(A_PWR_OFF, 32'h0000_0000);
+    expect_reg(A_BUS_RETRY, 32'h0000_0000, "BUS_RETRY cleared");
+    expect_reg(A_PWR_TIMEOUT, 32'h0000_0000, "PWR_TIMEOUT cleared");
+    expect_reg(A_PWR_SETTLE, 32'h0000_0000, "PWR_SETTLE cleared");
+    expect_reg(A_PWR_OFF, 32'h0000_0000, "PWR_OFF cleared");
+    check(
+        (cfg.bus_retry == 4'h0) && (cfg.pwr_timeout == 16'h0000) &&
+          (cfg.pwr_settle == 16'h0000) && (cfg.pwr_off == 16'h0000),
+        "configuration outputs follow the power and retry registers cleared");
+
+    // Restore the reset values
+    write_reg(A_BUS_RETRY, 32'd3);
+    write_reg(A_PWR_TIMEOUT, 32'd1000);
+    write_reg(A_PWR_SETTLE, 32'd64);
+    write_reg(A_PWR_OFF, 32'd256);
+    expect_reg(A_BUS_RETRY, 32'd3, "BUS_RETRY back to its reset value");
+    expect_reg(A_PWR_TIMEOUT, 32'd1000, "PWR_TIMEOUT back to its reset value");
+    expect_reg(A_PWR_SETTLE, 32'd64, "PWR_SETTLE back to its reset value");
+    expect_reg(A_PWR_OFF, 32'd256, "PWR_OFF back to its reset value");
+    check(
+        (cfg.bus_retry == 4'd3) && (cfg.pwr_timeout == 16'd1000) && (cfg.pwr_settle == 16'd64) &&
+          (cfg.pwr_off == 16'd256),
+        "configuration outputs back to the reset values");
 
     $display("phase: RO registers");
     // All ones where the gate allows it, unlisted bits read zero
