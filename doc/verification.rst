@@ -2933,13 +2933,16 @@ M114 takes the exponent bit at the old count in the one cycle after a loop end, 
 fetch cycle in which nothing reads the bit, and its miter proves it in about 1 s.
 M122 changes a row index whose two bits are the same for both expressions, and its
 Yosys script proves all 12,192 paired nets of the engine in about 46 s. M117 stops a
-write of ``PWR_SETTLE`` from clearing bits and is not caught yet, because the
-register test has no partial-strobe or bit-clearing write of ``PWR_SETTLE``,
-``PWR_TIMEOUT``, ``PWR_OFF`` or ``BUS_RETRY``. M126 keeps the
-multiplier's output register over a clear or a zeroize for one cycle and is not
-caught yet, because no CI run clears or zeroizes the engine while the multiplier
-holds data. M97 now counts as proved by its miter in every run, so M22 is the only
-waived row. ``make mutants JOBS=4`` ran all 113 rows on the release 2.1 RTL in
+write of ``PWR_SETTLE`` from clearing bits and survived, because the register test
+had no partial-strobe or bit-clearing write of ``PWR_SETTLE``, ``PWR_TIMEOUT``,
+``PWR_OFF`` or ``BUS_RETRY``. The register test now writes each of them full, one
+byte at a time and zero, and catches M117 in the simulator. M126 keeps the
+multiplier's output register over a clear or a zeroize for one cycle and survived,
+because no CI run cleared or zeroized the engine while the multiplier held data.
+``pka`` now zeroizes and clears the engine in its first multiplication and checks
+every data register in the next cycle, and catches M126 in the simulator. M97 now
+counts as proved by its miter in every run, so M22 is the only waived row. Before
+those two tests, ``make mutants JOBS=4`` ran all 113 rows on the release 2.1 RTL in
 10 min 14 s on the 8-core machine, shared with other runs at a load average of 12 to
 17, and it failed on M117 and M126.
 
@@ -2952,15 +2955,15 @@ waived row. ``make mutants JOBS=4`` ran all 113 rows on the release 2.1 RTL in
    * - In the table
      - 113
    * - Caught in the simulator
-     - 107
+     - 109
    * - Caught only in Verilator
      - 0
    * - Proved equivalent in the run (M97, M114, M122)
      - 3
    * - Waived as equivalent (M22)
      - 1
-   * - Not caught (M117, M126)
-     - 2
+   * - Not caught
+     - 0
 
 .. list-table:: What catches each row
    :header-rows: 1
@@ -3033,5 +3036,6 @@ waived row. ``make mutants JOBS=4`` ran all 113 rows on the release 2.1 RTL in
      - Not caught, waived as equivalent, with the reason in the table
    * - ``regs``, ``pka``
      - M117, M126
-     - Not caught. The register test needs the strobe checks above, and the engine
-       test a clear and a zeroize while the multiplier holds data.
+     - The strobe checks of the power and bus retry registers (M117), and the zero
+       check of the engine's registers after a zeroize and a clear in its first
+       multiplication (M126)
