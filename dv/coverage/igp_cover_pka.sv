@@ -63,8 +63,12 @@ module igp_cover_pka
   end
 
   // The status and every check code at the done of the run step. Only the engine's
-  // unit test reaches UNIT_RETRY, with chosen d, k and e.
-  covergroup pka_run_cg @(posedge i_clk);
+  // unit test reaches UNIT_RETRY, with chosen d, k and e. Both groups sample at the
+  // falling edge, in the middle of the cycle in which their flops hold the point,
+  // because Verilator 5.052 samples a rising-edge group before or after the flops'
+  // update depending on the rest of the model, and missed every one-cycle run done
+  // of the top level that way.
+  covergroup pka_run_cg @(negedge i_clk);
     status: coverpoint status_r iff (armed_r && run_done_r) {
       bins ok = {UNIT_OK};
       bins retry = {UNIT_RETRY};
@@ -82,7 +86,7 @@ module igp_cover_pka
 
   // A zeroize and a reset end the run step, and the engine's draw waits 64 cycles for
   // an acknowledge
-  covergroup pka_abort_cg @(posedge i_clk);
+  covergroup pka_abort_cg @(negedge i_clk);
     zeroize: coverpoint zeroize_in_run_r iff (armed_r) {bins in_run = {1'b1};}
     reset: coverpoint reset_in_run_r iff (armed_r) {bins in_run = {1'b1};}
     withheld: coverpoint withheld_r iff (armed_r) {bins in_draw = {1'b1};}
