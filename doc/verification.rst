@@ -17,11 +17,13 @@ model or its own expected values, the RTL assertions that guard the same behavio
 in every run, and the formal proofs of the section below. A proof column left empty
 means that no proof covers the feature yet.
 
-Three runs are too long for CI and have make targets of their own, outside ``make
+Five runs are too long for CI and have make targets of their own, outside ``make
 test``. ``make pair-campaign`` flips every flip-flop bit of the decoder pair, ``make
 ro-agree`` runs the RO agreement responses that ``top_ro_agree`` leaves out, and
 ``make keccak-leak`` runs the Keccak leakage test with ten times the runs of
-``keccak_leak``. All three run in Verilator only.
+``keccak_leak``, all three in Verilator only. ``make attest-long`` runs the attest
+commands that the top-level attest tests leave out, and ``make pka-full`` the whole
+case list of the engine's unit test, both in the simulator and in Verilator.
 
 A top-level attest command takes about two million cycles. ``make test`` therefore
 runs one or two of them in each of six tests that run in parallel
