@@ -10,14 +10,12 @@ Not built or not run yet
 * Gate-level simulation runs without timing annotation. Only ``top_reconstruct``
   and the reset test run on the netlists (``make gate``, ``make gate-routed``),
   because the fault test reaches names that a netlist does not keep.
-* CI has little margin under its half-hour aim. A whole ``.ci/run`` on a clean clone
-  of the release 2.0 main with an empty HOME took 28 min 59 s on the 8-core build
-  machine, with a two-core equivalence run beside it for its first ten minutes and no
-  other job after that: about 20 min in ``make test``, 5 min in ``make formal`` and
-  4 min in ``make mutants``. It was not measured on a machine idle from the start.
-  Release 1.4 took 32 min 22 s on the otherwise idle machine, and a clean clone of it
-  took 13 min 54 s on another idle machine of the same kind, so the figure depends on
-  the machine more than on the release. No test was moved out of CI.
+* CI time depends on the machine and its load more than on the release. A whole
+  ``.ci/run`` on a clean clone of the release 2.1 tree with an empty HOME took 19 min
+  37 s on the 8-core build machine, with a long simulation beside it for its first ten
+  minutes: about 12 min in ``make test``, 2 min in ``make formal`` and 5 min in ``make
+  mutants``. Release 2.0 took 28 min 59 s on the same machine under another load. It
+  was not measured on a machine idle from the start.
 * ``make keccak-leak`` with 10,000 runs a group was last run on release 1.4. Release
   2.1 gave the Keccak unit two output modes, its output port and the vault's root
   stream, and the leakage tests (``keccak_leak`` in CI with 1,000 runs a group, and

@@ -1,17 +1,23 @@
 # Igil-PUF
 
-Release 2.0, with a two-level generalized concatenated code that reconstructs the root
-key from 3,008 PUF bits instead of 5,632, and a hardware check of the keystream
-generator. It follows release 1.4's masked Keccak unit and vault, release 1.3's
+Release 2.1, which adds an ECDSA P-256 attestation key pair derived from the root key,
+a measurement register and a public-key engine, and registers the reset inside the
+block. It follows release 2.0's two-level generalized concatenated code over 3,008 PUF
+bits and keystream check, release 1.4's masked Keccak unit and vault, release 1.3's
 duplicated decoder in delayed lockstep and release 1.2's anti-aging writes to the PUF
-SRAM and ring-oscillator PUF input.
+SRAM and ring-oscillator PUF input. From release 2.0 to 2.1: three new commands
+(MEASURE, ATTEST_KEY, ATTEST_SIGN), the public-key engine, a reset that the units see
+one cycle after the port, and an APB register file whose writes and address decode no
+longer pass through its read path.
 
 Igil-PUF is an SRAM-PUF root-key generator and key vault for a 130 nm secure
 element, written in SystemVerilog. It turns the power-up state of a 3,008-bit PUF
 SRAM, or the frequency comparisons of a ring-oscillator array, into a 256-bit root
 key with a code-offset fuzzy extractor, decodes in a fixed
 number of cycles, checks the helper record's HMAC tag before any key is released,
-and derives eight purpose-bound keys that leave the block only on sideload ports.
+derives eight purpose-bound keys that leave the block only on sideload ports, and
+signs attestation statements with a key pair that is derived from the root key and
+never stored.
 
 ```
              APB4                                   AHB-Lite to NVM
@@ -51,6 +57,21 @@ and derives eight purpose-bound keys that leave the block only on sideload ports
 
 ## Features
 
+- Attestation key pair: ATTEST_KEY derives d on NIST P-256 from the root key in
+  the masked Keccak unit and gives Q = dG, and ATTEST_SIGN gives an ECDSA signature
+  with SHA3-256 over M || D, where D is a staged digest and M a 256-bit measurement
+  register that MEASURE extends (M = SHA3-256(M || label)), LOCK freezes and only
+  reset clears. The nonce is hedged with fresh entropy. The public-key engine runs a
+  microcoded program from a constant table over a pipelined 32 x 32 multiplier
+  with operands in the work RAM: a Montgomery ladder over 320 bits of the blinded
+  scalar with complete formulas and randomized projective coordinates, Fermat
+  inversions, blinded mod-n arithmetic and a blinded reduction of d. Every command
+  takes one constant number of cycles for every root, message and entropy value.
+  d and k are derived twice, the executed scalar, the ladder invariant, the base
+  point, the result point and both s computations are checked, each check is a
+  two-bit code, and a failed check posts `ERR_FAULT` with nothing written to the
+  read-only `ATTEST_OUT` registers, which are loaded only from the engine's output
+  register after every secret row is wiped.
 - Code-offset secure sketch over a two-level generalized concatenated code: 47
   RM(1,6) blocks of 64 bits, whose 6-bit index is protected by RS(47,39) over
   GF(2^6) and whose sign bit by the binary subcode of the same RS code ([47,23],
@@ -118,7 +139,10 @@ and derives eight purpose-bound keys that leave the block only on sideload ports
 - Power handshake with a synchronizer and timeouts, health tests on every readout,
   AHB burst retry on ERROR, sticky alerts, one-hot FSM checks with duplicated
   dispatcher and vault state.
-- APB read data, ready and error driven from registers.
+- APB read data, ready and error driven from registers, with the address decode
+  registered in the setup phase and each write merged with its own register. The
+  reset is registered once per unit inside the block, and no input port reaches an
+  output port through logic alone.
 - A clock gate per unit, mapped onto the library's integrated clock gate for
   synthesis and layout. The PUF SRAM is powered only during a readout.
 
@@ -147,27 +171,32 @@ make equiv      # synthesized netlist against the RTL, routed against synthesize
 make gate       # gate-level simulation of the synthesized netlist (not in CI)
 make pair-campaign # flip every flip-flop bit of the decoder pair, about 20,000 runs in Verilator (not in CI)
 make ro-agree   # the RO agreement responses that CI leaves out, one long Verilator run (not in CI)
+make attest-long # the attest commands that CI leaves out: three roots, keys and signatures (not in CI)
+make pka-full   # the public-key engine's full unit test, 66 cases (not in CI)
 make keccak-leak # first-order leakage test of the Keccak unit with 10,000 runs a group, about 7 minutes (not in CI)
 make share-check # gated share nets in the synthesized, layout and routed netlists, 2 to 4 minutes (not in CI)
 make signoff    # synthesis, unit report, layout, equivalence, gate-level runs and share check on one revision (not in CI)
 ```
 
 CI runs the decoder pair's fault campaign over every register (`pair`, 2,000 runs),
-a fixed part of the RO agreement run (`top_ro_agree`, 28 responses) and the Keccak
-leakage test with 1,000 runs a group (`keccak_leak`). The campaign over every bit, the
-rest of the RO agreement run and the leakage test with 10,000 runs a group are the
-three separate targets above.
+a fixed part of the RO agreement run (`top_ro_agree`, 28 responses), the Keccak
+leakage test with 1,000 runs a group (`keccak_leak`), nine cases of the public-key
+engine's unit test (`pka`) and attest commands of about two million cycles each, one
+or two in each of six top-level tests that run in parallel (`top_attest_key`,
+`top_attest_sign`, `top_attest_fault`, `top_attest_fault_alu`, `top_attest_reset` and
+`top_attest_zeroize`), beside `top_measure`. The campaign over every bit, the rest of
+the RO agreement run, the leakage test with 10,000 runs a group, 40 more attest
+commands over three roots and all 66 engine cases are the five separate targets above.
 
 `.ci/run` installs the Python packages into `build/venv` and runs lint, elab, test,
 coverage, formal and mutants. Its `make test` builds the Verilator models with the
 coverage points, so `make coverage` only reads those runs, and each mutant runs in
 the simulator first and in Verilator only when the simulator does not catch it. A
-whole run on a clean clone of the release 2.0 main with an empty HOME took 28 min
-59 s on the 8-core build machine, with a two-core equivalence run beside it for its
-first ten minutes and no other job after that (`.ci/run`): about 1 min of set-up,
-lint and elab, 20 min of `make test`, 5 min of `make formal` and 4 min of
-`make mutants`. Every test runs in CI as in release 1.4, and no run was moved to a
-separate target. The team's own simulator, synthesis, layout and
+whole run on a clean clone of the release 2.1 tree with an empty HOME took 19 min
+37 s on the 8-core build machine, with a simulation of the long attest runs beside it
+for its first ten minutes (`.ci/run`): about 1 min of set-up, lint and elab, 12 min
+of `make test`, 2 min of `make formal` and 5 min of `make mutants`. Release 2.0 took
+28 min 59 s on the same machine under another load. The team's own simulator, synthesis, layout and
 equivalence tools are reached only through `tools/`, which also lists their
 versions ([tools/README.rst](tools/README.rst)). Python packages are listed in
 `dv/requirements.txt`.
@@ -187,7 +216,7 @@ clock gate for synthesis and layout.
 | Window count upset | never `OK` | 16 upsets of the 12 count bits spread over the seven stages, every one `ERR_FAULT`, windows of 1,420 to 5,516 cycles as the specification gives | `make run-top_window_count` |
 | Window of every agreement reconstruct | one length, at most 6,000 cycles | 3,468 cycles in all 750 of `top_agree` and all 25 of `top_gc_agree` | `make run-top_agree`, `make run-top_gc_agree` |
 | Window of RO reconstructs | the SRAM window, one length | 3,468 cycles for the nine reconstructs of `top_window` (SRAM and RO, passing, `ERR_TAG` and `ERR_DECODE`) and for the 28 RO reconstructs of `top_ro_agree` | `make run-top_window`, `make run-top_ro_agree` |
-| RO agreement of RTL and model | 500 responses at mean bit error 0.22, 100 at lambda 0.0378 and 100 enrolled at lambda 0.0378 and reconstructed at lambda 1.10, gate e = 10 | in CI, 28 responses from three devices agree on status, key, vault, the pass flags of all ten trials and the compare words of each reconstruct: the 20 at lambda 0.0378 and 0.8273 pass at trial 0, and of the 8 noisy ones 2, 1 and 1 pass at level-1 trials 0, 1 and 3 and 4 end `ERR_TAG` or `ERR_DECODE`, as the model says, every window 3,468 cycles. The other 672 (`make ro-agree`) were not run on release 2.0 | `make run-top_ro_agree` (CI) |
+| RO agreement of RTL and model | 500 responses at mean bit error 0.22, 100 at lambda 0.0378 and 100 enrolled at lambda 0.0378 and reconstructed at lambda 1.10, gate e = 10 | in CI, 28 responses from three devices agree on status, key, vault, the pass flags of all ten trials and the compare words of each reconstruct: the 20 at lambda 0.0378 and 0.8273 pass at trial 0, and of the 8 noisy ones 2, 1 and 1 pass at level-1 trials 0, 1 and 3 and 4 end `ERR_TAG` or `ERR_DECODE`, as the model says, every window 3,468 cycles. The other 672, run on release 2.0 (revision `9dbb262`) in 46 min 40 s, agree in all 63,168 compare words: 580 pass at trial 0, and of the 92 noisy ones 63, 8 and 2 pass at level-1 trials 0, 1 and 2 and 19 end `ERR_DECODE` or `ERR_TAG`, every window 3,468 cycles | `make run-top_ro_agree` (CI), `make ro-agree` |
 | RTL and model agreement | 500 responses at p_b 0.22 | 500 at 0.22 and 250 drifted to mean p_b 0.30, every status, key and trial pass flag equal. At 0.22 all 500 pass at trial 0 of both levels. Of the drifted 250, level 1 passes at trials 0 to 4 in 85, 8, 9, 5 and 1, 142 decode a wrong level-1 word, 70 of them end `ERR_DECODE` and 72 `ERR_TAG`, and 108 pass, as the model says | `make run-top_agree` |
 | Agreement with injected errors | failures at level 1 and level 2 and `ERR_DECODE`, each predicted by the model | 21 SRAM and 4 RO reconstructs from fixed readouts with errors placed at both levels: first passes at level-1 trials 0 to 4 in 9, 1, 1, 3 and 2 and at level-2 trials 0 to 4 in 9, 1, 2, 2 and 2, 2 tau + delta = 8 at every trial of each level, a wrong index corrected at level 1, wrong level-1 words ending `ERR_TAG` and level-2 failures ending `ERR_DECODE`, every status, level and trial as the model says | `make run-top_gc_agree` |
 | Keccak unit function | SHA3-256, SHAKE256 and HMAC-SHA3-256 with random shares and seeds | 64 digests, KDFs, HMACs and derives equal to Python's `hashlib`, `hmac` and the `cryptography` package, with random input shares, generator seeds and reseeds; every permutation 144 cycles | `make run-keccak` |
@@ -198,26 +227,30 @@ clock gate for synthesis and layout.
 | Zeroize and reset in mid-permutation | every share, cross term and generator bit zero within the bound, next reconstruct loads the key | zeroize and one-cycle resets in a KDF and in an HMAC permutation; both state shares and the cross terms also zero after every KDF | `make run-top_mask_zero` |
 | Anti-aging stress balance | every cell at its complement at least as long as at its power-up value | 0 of 3,008 cells unbalanced in every readout of an enroll (16 readouts) and of the reconstructs; request high exactly 2H + dwell in every readout | `make run-top_age` |
 | Off-time after every power-down | next power-up only after `PWR_OFF` cycles with the acknowledge low | kept after a normal end, a falling-acknowledge timeout, a zeroize in the writes and in the dwell, and resets in the writes; every following reconstruct loads the model's root with the SRAM's retention below `PWR_OFF` | `make run-top_age_abort` |
-| Idle flop toggles over 10,000 cycles | under 5% | 0 of 27,174 flop bits, both decoder copies, the Keccak shares and the keystream generator included | `make py-idle_power` |
+| Idle flop toggles over 10,000 cycles | under 5% | 0 of 31,451 flop bits, both decoder copies, the Keccak shares, the keystream generator and the public-key engine included | `make py-idle_power` |
 | Response wipe after the last response lane of the KDF | registers and rows zero within the bounds of the specification | reconstruct: registers zero from cycle 3, rows 148 to 241 from cycle 97; enroll: registers by cycle 4 and rows 148 to 255 by cycle 112 (bounds 6 and 114). The bounds also hold when the rebuild's done is stopped or delayed | `make run-top_wipe`, `make run-top_window_done` |
 | RM decoder throughput | 24 cycles per block at level 1, fixed | 24 cycles per block at level 1 and 4 at level 2, back to back, 48 and 7 cycles from acceptance to result | `make run-rmdec` |
 | GMD sequencer, last block to done | constant, inside the window | 401 cycles at each level, constant | `make run-gmd` |
-| Decoder pair fault campaign | no silent run, every register flipped in CI and every bit in the separate target | CI: 2,000 runs over all 182 registers (7,362 bits), 411 detected, 0 silent, a detected difference at most 3 cycles after copy A's output first differs, both decoder clock requests low in all 33,640 idle request checks, all 384 deposits of copy A's GMD done in the pauses between candidate reads detected. The separate campaign over every bit was not run on release 2.0 | `make run-pair` |
+| Attest command, last entropy word to result | at most 2,500,000 cycles, constant | MEASURE 198, ATTEST_KEY 2,003,047 and ATTEST_SIGN 2,163,538 cycles in every command of the CI tests and in all 40 commands of `make attest-long` over three roots, several measurements, digests and entropy values, for `OK` and `ERR_FAULT` alike | `make run-top_attest_key`, `make run-top_attest_sign`, `make run-top_attest_fault`, `make attest-long` |
+| Attestation agreement of RTL and model | Q and (r, s) bit for bit, each verified with the `cryptography` package | ATTEST_KEY and ATTEST_SIGN after a reconstruct on digests of zero, all ones and one whose e is at least n and on several measurements: every ATTEST_OUT word, status and M equal to the model, every key and signature verified; MEASURE bit for bit, refused after LOCK, kept over a zeroize and zero after a reset; both commands `ERR_NO_ROOT` with no entropy drawn without a root and `OK` after LOCK | `make run-top_measure`, `make run-top_attest_key`, `make run-top_attest_sign`, `make attest-long` |
+| Public-key engine unit test | every result and check code equal to the model | CI: 9 cases (MEASURE, ATTEST_KEY and ATTEST_SIGN, a zeroize and a clear in the first multiplication, deposits in one copy of d and of k, s = 0 giving `ERR_RETRY`), the instruction step and work RAM address trace equal cycle by cycle for different scalars. `make pka-full`: 66 cases with scalars, blinding values, reduction inputs and e at their edges, r = 0 and s = 0, each check failing alone from its deposit, and the output register's load redirected to a row of d, which brings only a zeroed row | `make run-pka`, `make pka-full` |
+| Engine checks at the top level | a failed check never ends `OK` | deposits in the ladder's work RAM rows and ALU registers end with `ERR_FAULT` at the constant count, the fatal alert and `ATTEST_OUT` zero; zeroize and a one-cycle reset in the ladder followed by an APB access and an attest command that gives the model's output | `make run-top_attest_fault`, `make run-top_attest_fault_alu`, `make run-top_attest_zeroize`, `make run-top_attest_reset` |
+| Decoder pair fault campaign | no silent run, every register flipped in CI and every bit in the separate target | CI: 2,000 runs over all 182 registers (7,362 bits), 411 detected, 0 silent, a detected difference at most 3 cycles after copy A's output first differs, both decoder clock requests low in all 33,640 idle request checks, all 384 deposits of copy A's GMD done in the pauses between candidate reads detected. Every bit, on release 2.0 (revision `9dbb262`): 20,000 runs over all 7,362 bits, 5,079 detected, 14,921 masked, 0 silent, at most 3 cycles from the first output difference, all 1,140 read-pause deposits detected | `make run-pair`, `make pair-campaign` |
 | Same bit flipped in both copies in the same cycle | a figure, not a target | 88 of 300 detected (29%), 29 changed a copy A output without a lockstep error | `make run-pair` |
 | Lockstep error at the ports | `ERR_FAULT` at the window's end inside it, fatal at once outside | the tested flips of copy A and copy B in a window, and feed transfers skipped, repeated or moved across the pass boundary and inside level 2, each give `ERR_FAULT` at 3,468 cycles with the `lockstep` cause, an empty vault and refused commands; idle flips of copy B, the last compare stage and the flag raise the fatal alert by the third cycle | `make run-top_pair_fault`, `make run-top_pair_idle` |
 | Decision codes, window length check and status codes | never `OK` on a fault, no hang | each tag match, window fault and schedule code bit forced, each window done stopped or delayed, and every bit of both unit status registers flipped at the reconstruct handoffs (one bit at each enroll handoff) gives `ERR_FAULT` | `make run-top_window_code`, `make run-top_window_done`, `make run-top_status_flip` |
 | One-cycle reset and zeroize in mid-operation | ports quiet, access in the first cycle after, next reconstruct loads the key | resets in the SRAM reads, complement writes and dwell, in an RO gate and count read, in the RM feed, a GMD trial, the candidate reads of the rebuild and a permutation, and a zeroize and a reset in each of the four decode steps, with every assertion on | `make run-top_reset_mid`, `make run-top_ro_reset_mid`, `make run-top_reset_decode`, `make run-top_decode_abort` |
-| Line and branch coverage of the RTL | at least 90% each | lines 583 of 594 (98.1%), branches 1,099 of 1,100 (99.9%), 194 of 194 cover points hit, the first passing trial of each level, `ERR_DECODE`, 2 tau + delta = 8 at each level and the keystream faults of each command included | `make coverage` |
-| Formal proofs | every proof passes | 37 proof tasks pass: constant time of the RM decoder (both levels), RS decoder and GMD sequencer (both levels) at RM(1,4) with RS over GF(2^4) (unbounded), of the decoder pair (two pairs, induction, small size), the pair's lockstep flag, the masked chi row, vault zeroize, sideload arbiter, queues, work RAM mux, AHB manager and helper write data within the 296-word record, APB read data, the power handshake's off-time, the RO measurement rule, the key cone over every register (three tasks, the keystream check's flag cut as readable by design) and the zeroize wiring checks | `make formal` |
-| Mutants | 30 rows, caught or waived (at most two); later draws only add rows | 92 rows, these being deliberate test bugs on copies: 20 drawn over the two-level code, the keystream check and the registered step decode (10 in control logic), and the directed vault refresh row M86; 90 caught in the simulator, M22 and M97 waived as equivalent (M97 by a miter proof). Ten rows left the table with their rewritten lines | `make mutants` |
-| Synthesis, slow corner, before layout | setup not negative | 164,937 cells (196,623 in release 1.4), 26,341 flip-flops, setup slack 0.19 ns (layout estimate) and 0.649 ns (ideal clock), on the reset port into the decoder copies; the dispatcher's command-to-post path, 0.074 ns in release 1.4, is no longer among the worst; 11 clock gates, no latch; decoder copies A and B 19,604 cells and 3,336 flip-flops each (34,707 and 5,657 in release 1.4), none merged across them; the cells of every unit against release 1.4 are in the synthesis guide | `make synth`, `make signoff-base` |
-| Layout of the whole block, slow and fast corners | all nets routed, no DRC violation, no negative slack | 210,353 nets routed, 0 DRC and 0 antenna violations; setup 0.164 and 1.388 ns, hold 0.527 and 0.109 ns; die 2,259.4 um square | `make pnr` |
-| Equivalence of netlists and RTL | proved | synthesized netlist equivalent to the RTL, routed netlist equivalent to the synthesized netlist register by register, both from the RTL in the tree by its digest; the gated key and tag share nets zero while their gate is off and ahead of their XOR in the synthesized, layout and routed netlists (960 nets each) | `make equiv`, `make share-check` |
-| Gate-level simulation | one top-level test, known control outputs from X | `top_reconstruct` passes its 443 checks on the synthesized and the routed netlist, with the record and trial flag peeks of the RTL run skipped; every control output known after reset (10,272 checks) | `make gate`, `make gate-routed` |
+| Line and branch coverage of the RTL | at least 90% each | lines 1,048 of 1,070 (97.9%), branches 1,406 of 1,408 (99.9%), 219 of 219 cover points hit, among them each attest command's start and results, each engine check failing, a zeroize and a reset in the engine's run and a withheld acknowledge in its draw | `make coverage` |
+| Formal proofs | every proof passes | 44 proof tasks pass: the release 2.0 proofs, the two-copy constant-time proof of the public-key engine at full loop counts with its arithmetic unit cut and with it in place (unbounded, k-induction), the engine's zeroize from the flag's second cycle (unbounded), the key cone over the engine's secret registers with ATTEST_OUT's input cone the engine's output register alone, and the zeroize wiring of the engine and ATTEST_OUT | `make formal` |
+| Mutants | 30 rows, caught or waived (at most two); later draws only add rows | 113 rows, these being deliberate test bugs on copies: 22 drawn over the release 2.1 lines (11 in control logic), 109 caught in the simulator, M97, M114 and M122 proved equivalent by their proofs in every run, and M22 waived. M31 left the table with its rewritten line | `make mutants` |
+| Synthesis, slow corner, before layout | setup not negative; the engine's own paths at least 1.25 ns | 199,001 cells (164,937 in release 2.0), 30,533 flip-flops, setup slack 0.14 ns (layout estimate) and 0.536 ns (ideal clock) at the slow corner and 5.435 ns at the fast corner, on a dispatcher one-hot check into the alert controller; with the release 1.4 keep list 0.42 ns and 0.417 ns; 12 clock gates, no latch, no port-to-port path. Public-key engine 25,324 cells, 3,024 flip-flops and 356,736 um2; its inner paths 0.705 ns by the ideal clock and 0.142 ns by the layout estimate, short of the 1.25 ns aimed at (see the known issues); the cells of every unit against release 2.0 are in the synthesis guide | `make synth`, `make signoff-base` |
+| Layout of the whole block, slow and fast corners | all nets routed, no DRC violation, no negative slack | 249,425 nets routed, 0 DRC and 0 antenna violations; setup 3.054 and 5.532 ns, hold 0.672 and 0.134 ns; die 2,446.6 um square | `make pnr` |
+| Equivalence of netlists and RTL | proved | synthesized netlist equivalent to the RTL, routed netlist equivalent to the synthesized netlist register by register; the marked key and tag share nets (960) proved equal to their RTL nets, zero while their gate is off and the only path into their registers, in the synthesized, layout and routed netlists | `make equiv`, `make share-check` |
+| Gate-level simulation | one top-level test, known control outputs from X | `top_reconstruct` passes its 443 checks on the synthesized and the routed netlist, with the record and trial flag peeks of the RTL run skipped; every control output known after reset (10,273 checks) | `make gate`, `make gate-routed` |
 
 The block was laid out whole, not at reduced size or unit by unit, on the final RTL
-(revision `67a0392`; later commits change tests and documents only). `make synth`,
-`make pnr`, `make equiv` and `make gate` are not part of CI.
+(revision `6b55f85`; later commits change tests, synthesis reports and documents
+only). `make synth`, `make pnr`, `make equiv` and `make gate` are not part of CI.
 
 ## Known issues
 
@@ -236,6 +269,10 @@ holds counts and sums unmasked, the RO thresholds rest on a stated frequency sca
 the masking is first order in a model of register toggles without glitches or
 coupling, the keystream generator's state is not masked, the kit's own DRC and LVS
 decks are not run on the layout, gate-level simulation runs without timing
-annotation, the share mask generator is not a cryptographic generator, the RO
-agreement run outside CI and the bit-level pair campaign were not run on release
-2.0, and some proofs run at small sizes only or leave parts out, as the verification guide says.
+annotation and runs no attest command, the share mask generator is not a
+cryptographic generator, the public-key engine holds d, k and the points unmasked and
+its checks cannot see a fault that acts on both copies alike, neither the block nor
+the engine keeps a tenth of the period of setup slack before layout (0.536 ns and
+0.705 ns by the ideal clock), the share check script is longer than the 200 lines
+aimed at, the Keccak unit's new output modes are not leakage-tested, and some proofs
+run at small sizes only or leave parts out, as the verification guide says.
