@@ -1803,8 +1803,11 @@ output register read zero. This covers c_d, c_k, d, k, k', e, the blinding value
 the ladder's points, the ALU's operands and the executed scalar, and it holds for
 every result. All of them are cleared before ``ATTEST_OUT`` is loaded, and
 ``ATTEST_OUT`` is loaded from the output register alone, which holds the checked r
-and s or the affine Q and nothing else. The output register is cleared at the end
-of the command, before the next command starts.
+and s or the affine Q and nothing else. The engine zeroes every row that held a
+secret before it loads its output register, so an upset of that load's row address
+can bring only a zero or a public value into it, and the output check then fails.
+The output register is cleared at the end of the command, before the next command
+starts.
 
 A zeroize, a fatal alert or a reset in the middle of an attest command ends it
 without a result. The engine's registers and ``ATTEST_OUT`` are cleared in the
