@@ -10,4 +10,6 @@ interface igp_puf_if (
   logic [31:0] rdata;
   logic        pwr_req;
   logic        pwr_ack;
+  // High while the model drives an acknowledge that the block did not ask for
+  logic        ack_free;
 endinterface

@@ -65,6 +65,24 @@ class igp_puf_model;
   // The array keeps its contents this long after the acknowledge falls
   int unsigned retention_cycles = RETENTION_DEFAULT;
 
+  // Acknowledges the block did not ask for, off unless a test calls free_ack or sets
+  // late_cycles. free_ack raises the acknowledge by itself (a glitch of the switch)
+  // for a number of sampling edges. With late_cycles non-zero the next request gets
+  // no answer while it is high: the acknowledge rises late_cycles cycles after the
+  // request rose, whatever the request does by then, and stays high for late_hold
+  // edges. Either way the edges lie FREE_EDGE_NS after a rising clock edge, so every
+  // edge samples a settled value, and vif.ack_free is high from the rise until the
+  // first edge that samples the fall. The array is powered while the acknowledge is
+  // high, as for a readout, but such a power-up is not counted in powerups.
+  localparam real FREE_EDGE_NS = 3.1;
+  int unsigned late_cycles = 0;
+  int unsigned late_hold = 1;
+  int unsigned free_acks = 0;
+  int unsigned free_request_cycle = 0;
+  int unsigned free_rise_cycle = 0;
+  int unsigned free_fall_cycle = 0;
+  event free_done;
+
   // Register values as the test last wrote them, back at their reset values in reset
   int unsigned settle = PWR_SETTLE_RESET;
   int unsigned off = PWR_OFF_RESET;
@@ -193,6 +211,7 @@ class igp_puf_model;
 
   task run();
     vif.pwr_ack = 1'b0;
+    vif.ack_free = 1'b0;
     vif.rdata <= 'x;
     fork
       power_loop();
@@ -207,6 +226,10 @@ class igp_puf_model;
       wait (vif.pwr_req === 1'b1);
       if (ack_never) begin
         while (vif.pwr_req === 1'b1) @(vif.pwr_req);
+        continue;
+      end
+      if (late_cycles != 0) begin
+        late_ack();
         continue;
       end
       #(on_delay + 0.1 * rng.below(spread_tenths + 1));
@@ -225,8 +248,57 @@ class igp_puf_model;
     end
   endtask
 
-  // Return the retained array inside the retention time, a fresh draw after it
+  // Answer the request that has just risen late_cycles cycles after its rise: the
+  // first edge that samples the acknowledge high ends cycle r + late_cycles, r being
+  // the first cycle with the request high. free_ack raises it in the cycle after the
+  // edge it is called at, so it is called at the edge that ends r + late_cycles - 2.
+  task automatic late_ack();
+    int unsigned delay = late_cycles;
+    late_cycles = 0;
+    if (delay < 2) $fatal(1, "PUF late acknowledge of %0d cycles", delay);
+    @(posedge vif.clk);
+    free_request_cycle = ctl.cycle;
+    repeat (delay - 2) @(posedge vif.clk);
+    free_ack(late_hold);
+  endtask
+
+  // Drive the acknowledge high by itself, from FREE_EDGE_NS after the next rising edge
+  // for exactly high edges, and return at the first edge that samples it low. The
+  // cycles of the first edge that samples it high and of the first that samples it
+  // low are free_rise_cycle and free_fall_cycle.
+  task automatic free_ack(int unsigned high);
+    if (high == 0) $fatal(1, "PUF free acknowledge of zero cycles");
+    @(posedge vif.clk);
+    #(FREE_EDGE_NS);
+    vif.ack_free = 1'b1;
+    power_up_array();
+    vif.pwr_ack = 1'b1;
+    powered = 1'b1;
+    @(posedge vif.clk);
+    free_rise_cycle = ctl.cycle;
+    repeat (high - 1) @(posedge vif.clk);
+    #(FREE_EDGE_NS);
+    vif.pwr_ack = 1'b0;
+    powered = 1'b0;
+    ack_fall_cycle = ctl.cycle;
+    ever_powered = 1'b1;
+    @(posedge vif.clk);
+    free_fall_cycle = ctl.cycle;
+    vif.ack_free = 1'b0;
+    free_acks++;
+    ->free_done;
+    $display("[%0d] PUF SRAM acknowledge high by itself from cycle %0d, low from cycle %0d",
+             ctl.cycle, free_rise_cycle, free_fall_cycle);
+  endtask
+
+  // A power-up of a readout
   function void power_up();
+    power_up_array();
+    powerups++;
+  endfunction
+
+  // Return the retained array inside the retention time, a fresh draw after it
+  function void power_up_array();
     if (ever_powered && ctl.cycle - ack_fall_cycle < retention_cycles) begin
       retained_powerups++;
       if (power_cycles.size() > 0) power_cycles[$].retained = 1'b1;
@@ -235,7 +307,6 @@ class igp_puf_model;
     end else begin
       power_up_state();
     end
-    powerups++;
     next_addr = 0;
     foreach (state[word]) begin
       powerup_value[word] = state[word];

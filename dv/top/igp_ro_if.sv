@@ -5,6 +5,8 @@ interface igp_ro_if (
 );
   logic        pwr_req;
   logic        pwr_ack;
+  // High while the model drives an acknowledge that the block did not ask for
+  logic        ack_free;
   logic [7:0]  group;
   logic        run;
   logic        cs;

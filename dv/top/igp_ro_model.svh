@@ -69,6 +69,21 @@ class igp_ro_model;
   bit ack_hold = 1'b0;
   bit powered = 1'b0;
 
+  // Acknowledges the block did not ask for, as in the SRAM model: free_ack raises the
+  // acknowledge by itself for a number of sampling edges, and a non-zero late_cycles
+  // answers the next request late_cycles cycles after it rose, for late_hold edges,
+  // whatever the request does by then. The edges lie FREE_EDGE_NS after a rising
+  // clock edge, vif.ack_free is high from the rise until the first edge that samples
+  // the fall, and such a power-up is not counted in powerups.
+  localparam real FREE_EDGE_NS = 3.1;
+  int unsigned late_cycles = 0;
+  int unsigned late_hold = 1;
+  int unsigned free_acks = 0;
+  int unsigned free_request_cycle = 0;
+  int unsigned free_rise_cycle = 0;
+  int unsigned free_fall_cycle = 0;
+  event free_done;
+
   // Register values as the test last wrote them, back at their reset values in reset
   int unsigned settle = PWR_SETTLE_RESET;
   int unsigned off = PWR_OFF_RESET;
@@ -197,6 +212,7 @@ class igp_ro_model;
 
   task run();
     vif.pwr_ack = 1'b0;
+    vif.ack_free = 1'b0;
     vif.rdata <= 'x;
     fork
       power_loop();
@@ -213,6 +229,10 @@ class igp_ro_model;
         while (vif.pwr_req === 1'b1) @(vif.pwr_req);
         continue;
       end
+      if (late_cycles != 0) begin
+        late_ack();
+        continue;
+      end
       #(on_delay + 0.1 * rng.below(spread_tenths + 1));
       if (vif.pwr_req !== 1'b1) continue;
       powerups++;
@@ -227,6 +247,43 @@ class igp_ro_model;
       powered = 1'b0;
       ack_fall_cycle = ctl.cycle;
     end
+  endtask
+
+  // Answer the request that has just risen late_cycles cycles after its rise, as in
+  // the SRAM model
+  task automatic late_ack();
+    int unsigned delay = late_cycles;
+    late_cycles = 0;
+    if (delay < 2) $fatal(1, "RO late acknowledge of %0d cycles", delay);
+    @(posedge vif.clk);
+    free_request_cycle = ctl.cycle;
+    repeat (delay - 2) @(posedge vif.clk);
+    free_ack(late_hold);
+  endtask
+
+  // Drive the acknowledge high by itself for exactly high sampling edges and return at
+  // the first edge that samples it low, as in the SRAM model
+  task automatic free_ack(int unsigned high);
+    if (high == 0) $fatal(1, "RO free acknowledge of zero cycles");
+    @(posedge vif.clk);
+    #(FREE_EDGE_NS);
+    vif.ack_free = 1'b1;
+    vif.pwr_ack = 1'b1;
+    powered = 1'b1;
+    @(posedge vif.clk);
+    free_rise_cycle = ctl.cycle;
+    repeat (high - 1) @(posedge vif.clk);
+    #(FREE_EDGE_NS);
+    vif.pwr_ack = 1'b0;
+    powered = 1'b0;
+    ack_fall_cycle = ctl.cycle;
+    @(posedge vif.clk);
+    free_fall_cycle = ctl.cycle;
+    vif.ack_free = 1'b0;
+    free_acks++;
+    ->free_done;
+    $display("[%0d] RO acknowledge high by itself from cycle %0d, low from cycle %0d", ctl.cycle,
+             free_rise_cycle, free_fall_cycle);
   endtask
 
   task port_loop();

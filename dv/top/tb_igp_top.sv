@@ -210,7 +210,8 @@ module tb_igp_top;
   a_puf_request_after_off :
   assert property (@(posedge clk) disable iff (!started) $rose(puf.pwr_req) |-> !puf.pwr_ack);
   a_puf_ack_with_request :
-  assert property (@(posedge clk) disable iff (!started) $rose(puf.pwr_ack) |-> puf.pwr_req);
+  assert property (@(posedge clk) disable iff (!started)
+    $rose(puf.pwr_ack) |-> puf.pwr_req || puf.ack_free);
 
   // Ring-oscillator array and power switch
   a_ro_reset :
@@ -229,9 +230,102 @@ module tb_igp_top;
   a_ro_request_after_off :
   assert property (@(posedge clk) disable iff (!started) $rose(ro.pwr_req) |-> !ro.pwr_ack);
   a_ro_ack_with_request :
-  assert property (@(posedge clk) disable iff (!started) $rose(ro.pwr_ack) |-> ro.pwr_req);
+  assert property (@(posedge clk) disable iff (!started)
+    $rose(ro.pwr_ack) |-> ro.pwr_req || ro.ack_free);
   a_ro_one_domain :
   assert property (@(posedge clk) disable iff (!started) !(ro.pwr_req && puf.pwr_req));
+
+  // Off-time of both power switches, checked at the ports in every test. After every
+  // fall of a request, the request rises again only once the synchronized acknowledge
+  // has been low, with the request low, for PWR_OFF consecutive cycles (Off-time). The
+  // block takes each acknowledge through a two-flop synchronizer (PUF SRAM and power
+  // switch, step 2; the RO switch follows the same rules), so the synchronized
+  // acknowledge of cycle k is the port acknowledge sampled at the edge that ends cycle
+  // k - 2: a rise in cycle r needs r - f >= PWR_OFF + 2, f being the first cycle whose
+  // edge samples the port acknowledge low. The counts are those cycles, on the
+  // testbench clock. They restart in every cycle with i_rst_n low, and the copy of the
+  // synchronizer is cleared by the internal reset, one edge later, as the block's may
+  // be. The block restarts its own count at that internal reset, so these counts are
+  // never below the block's. PWR_OFF follows the accepted APB writes and is back at
+  // its reset value in reset; the rise in cycle r is held to the value of cycle r - 1,
+  // the one in force when the request is about to rise.
+  localparam int unsigned PWR_SYNC_FLOPS = 2;
+  localparam int unsigned OFF_COUNT_MAX = 32'h00ff_ffff;
+  localparam logic [9:0] PWR_OFF_WORD = REG_PWR_OFF[11:2];
+  logic rst_internal_n = 1'b0;
+  logic [PWR_SYNC_FLOPS-1:0] puf_ack_sync = '0;
+  logic [PWR_SYNC_FLOPS-1:0] ro_ack_sync = '0;
+  int unsigned puf_off_count = 0;
+  int unsigned ro_off_count = 0;
+  logic [15:0] pwr_off_now = PWR_OFF_RESET;
+  logic [15:0] pwr_off_before = PWR_OFF_RESET;
+  logic puf_req_seen = 1'b0;
+  logic ro_req_seen = 1'b0;
+  int unsigned puf_rises = 0;
+  int unsigned ro_rises = 0;
+  int puf_least_slack = 32'h7fff_ffff;
+  int ro_least_slack = 32'h7fff_ffff;
+
+  always @(posedge clk) begin
+    rst_internal_n <= ctl.rst_n === 1'b1;
+    if (rst_internal_n !== 1'b1) begin
+      puf_ack_sync <= '0;
+      ro_ack_sync <= '0;
+    end else begin
+      puf_ack_sync <= {puf_ack_sync[PWR_SYNC_FLOPS-2:0], puf.pwr_ack === 1'b1};
+      ro_ack_sync <= {ro_ack_sync[PWR_SYNC_FLOPS-2:0], ro.pwr_ack === 1'b1};
+    end
+    if (ctl.rst_n !== 1'b1 || puf.pwr_req !== 1'b0 || puf_ack_sync[PWR_SYNC_FLOPS-1])
+      puf_off_count <= 0;
+    else if (puf_off_count < OFF_COUNT_MAX) puf_off_count <= puf_off_count + 1;
+    if (ctl.rst_n !== 1'b1 || ro.pwr_req !== 1'b0 || ro_ack_sync[PWR_SYNC_FLOPS-1])
+      ro_off_count <= 0;
+    else if (ro_off_count < OFF_COUNT_MAX) ro_off_count <= ro_off_count + 1;
+
+    // PWR_OFF as the register holds it, [15:0] with byte strobes
+    if (ctl.rst_n !== 1'b1) begin
+      pwr_off_now <= PWR_OFF_RESET;
+    end else if (apb.psel === 1'b1 && apb.penable === 1'b1 && apb.pready === 1'b1 &&
+                 apb.pslverr === 1'b0 && apb.pwrite === 1'b1 &&
+                 apb.paddr[11:2] == PWR_OFF_WORD) begin
+      pwr_off_now <= {apb.pstrb[1] ? apb.pwdata[15:8] : pwr_off_now[15:8],
+                      apb.pstrb[0] ? apb.pwdata[7:0] : pwr_off_now[7:0]};
+    end
+    pwr_off_before <= pwr_off_now;
+
+    // Rises seen and the smallest count above PWR_OFF at a rise, for the report
+    if (started && ctl.rst_n === 1'b1) begin
+      if (puf.pwr_req === 1'b1 && !puf_req_seen) begin
+        puf_rises++;
+        if (int'(puf_off_count) - int'(pwr_off_before) < puf_least_slack)
+          puf_least_slack = int'(puf_off_count) - int'(pwr_off_before);
+      end
+      if (ro.pwr_req === 1'b1 && !ro_req_seen) begin
+        ro_rises++;
+        if (int'(ro_off_count) - int'(pwr_off_before) < ro_least_slack)
+          ro_least_slack = int'(ro_off_count) - int'(pwr_off_before);
+      end
+    end
+    puf_req_seen <= puf.pwr_req === 1'b1;
+    ro_req_seen <= ro.pwr_req === 1'b1;
+  end
+
+  final
+    $display("off-time: %0d PUF and %0d RO request rises, least count over PWR_OFF %0d and %0d cycles",
+             puf_rises, ro_rises, puf_least_slack, ro_least_slack);
+
+  a_puf_off_time :
+  assert property (@(posedge clk) disable iff (!started)
+    $rose(puf.pwr_req) |-> puf_off_count >= 32'(pwr_off_before))
+  else
+    $error("o_puf_pwr_req rose after %0d cycles with the request and the synchronized acknowledge low, PWR_OFF is %0d",
+           $sampled(puf_off_count), $sampled(pwr_off_before));
+  a_ro_off_time :
+  assert property (@(posedge clk) disable iff (!started)
+    $rose(ro.pwr_req) |-> ro_off_count >= 32'(pwr_off_before))
+  else
+    $error("o_ro_pwr_req rose after %0d cycles with the request and the synchronized acknowledge low, PWR_OFF is %0d",
+           $sampled(ro_off_count), $sampled(pwr_off_before));
 
   // Entropy
   a_ent_reset :
