@@ -14,6 +14,7 @@ from igp_model import block, record, sram, vault  # noqa: E402
 from igp_model.block import STATUS  # noqa: E402
 from igp_model.health import health  # noqa: E402
 
+import gen_ack  # noqa: E402
 import gen_age  # noqa: E402
 import gen_attest  # noqa: E402
 import gen_age_abort  # noqa: E402
@@ -787,6 +788,7 @@ CASES.update(gen_reset_mid.CASES)
 CASES.update(gen_mask.CASES)
 CASES.update(gen_keystream.CASES)
 CASES.update(gen_attest.CASES)
+CASES.update(gen_ack.CASES)
 ENTROPY_WORDS.update(gen_ro_top.ENTROPY_WORDS)
 ENTROPY_WORDS.update(gen_mask.ENTROPY_WORDS)
 

@@ -116,6 +116,9 @@ class igp_top_test;
       "attest_zeroize": test_attest_zeroize();
       "attest_reset": test_attest_reset();
       "attest_long": test_attest_long();
+      "zeroize_sideload": test_zeroize_sideload();
+      "ack_glitch": test_ack_glitch();
+      "ack_late": test_ack_late();
       default: $fatal(1, "unknown test %s", name);
     endcase
     if (fault.clock_watch === 1'b1) check_idle_clocks();
@@ -2010,4 +2013,10 @@ class igp_top_test;
 
   // Measurement register and attest commands
   `include "igp_attest_test.svh"
+
+  // Sideload traffic through a zeroize
+  `include "igp_zeroize_sl_test.svh"
+
+  // Power-switch acknowledges that the block did not ask for
+  `include "igp_power_ack_test.svh"
 endclass
