@@ -244,8 +244,16 @@ Features
        each with ``PWR_OFF`` at 2,000 and an SRAM that keeps its contents for 1,500
        cycles, so the reconstruct that follows passes only if the off-time is kept.
        The SRAM model of every top-level test fails a rise inside the off-time after
-       every fall of the request, whatever its cause
-     - ``a_rise_after_off``, ``a_off_no_wrap``
+       every fall of the request, whatever its cause. ``top_ack_glitch``: the PUF
+       and the RO acknowledge go high by themselves for 1 to 2,000 cycles in an idle
+       block, and ``top_ack_late``: they rise 520 to 1,060 cycles after the request,
+       once the rising timeout has dropped it and its off-time is over. In both the
+       next request waits ``PWR_OFF`` + 2 cycles from the fall (the two-flop
+       synchronizer), and the reconstruct passes. The testbench's
+       ``a_puf_off_time`` and ``a_ro_off_time`` check every rise of both requests
+       in every top-level test against a count of their own behind two flops
+     - ``a_rise_after_off``, ``a_off_no_wrap``, the testbench's
+       ``a_puf_off_time`` and ``a_ro_off_time``
      - ``puf_off_time``
    * - ``AGE_CTRL``
      - ``regs``: the reset value (enable set, dwell 0) on the register and on the
@@ -436,7 +444,9 @@ Features
        loop with the round-robin order and the spacing of every acknowledge, and a
        slot replaced while an engine fetches it, each acknowledge carrying the old
        or the new key. ``top_zeroize``: every engine requests during a zeroize and
-       gets an error acknowledge. ``top_derive_seed``: derives from the root and from
+       gets an error acknowledge, and ``top_zeroize_sideload`` keeps some request
+       pending through a whole zeroize on two and on four ports, each one answered
+       with an error. ``top_derive_seed``: derives from the root and from
        a non-exportable slot give the model's keys on their ports
      - ``a_one_ack``, ``a_key_on_ack``, ``a_ack_had_req``, ``a_ack_port``,
        ``a_pending_or_ack``, ``a_key_only_on_ack``, the testbench's ``a_sl_*`` set
@@ -454,6 +464,13 @@ Features
        level's done, with ``zeroize_busy`` read in the first cycle after the
        ``ZEROIZE`` write, no result, an empty vault and a reconstruct after it that
        loads the model's root.
+       ``top_zeroize_sideload``: engines on ports 1 and 3, then on all four ports,
+       request their exportable slots again in the second cycle after every
+       acknowledge, from 20 cycles before a ``ZEROIZE`` write until 2,000 cycles
+       past the bound on its end. Every acknowledge from cycle 2 of the zeroize on
+       is an error, ``zeroize_busy`` clears and ``zeroize_done`` rises within 300
+       cycles (the wipe's 260 and a margin), and a RECONSTRUCT pushed under the
+       traffic is accepted and loads the model's root.
        ``regs``: a second request ignored, a zeroize inside the timed window, a
        zeroize in each enroll and reconstruct step and in a derive (no later step
        starts, no result, ``DISCARDED`` 1), a sweep of zeroizes across the start of
