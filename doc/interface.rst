@@ -290,6 +290,8 @@ cycle of a read without error. ``o_pslverr`` is high for:
 
 A refused access changes no state. Writes to read-only registers are ignored
 without an error. Writes to read-write registers honour ``i_pstrb`` per byte.
+Write-only registers read as zero, and ``RESULT`` reads as zero when the result
+queue is empty.
 
 ``o_prdata``, ``o_pready`` and ``o_pslverr`` are driven from registers, and no input
 port reaches an output port of the block through logic alone. The reset acts on them
@@ -303,7 +305,7 @@ at ``NVM_BASE``. The 296-word record is moved in 18 INCR16 bursts followed by on
 INCR8 burst, in address order, reads for reconstruct and writes for enroll.
 ``NVM_BASE`` is 64-byte aligned, so no burst crosses a 1 KB boundary. Bursts are
 not interleaved with other transfers and BUSY is never issued. ``o_htrans`` goes
-back to IDLE between bursts.
+back to IDLE between bursts. Record addresses wrap from 0xFFFFFFFF to 0.
 
 An ERROR response follows the two-cycle AHB-Lite rule. In the second cycle of the
 response the manager drives IDLE, cancels the rest of the burst and then restarts
@@ -328,8 +330,10 @@ A readout runs as follows:
 2. ``i_puf_pwr_ack`` rises. It is asynchronous to ``i_clk`` and passes through a
    two-flop synchronizer before any logic uses it.
 3. The block waits ``PWR_SETTLE`` cycles after the synchronized acknowledge and
-   reads words 0 to 175 in address order. ``i_puf_rdata`` is sampled in the cycle
-   after each read. The SRAM holds its power-up state while it is powered, so the
+   reads words 0 to 93 in address order. The first read is made ``PWR_SETTLE`` + 4
+   cycles after the first cycle in which ``i_puf_pwr_ack`` is high at the port, and
+   never later than ``PWR_SETTLE`` + 5 cycles after it. ``i_puf_rdata`` is sampled in
+   the cycle after each read. The SRAM holds its power-up state while it is powered, so the
    block may pause between reads.
 4. With ``AGE_CTRL.enable`` set, every word is written back with its complement and
    the request is held for the dwell (see Anti-aging writes). With it clear, no
@@ -347,8 +351,9 @@ block waits for the off-time, and if the synchronized acknowledge is seen high i
 ``PWR_TIMEOUT`` cycles of that wait, the command fails with ``ERR_POWER`` without
 raising the request. The wait counts the cycles with the acknowledge high, in
 all and not necessarily in a row. The wait at the end of a readout (step 6) fails
-the same way when the acknowledge rises again on its own. Each of these raises the recoverable
-alert.
+the same way when the acknowledge rises again on its own. Each of these raises the
+recoverable alert. A readout that fails a health test and also times out ends with
+``ERR_POWER`` and sets only the power cause.
 
 Anti-aging writes
 ^^^^^^^^^^^^^^^^^
@@ -405,7 +410,9 @@ once the synchronized acknowledge has been low, with the request low, for
 ``PWR_OFF`` consecutive cycles. The count is kept through a zeroize. Reset restarts
 it, so the first rise after reset waits the same. The count is compared with the
 ``PWR_OFF`` value in force when the request is about to rise, which is the reset
-value of 256 unless software has written another value since the reset. Note that
+value of 256 unless software has written another value since the reset. The count
+stops at the ``PWR_OFF`` value in force, so a larger value written later adds the
+difference before the next rise. Note that
 the work RAM wipe after a reset alone delays the first readout by more than 256
 cycles.
 
@@ -621,10 +628,10 @@ another port) gets an error acknowledge and sets the recoverable alert cause
 ``sideload``.
 
 The vault serves at most one request per cycle. Ports with a pending request are
-served in round-robin order, starting with the port after the one served last
-(port 0 after reset). A lone request that is first sampled high at clock edge *n*
-is acknowledged in the cycle after edge *n+1*, and a request waits at most three
-other acknowledges. An acknowledge always reflects the slot as it is at the edge
+served in round-robin order, starting with the port after the one served last,
+and with port 0 after reset. A lone request that is first sampled high at clock
+edge *n* is acknowledged in the cycle after edge *n+1*, and a request waits at most
+three other acknowledges. An acknowledge always reflects the slot as it is at the edge
 that starts the acknowledge cycle (see Derive).
 
 Interrupt and alerts
@@ -810,13 +817,18 @@ can be written only while no command runs, so every readout of one command, the 
 of an enroll included, runs with the same values. ``STATUS.busy`` shows when a
 command runs. It is set from the start of a command until the block is ready for
 the next one, which after an enroll or a reconstruct includes the wipe of the work
-RAM that follows the result (about 260 cycles). No register returns a key, response, one-count,
-share, decoder value or Keccak state bit. ``ATTEST_OUT`` returns only the public key
+RAM that follows the result (about 260 cycles). ``STATUS.busy`` is clear during a
+zeroize, so configuration writes are accepted then. No register returns a key,
+response, one-count, share, decoder value or Keccak state bit. ``ATTEST_OUT`` returns only the public key
 Q or a signature.
 
 ``INTR_STATE.result`` is set when a result is posted, ``zeroize_done`` when a
 zeroize completes and ``alert`` when a recoverable cause is newly set. If a set
-event and a write-1-to-clear meet in one cycle, the bit stays set.
+event and a write-1-to-clear meet in one cycle, the bit stays set. A write meets
+the event when its ready cycle is the cycle before the bit first reads as set. The
+same holds for a recoverable cause and ``ALERT_CLEAR``, and a cause reads as set
+from the cycle after its event (for ``sideload``, the cycle after the error
+acknowledge).
 
 Commands
 --------
@@ -824,10 +836,12 @@ Commands
 Software stages a label in ``LABEL0`` to ``LABEL7`` if the command needs one and
 writes ``CMD``. The push captures the opcode, its fields and the 256-bit label into
 a four-entry command queue. Commands run one at a time in push order. A command
+leaves the queue when it starts, so four commands can wait behind a running one, and
+``STATUS.cmd_count`` counts the waiting ones. A command
 that runs to its end posts one result into a four-entry result queue, which software
 pops by reading ``RESULT``. A command does not start while the result queue is
-full, so no result is lost. The result ``valid`` bit is zero when the queue is
-empty, and such a read pops nothing.
+full, so no result is lost. A read of ``RESULT`` while the queue is empty pops
+nothing.
 
 .. list-table::
    :header-rows: 1
@@ -839,7 +853,7 @@ empty, and such a read pops nothing.
    * - 1
      - ENROLL
      - Read the SRAM 16 times, write the helper record to ``NVM_BASE``. Loads no
-       key
+       key, and leaves the root key and the slots as they are
    * - 2
      - RECONSTRUCT
      - Read the SRAM once, fetch and check the record, load the root key on a
@@ -934,28 +948,30 @@ MEASURE, ATTEST_KEY and ATTEST_SIGN have one check each (see Attest commands).
 Derive
 ~~~~~~
 
-A derive replaces the key, policy and valid bit of its slot in one cycle, at the
-end of the command. A sideload acknowledge before that cycle is served from the old
-slot contents and one from that cycle on from the new contents. A derived slot is
-never both a parent and exportable. An exportable slot is delivered only on its
-consumer port, and a non-exportable slot only serves as a parent. A locked slot
-keeps its contents until zeroize or reset.
+A derive replaces the key, policy and valid bit of its slot in one cycle, the cycle
+before ``RESULT`` first shows the result. A sideload acknowledge before that cycle is
+served from the old slot contents and one from that cycle on from the new contents.
+A derived slot is never both a parent and exportable. An exportable slot is
+delivered only on its consumer port, and a non-exportable slot only serves as a
+parent. A locked slot keeps its contents until zeroize or reset.
 
 Zeroize
 ~~~~~~~
 
 Writing 1 to ``ZEROIZE`` (or a fatal alert) starts a zeroize. It does not queue and
-posts no result. In its first cycle both shares of the root key and of all eight slots,
-the public-key engine's registers and ``ATTEST_OUT`` are cleared,
-and from then until the zeroize ends no key is loaded into the vault. The zeroize
-then ends the running command without a result, empties the command queue, records
-the number of discarded commands in ``DISCARDED``, drops the PUF SRAM and RO
-power requests and the entropy request, clears both Keccak state shares, the cross
-terms, the key and message shares, the keystream generator and the decoder
-registers, and wipes the work RAM. It ends with ``INTR_STATE.zeroize_done``. The lock, the
-measurement register M and the result queue are kept. An AHB burst in flight completes its remaining beats, with
-read data discarded and write data driven as zero. A second zeroize request while
-one runs is ignored. Sideload requests during a zeroize get error acknowledges.
+posts no result. In its first cycle both shares of the root key and of all eight
+slots, the public-key engine's registers and ``ATTEST_OUT`` are cleared, and from
+then until the zeroize ends no key is loaded into the vault. The zeroize then ends
+the running command without a result, empties the command queue, records the number
+of discarded commands in ``DISCARDED``, drops the PUF SRAM and RO power requests and
+the entropy request, clears both Keccak state shares, the cross terms, the key and
+message shares, the keystream generator and the decoder registers, and wipes the
+work RAM. It ends with ``INTR_STATE.zeroize_done``. The lock, the measurement
+register M and the result queue are kept. An AHB burst in flight completes its
+remaining beats, with read data discarded and write data driven as zero in every
+data phase that starts from cycle 3 on, while a data phase already in its wait
+states keeps its data. A second zeroize request while one runs is ignored. Sideload
+requests during a zeroize get error acknowledges.
 
 ``DISCARDED`` counts the queued commands and the running command if it has not
 posted its result. A command that has posted its result and is still wiping the
@@ -1372,7 +1388,9 @@ The header word is therefore 0x01280201 for a record of the PUF SRAM and
 cover the source. A reconstruct fails with ``ERR_HEADER``, before its window, when
 the header word differs from that of the source selected by ``RO_CTRL.source``. A
 record with another code or another length, such as a record of release 1.x with
-code 1 and 536 words, fails in this way.
+code 1 and 536 words, fails in this way. A reconstruct checks the header once the
+fetch has ended, so a wrong header still fetches the whole record, and a bus failure
+ends with ``ERR_BUS``.
 
 The three pad rows make the record 18 INCR16 bursts and one INCR8 burst long.
 Enrollment writes them as zero, and a reconstruct fetches them with the rest. The
