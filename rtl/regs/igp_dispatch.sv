@@ -97,7 +97,7 @@ module igp_dispatch
     input  logic           i_kc_done,
     input  logic           i_kc_busy,
 
-    // Vault
+    // Vault, whose busy flag is its control state's alone, without the sideload ports
     output key_dest_e                o_key_dest,
     output logic                     o_root_clear,
     output logic                     o_root_promote,
@@ -108,7 +108,7 @@ module igp_dispatch
     output logic      [ LABEL_W-1:0] o_derive_label,
     input  status_e                  i_derive_check,
     input  logic                     i_derive_done,
-    input  logic                     i_vault_busy,
+    input  logic                     i_vault_fsm_busy,
     input  logic                     i_root_valid,
     output logic                     o_root_stream,
     input  logic                     i_root_stream_done,
@@ -252,7 +252,7 @@ module igp_dispatch
   assign done_all = done_seen_r | done_now;
 
   assign units_busy = i_puf_busy | i_enroll_busy | i_enc_busy | i_hlp_busy | i_gmd_busy |
-      i_rm_busy | i_kc_busy | i_vault_busy | i_pka_busy;
+      i_rm_busy | i_kc_busy | i_vault_fsm_busy | i_pka_busy;
 
   assign head_attest = i_cmd_head.opcode inside {OP_ATTEST_KEY, OP_ATTEST_SIGN};
 

@@ -118,7 +118,7 @@ module igp_regs
     output logic      [ LABEL_W-1:0] o_derive_label,
     input  status_e                  i_derive_check,
     input  logic                     i_derive_done,
-    input  logic                     i_vault_busy,
+    input  logic                     i_vault_fsm_busy,
     output logic                     o_root_stream,
     input  logic                     i_root_stream_done,
 
@@ -337,7 +337,7 @@ module igp_regs
       .o_derive_label    (o_derive_label),
       .i_derive_check    (i_derive_check),
       .i_derive_done     (i_derive_done),
-      .i_vault_busy      (i_vault_busy),
+      .i_vault_fsm_busy  (i_vault_fsm_busy),
       .i_root_valid      (i_root_valid),
       .o_root_stream     (o_root_stream),
       .i_root_stream_done(i_root_stream_done),

@@ -333,6 +333,7 @@ module igp_top
   logic [NUM_SLOTS-1:0][POLICY_W-1:0] slot_policy;
   logic recov_sideload;
   logic vault_busy;
+  logic vault_fsm_busy;
   logic root_stream;
   logic root_stream_done;
 
@@ -443,7 +444,7 @@ module igp_top
       .o_derive_label     (derive_label),
       .i_derive_check     (derive_check),
       .i_derive_done      (derive_done),
-      .i_vault_busy       (vault_busy),
+      .i_vault_fsm_busy   (vault_fsm_busy),
       .o_root_stream      (root_stream),
       .i_root_stream_done (root_stream_done),
       .o_pka_start        (pka_start),
@@ -864,6 +865,7 @@ module igp_top
       .o_slot_policy   (slot_policy),
       .o_recov_sideload(recov_sideload),
       .o_busy          (vault_busy),
+      .o_fsm_busy      (vault_fsm_busy),
       .o_fsm_err       (fsm_err[FS_VAULT]),
       .o_fsm_mismatch  (fsm_mismatch[DUP_VAULT])
   );

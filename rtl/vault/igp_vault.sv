@@ -39,6 +39,7 @@ module igp_vault
     output logic      [NUM_SLOTS-1:0][POLICY_W-1:0] o_slot_policy,
     output logic                                    o_recov_sideload,
     output logic                                    o_busy,
+    output logic                                    o_fsm_busy,
     output logic                                    o_fsm_err,
     output logic                                    o_fsm_mismatch
 );
@@ -434,7 +435,10 @@ module igp_vault
       o_slot_policy[slot] = slot_valid_r[slot] ? slot_policy_r[slot] : '0;
     end
   end
+  // The clock runs for the sideload ports as well, but the dispatcher waits for the
+  // control state alone, so sideload traffic never holds the end of a zeroize
   assign o_busy = !fsm_a_r[VS_IDLE] || sideload_busy;
+  assign o_fsm_busy = !fsm_a_r[VS_IDLE];
 
 `ifndef SYNTHESIS
   // Antecedents that span an edge also check the reset, because a reset held low for one

@@ -93,6 +93,7 @@ module tb_igp_keccak;
   logic vault_lane_last;
   logic root_valid;
   logic vault_busy;
+  logic vault_fsm_busy;
   logic vault_fsm_err;
   logic vault_fsm_mismatch;
   status_e derive_check;
@@ -197,6 +198,7 @@ module tb_igp_keccak;
       .o_slot_policy     (slot_policy),
       .o_recov_sideload  (recov_sideload),
       .o_busy            (vault_busy),
+      .o_fsm_busy        (vault_fsm_busy),
       .o_fsm_err         (vault_fsm_err),
       .o_fsm_mismatch    (vault_fsm_mismatch)
   );
@@ -254,6 +256,12 @@ module tb_igp_keccak;
         errors++;
         $error("control state not one-hot or copies differ (unit %b, generator %b, vault %b %b)",
                fsm_err, generator_fsm_err, vault_fsm_err, vault_fsm_mismatch);
+      end
+      // No sideload port is driven, so the vault's busy flag is its control state's
+      if (vault_fsm_busy !== vault_busy) begin
+        errors++;
+        $error("vault control busy %b differs from its busy %b with no sideload request",
+               vault_fsm_busy, vault_busy);
       end
       if (vault_lane_valid && !from_vault) begin
         errors++;

@@ -887,7 +887,7 @@ module tb_igp_regs;
       .o_derive_label   (derive_label),
       .i_derive_check   (derive_check),
       .i_derive_done    (derive_done),
-      .i_vault_busy     (derive_busy || root_busy),
+      .i_vault_fsm_busy (derive_busy || root_busy),
       .o_root_stream    (root_stream),
       .i_root_stream_done(root_done),
       .o_pka_start      (pka_start),
