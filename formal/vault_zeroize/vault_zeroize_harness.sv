@@ -113,6 +113,7 @@ module vault_zeroize_harness
       .o_slot_policy   (),
       .o_recov_sideload(),
       .o_busy          (),
+      .o_fsm_busy      (),
       .o_fsm_err       (),
       .o_fsm_mismatch  ()
   );
@@ -167,6 +168,46 @@ module vault_zeroize_harness
   a_clock_on :
   assert property (@(posedge i_clk) init_r || !i_rst_n || !zeroize_active || (cg_en == '1));
 
+  // Requests in flight when the flag falls: waiting or acknowledged in the first cycle
+  // after it. The zeroize ends whatever the sideload ports do, so such a request may
+  // be served after it.
+  logic flag_before_r;
+  logic flag_fell;
+  logic [NUM_PORTS-1:0] inflight_r;
+  logic [NUM_PORTS-1:0] inflight;
+  logic inflight_key;
+
+  always_ff @(posedge i_clk) begin
+    flag_before_r <= i_rst_n && zeroize_active;
+  end
+
+  assign flag_fell = flag_before_r && !zeroize_active;
+  assign inflight = inflight_r | ({NUM_PORTS{flag_fell}} &
+      (u_vault.u_sideload.pending_r | u_vault.u_sideload.ack_r));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || zeroize_active) begin
+      inflight_r <= '0;
+    end else begin
+      inflight_r <= inflight & ~sl_ack;
+    end
+  end
+
+  always_comb begin
+    inflight_key = 1'b0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (inflight[port] && sl_ack[port] && (!sl_err[port] || (sl_key[port] != '0))) begin
+        inflight_key = 1'b1;
+      end
+    end
+  end
+
+  // A request in flight at the end of the zeroize gets an error acknowledge without a
+  // key: the slots are empty from the flag's second cycle on, and none can be written
+  // before every such request is served
+  a_inflight_error :
+  assert property (@(posedge i_clk) init_r || !i_rst_n || !inflight_key);
+
   // A derive key that arrives in the first flag cycle, and a full vault before the flag
   logic key_arrives;
   assign key_arrives = u_vault.fsm_a_r[2] && i_key_valid &&
@@ -180,6 +221,10 @@ module vault_zeroize_harness
           (i_key_dest == KD_ROOT));
       c_sideload_in_flag : cover (zeroize_active && (sl_ack != '0));
       c_flag_long : cover (flag_cycles_r == 7'd8);
+
+      // The zeroize ends with two requests waiting, and one is acknowledged after it
+      c_inflight_two : cover (flag_fell && ($countones(u_vault.u_sideload.pending_r) >= 2));
+      c_inflight_ack : cover (!zeroize_active && (inflight_r & sl_ack) != '0);
 
       // A zeroize raised by a posted fault alone
       c_fault_flag : cover (zeroize_start && u_alert_pwr.fatal_zeroized_r &&
