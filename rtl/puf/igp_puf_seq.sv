@@ -4,6 +4,7 @@ module igp_puf_seq
   import igp_pkg::*;
 (
     input  logic                            i_clk,
+    input  logic                            i_sync_clk,
     input  logic                            i_rst_n,
     input  config_t                         i_cfg,
     input  logic                            i_clear,
@@ -249,6 +250,7 @@ module igp_puf_seq
       .TIMER_W(TIMER_W)
   ) u_sram_hs (
       .i_clk     (i_clk),
+      .i_sync_clk(i_sync_clk),
       .i_rst_n   (i_rst_n),
       .i_timeout (i_cfg.pwr_timeout),
       .i_settle  (i_cfg.pwr_settle),
@@ -296,6 +298,7 @@ module igp_puf_seq
       .TIMER_W(TIMER_W)
   ) u_ro_hs (
       .i_clk     (i_clk),
+      .i_sync_clk(i_sync_clk),
       .i_rst_n   (i_rst_n),
       .i_timeout (i_cfg.pwr_timeout),
       .i_settle  (i_cfg.pwr_settle),

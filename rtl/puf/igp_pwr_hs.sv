@@ -4,6 +4,7 @@ module igp_pwr_hs #(
     parameter int unsigned TIMER_W = 16
 ) (
     input  logic               i_clk,
+    input  logic               i_sync_clk,
     input  logic               i_rst_n,
     input  logic [TIMER_W-1:0] i_timeout,
     input  logic [TIMER_W-1:0] i_settle,
@@ -76,9 +77,11 @@ module igp_pwr_hs #(
       .o_q    (fsm_r)
   );
 
-  // Synchronize the power acknowledge before anything looks at it
+  // Synchronize the power acknowledge before anything looks at it. The synchronizer
+  // runs on the ungated clock, so it sees every edge of the acknowledge while the
+  // handshake's own clock is stopped, and its output wakes that clock below.
   igp_sync u_ack_sync (
-      .i_clk  (i_clk),
+      .i_clk  (i_sync_clk),
       .i_rst_n(i_rst_n),
       .i_d    (i_pwr_ack),
       .o_q    (ack_sync)
@@ -249,20 +252,29 @@ module igp_pwr_hs #(
   assign o_busy = !fsm_r[H_IDLE];
   assign o_fsm_err = !$onehot(fsm_r);
 
-  // Keep the clock running until the off-time is over, idle or not
+  // Keep the clock running until the off-time is over, idle or not. The synchronized
+  // acknowledge comes from a flop on the ungated clock, and the clock gate's enable is
+  // combinational from this request, so the off counter takes an edge at the end of
+  // every cycle in which the acknowledge is high, one cycle long or not.
   assign o_clk_req = ack_sync || !off_done;
 
 `ifndef SYNTHESIS
-  // Track the request's low run with the acknowledge low, independently
+  // Track the request's low run with the acknowledge low, independently of the design:
+  // a synchronizer model of its own and a count on the ungated clock, which never stops
+  logic [1:0] check_sync_r;
   logic [TIMER_W:0] low_run_r;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_sync_clk) begin
     if (!i_rst_n) begin
+      check_sync_r <= '0;
       low_run_r <= '0;
-    end else if (ack_sync || o_pwr_req) begin
-      low_run_r <= '0;
-    end else if (low_run_r != '1) begin
-      low_run_r <= low_run_r + 1'b1;
+    end else begin
+      check_sync_r <= {check_sync_r[0], i_pwr_ack};
+      if (check_sync_r[1] || o_pwr_req) begin
+        low_run_r <= '0;
+      end else if (low_run_r != '1) begin
+        low_run_r <= low_run_r + 1'b1;
+      end
     end
   end
 
@@ -280,11 +292,12 @@ module igp_pwr_hs #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       $past(i_rst_n) && $rose(o_pwr_req) |-> $past(!ack_sync));
 
-  // The request rises only after the off-time, whatever made it fall
+  // The request rises only after the off-time, whatever made it fall and whether or
+  // not the handshake's clock ran, against the limit of the cycle before the rise
   a_rise_after_off :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) && $rose(
+  assert property (@(posedge i_sync_clk) disable iff (!i_rst_n) $past(i_rst_n) && $rose(
       o_pwr_req
-  ) |-> (low_run_r >= (TIMER_W + 1)'(i_off)));
+  ) |-> (low_run_r >= (TIMER_W + 1)'($past(i_off))));
 
   a_settle_after_ack :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fsm_r[H_SETTLE] |-> o_pwr_req);

@@ -563,9 +563,10 @@ module igp_top
       .o_fsm_err  (fsm_err[FS_KEYSTREAM])
   );
 
-  // PUF sequencer
+  // PUF sequencer. Its acknowledge synchronizers run on the ungated clock.
   igp_puf_seq u_puf_seq (
       .i_clk          (unit_clk[CG_PUF]),
+      .i_sync_clk     (i_clk),
       .i_rst_n        (unit_rst_n[RST_PUF]),
       .i_cfg          (cfg),
       .i_clear        (datapath_clear),
@@ -921,7 +922,8 @@ module igp_top
   end
 
   // Clock enables: a unit runs while busy and in the cycle it is started or cleared,
-  // and the PUF sequencer also until the off-time of both domains is over
+  // and the PUF sequencer also while either synchronized power acknowledge is high and
+  // until the off-time of both domains is over
   always_comb begin
     unit_busy = '0;
     unit_wake = '0;

@@ -183,6 +183,7 @@ module tb_igp_enroll;
 
   igp_puf_seq u_puf (
       .i_clk         (puf_clk),
+      .i_sync_clk    (clk),
       .i_rst_n       (rst_n),
       .i_cfg         (cfg),
       .i_clear       (clear),
