@@ -66,9 +66,12 @@ Units
 Every unit runs on its own gated clock from ``igp_cg``. Each unit reports
 ``o_busy`` from its registers, and the top level adds the unit's start, clear or
 request inputs as wake terms, so a unit's clock runs in the cycle it is started and
-for as long as it has work. The PUF sequencer also requests its clock while its
-off-time runs (see PUF sequencer). Every enable is forced on while reset is asserted
-and while a zeroize runs.
+for as long as it has work. The PUF sequencer also requests its clock while a
+synchronized power acknowledge is high and while its off-time runs, and its two
+acknowledge synchronizers run on the ungated clock (see PUF sequencer). The vault's
+``o_busy`` also covers its sideload ports and keeps its clock running for them, while
+the dispatcher reads the busy flag of the vault's control state alone (see Zeroize).
+Every enable is forced on while reset is asserted and while a zeroize runs.
 
 The top level registers ``i_rst_n`` on the ungated clock before any unit sees it. The
 register is built from the flop wrapper in thirteen copies (``unit_rst_n``), one for
@@ -774,7 +777,9 @@ selection, the raw capture register, the health tests, the share split, the shar
 buffer and the output stage. ``igp_puf_sram`` is the SRAM front end (reads, capture
 timing, complement write-back, H and the dwell), and ``igp_puf_ro`` the RO front end
 (gate timer, count reads, sums and classes). ``igp_pwr_hs`` runs the power handshake
-of one domain and is instantiated twice, as ``u_sram_hs`` and ``u_ro_hs``.
+of one domain and is instantiated twice, as ``u_sram_hs`` and ``u_ro_hs``. The
+handshake runs on the sequencer's gated clock, except for its acknowledge
+synchronizer, which runs on the ungated clock (see Clock request).
 
 .. list-table::
    :header-rows: 1
@@ -815,9 +820,12 @@ front end are empty.
    * - ``timer_r`` (``igp_pwr_hs``)
      - 16
      - Cycles in the current waiting state, for the timeouts and the settle time
+   * - ``u_ack_sync`` (``igp_pwr_hs``)
+     - 2
+     - Acknowledge synchronizer, two flops on the ungated clock (``i_sync_clk``)
    * - ``flush_r`` (``igp_pwr_hs``)
      - 2
-     - Cycles in ``H_WAIT_LOW`` until the acknowledge synchronizer is flushed
+     - Cycles in ``H_WAIT_LOW`` before the request may rise
    * - ``off_r`` (``igp_pwr_hs``)
      - 16
      - Off-time, reset by ``i_rst_n`` only
@@ -913,8 +921,16 @@ keeps its own counter.
 Only reset restarts the counter, and no clear does. A zeroize can drop the request in
 the middle of the write-back, when part of the array holds the complement, and the
 next power-up must still find the array discharged. Because the counter runs
-whatever the handshake's state, every kind of power-down is covered: a normal end, a
-falling-acknowledge timeout, a clear and a reset.
+whatever the handshake's state, and restarts on every rise of the synchronized
+acknowledge even while the sequencer is idle (see Clock request), every kind of
+power-down is covered: a normal end, a falling-acknowledge timeout, a clear and a
+reset, and an acknowledge that rises and falls again by itself after any of them.
+
+The handshake's assertion ``a_rise_after_off`` checks every rise of the request
+against a count of its own on the ungated clock: the cycles in a row with the request
+low and the acknowledge low behind a two-flop synchronizer model of its own. It does
+not read the design's synchronizer or off counter, and its clock never stops, so it
+sees an acknowledge that the sequencer's clock would miss.
 
 In ``H_WAIT_LOW`` and ``H_OFF`` the timer counts only the cycles with the
 acknowledge high, so a long off-time never times out. An acknowledge that stays high
@@ -925,14 +941,35 @@ same way.
 Clock request
 ~~~~~~~~~~~~~
 
-The off counter and the acknowledge synchronizer must keep running after the
-sequencer returns to idle, for example after a zeroize, a falling-acknowledge
-timeout or a reset. Each handshake raises its clock request while its synchronized
-acknowledge is high or its off counter is below ``PWR_OFF``, and ``o_clk_req`` is
-the OR of the two, which the top level adds to the sequencer's wake terms.
-``o_busy`` keeps its meaning, a readout in progress. Once both counts are over the
-clock stops. A synchronizer can then hold a stale value, which is why the request
-waits for ``flush_r`` in ``H_WAIT_LOW``.
+The off counter must keep running after the sequencer returns to idle, for example
+after a zeroize, a falling-acknowledge timeout or a reset, and it must restart on
+every rise of the acknowledge, also one that comes while the sequencer is idle and
+its clock is stopped. Each handshake therefore synchronizes its acknowledge in
+``u_ack_sync`` on the ungated clock (``i_sync_clk``, the block's ``i_clk``), reset by
+the sequencer's reset copy, so the synchronizer follows the acknowledge in every
+cycle. The rest of the handshake, the off counter included, runs on the sequencer's
+gated clock. Each handshake raises its clock request while its synchronized
+acknowledge is high or its off counter is below ``PWR_OFF``, and ``o_clk_req`` is the
+OR of the two requests, which the top level adds to the sequencer's wake terms.
+``o_busy`` keeps its meaning, a readout in progress. Once both counts are over and
+both acknowledges are low, the clock stops, and only the synchronizers run on.
+
+The clock gate's enable is combinational from the wake terms, and the latch of
+``igp_cg`` takes it while the clock is low. A synchronized acknowledge that is high
+in cycle t, for one cycle or more, therefore gives the gated clock an edge at the end
+of cycle t, and at that edge the off counter sees the acknowledge and restarts. The
+counter's own request then holds the clock until it has counted ``PWR_OFF`` cycles
+again. An acknowledge that rises and falls by itself while the sequencer is idle,
+after the off-time of a readout or of a rising-acknowledge timeout, so restarts the
+off-time like any other, and ``i_cg_test_en``, which only forces the gates open,
+changes nothing. The synchronizer has the same two flops as before, so the
+acknowledge's rise at the port still reaches the settle wait two cycles later, and
+the first SRAM read keeps its latency.
+
+The request still waits two cycles in ``H_WAIT_LOW`` for ``flush_r``, which kept a
+stale synchronizer value from raising it when the synchronizer stopped with the
+sequencer's clock. The synchronizer no longer stops, and the wait stays so that a
+readout keeps its timing.
 
 Encoder
 -------
@@ -2363,3 +2400,19 @@ wipe is over and the dispatcher is idle. The work RAM raises its wipe flag in th
 cycle after the zeroize start, and the alert controller relies on it rising within
 two cycles, because it takes a wipe flag that stays low for longer as a wipe that
 is already over.
+
+After the zeroize clear the dispatcher waits in its drain state ``S_Z_DRAIN`` until
+no unit reports busy and then returns to ``S_IDLE``, and it reports idle to the alert
+controller in ``S_IDLE`` with no unit busy. For the vault it reads ``o_fsm_busy``, the busy flag of the vault's control state alone (a derive or a
+root stream), and not ``o_busy``, which adds the sideload ports from the capture of a
+request to the cycle after its acknowledge. Engines that request back to back can
+keep the ports busy in every cycle, and with ``o_busy`` they would hold the zeroize
+for as long as they go on. The vault's clock enable keeps ``o_busy``, so its clock
+runs for the ports during and after the zeroize. A request that waits, or is
+acknowledged, when the zeroize ends still gets an error acknowledge with a zero key:
+the acknowledge flag and key register are cleared in every zeroize cycle, the slots
+are empty from the second zeroize cycle on, a waiting request is acknowledged within
+four cycles of the end, and no slot can be written that soon, since a derive must
+first be started and stream its nine lanes. The ``vault_zeroize`` proof shows it
+(``a_inflight_error``), and ``zeroize_wiring`` that the dispatcher's vault flag is the
+control state's alone while the vault's clock enable still covers the ports.
