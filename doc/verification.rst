@@ -2150,7 +2150,11 @@ changes the harnesses of ``key_cone``, ``zeroize_wiring``, ``vault_zeroize`` and
 ``wram_mux``. ``apb_prdata`` and ``queue_order`` pass unchanged, because their
 harnesses leave the opcode and the register address free. The run times given for
 the release 2.1 proofs come from ``make formal FORMAL_ONLY=name JOBS=2`` on the
-release 2.1 RTL while other jobs loaded the 8-core build machine.
+release 2.1 RTL while other jobs loaded the 8-core build machine. The mend of the
+off-time and zeroize defects then changed the harnesses of ``puf_off_time``,
+``vault_zeroize`` and ``zeroize_wiring``, with no new task. Their run times come from
+one ``make formal`` of these three proofs with ``pka_zeroize``, ``key_cone`` and
+``sideload_arb`` (``FORMAL_ONLY`` and ``JOBS=4``), in which all 13 tasks passed.
 
 Constant time
 ~~~~~~~~~~~~~
@@ -2611,7 +2615,10 @@ Zeroize (``vault_zeroize``)
        meets the 64-cycle bound
        with 63 cycles to spare. While the flag is set, no sideload port carries a
        non-zero key, every sideload acknowledge is an error acknowledge and every
-       clock enable is high. The start pulse marks the first flag cycle. The zeroize
+       clock enable is high. A sideload request that waits, or is acknowledged, in
+       the first cycle after the flag drops gets an error acknowledge with a zero key
+       (``a_inflight_error``), since the zeroize ends whatever the ports do. The
+       start pulse marks the first flag cycle. The zeroize
        request, the state check inputs, the posted ``ERR_FAULT`` input and the
        lockstep inputs of ``igp_alert_pwr`` are all free, so the flag may rise from
        any of them.
@@ -2621,14 +2628,17 @@ Zeroize (``vault_zeroize``)
      - Prove, unbounded. Cover, depth 40 for the longer derive of release 1.4,
        reaches a derive whose key arrives in the first flag cycle with a valid root
        and slot, a root key on the key bus and a sideload acknowledge during the
-       flag, a flag of 8 cycles, and a flag raised by a posted ``ERR_FAULT`` with no
-       other fatal cause.
+       flag, a flag of 8 cycles, a flag raised by a posted ``ERR_FAULT`` with no
+       other fatal cause, a flag that drops with two requests waiting, and an
+       acknowledge after the flag of a request that waited when it dropped.
    * - Run time
-     - 74 s and 4 s (66 s and 6 s on the release 2.1 RTL)
+     - 74 s and 4 s (66 s and 6 s on the release 2.1 RTL, 46 s and 6 s with the
+       requests in flight at the end, in a run of six proofs with ``JOBS=4``)
    * - Leaves out
      - The clock gate (the vault runs on the ungated clock here, and the zeroize
        wiring check covers its enable), a fault that flips vault flops directly,
-       and the end of the zeroize (the wipe and dispatcher inputs are free).
+       and what ends the zeroize (the wipe and dispatcher inputs are free, so the
+       flag may drop in any cycle after its first).
 
 Engine zeroize (``pka_zeroize``)
 
@@ -2686,13 +2696,17 @@ Zeroize wiring (``zeroize_wiring``)
        the engine's on that of clock gate 11, and both enables are high whenever
        the flag is set. The next value of ``ATTEST_OUT`` is zero whenever the flag
        is set, so it reads zero from the second flag cycle. The start pulse of the
-       flag requests the work RAM wipe.
+       flag requests the work RAM wipe. The dispatcher's vault busy input, which
+       holds its drain after the zeroize clear and its idle report to the flag, is
+       low whenever the vault's control state is idle, whatever the sideload ports
+       do, and the vault's clock enable is high whenever its sideload ports are
+       busy.
    * - Engine
      - Yosys ``sat`` on the logic between registers, latches and memory read ports
    * - Mode and bound
      - Combinational, with every register, latch and read port output free
    * - Run time
-     - 11 s (16 s on the release 2.1 RTL)
+     - 11 s (16 s on the release 2.1 RTL, 11 s with the vault busy checks)
    * - Leaves out
      - The clock-gate latch itself. Its enable is sampled while the clock is low,
        and the flag changes only at a rising edge, so the edge that ends the
@@ -2817,43 +2831,69 @@ PUF off-time (``puf_off_time``)
    :widths: 22 78
 
    * - Unit
-     - ``igp_pwr_hs``, the power handshake of one domain. The PUF sequencer holds one
-       instance for the PUF SRAM and one for the RO array, with the same
-       configuration fields, so the proof holds for ``o_puf_pwr_req`` and
-       ``o_ro_pwr_req``.
+     - ``igp_pwr_hs``, the power handshake of one domain, behind the block's clock
+       gate (``igp_cg`` with the latch model ``igp_cg_cell``). The PUF sequencer
+       holds one instance for the PUF SRAM and one for the RO array, with the same
+       configuration fields and the same clock, so the proof holds for
+       ``o_puf_pwr_req`` and ``o_ro_pwr_req``.
    * - Size
      - Full size
    * - Property
      - After reset and after every fall of the request, whatever its cause, the
        request rises only once the synchronized acknowledge and the request have
-       been low for ``PWR_OFF`` cycles in a row (``a_off_time``). ``PWR_OFF`` is the
-       value in the cycle before the rise. The harness counts these cycles behind a
-       two-flop synchronizer of its own, and leaves ``i_start``, ``i_release``,
-       ``i_clear``, the acknowledge, the configuration and reset free after the first
-       cycle, so a readout may end, time out or be cleared in any cycle.
+       been low for ``PWR_OFF`` cycles in a row of the ungated clock, whether or
+       not the handshake's clock ran in them (``a_off_time``). ``PWR_OFF`` is the
+       value in the cycle before the rise. In every cycle with the synchronized
+       acknowledge high the handshake's clock takes the edge at its end, and the
+       off count is zero after it (``a_ack_seen``), so an acknowledge high for a
+       single cycle restarts the off-time. The harness counts the cycles behind a
+       two-flop synchronizer of its own on the ungated clock. The handshake's
+       synchronizer runs on the ungated clock and the rest of it on the gate's
+       output, whose enable is the handshake's clock request, its busy flag, its
+       start, its clear, reset or a free wake, as at the top level, where the
+       sequencer's other wake terms take the place of the free wake. The clock
+       stops in every cycle that none of them holds it open. ``i_start``,
+       ``i_release``, ``i_clear``, the wake, the configuration and reset come from
+       flops of the ungated clock and are free after the first cycle, in which reset
+       is held, and the acknowledge is free in every solver step, so a readout may
+       end, time out or be cleared in any cycle and the acknowledge may rise and fall
+       while the clock is stopped.
    * - Engine
-     - smtbmc with Yices
+     - smtbmc with Yices, with ``multiclock on``. Every solver step is one phase of
+       the ungated clock, which ``puf_off_time_clock.v`` toggles on the global
+       clock, so a cycle takes two steps.
    * - Mode and bound
-     - Prove, k-induction, k = 20. Cover, depth 30, reaches a second rise, a rise
-       after a drop by a clear, one after a drop by reset, and one at the exact
-       limit.
+     - Prove, k-induction, k = 40 steps (20 cycles). Cover, depth 80 steps, reaches
+       a second rise, a rise after a drop by a clear, one after a drop by reset, one
+       at the exact limit, and one whose off-time follows a one-cycle acknowledge
+       that came with the handshake's clock stopped in the cycle before.
    * - Run time
-     - 1 s and 1 s
+     - 1 s and 3 s
    * - Leaves out
-     - The sequencer around the handshake and the clock gate. The proof counts cycles
-       of the sequencer's own clock, which ``o_clk_req`` keeps running until the
-       off-time is over.
+     - The sequencer around the handshake. The library clock gate of the layout
+       flow is replaced by the latch model, as in simulation.
 
-Three lemmas close the induction. The state is one-hot (``a_state_onehot``), both
-synchronizers agree (``a_sync_match``), and the handshake's off count never exceeds
-the harness count (``a_count_ahead``). ``abc pdr`` did not finish in 850 s on the
-earlier sequencer-level harness, so the prove task uses k-induction. The cover task
-does not single out a rise after a release or after a falling-acknowledge timeout,
-and the unbounded proof holds for them as for every other fall.
+Four lemmas close the induction. The state is one-hot (``a_state_onehot``), the
+request is high exactly in ``H_WAIT_ACK``, ``H_SETTLE`` and ``H_ON``
+(``a_req_state``), both synchronizers agree (``a_sync_match``), and the handshake's
+off count never exceeds the harness count (``a_count_ahead``). ``abc pdr`` did not
+finish in 850 s on an earlier sequencer-level harness, so the prove task uses
+k-induction. The cover task does not single out a rise after a release or after a
+falling-acknowledge timeout, and the unbounded proof holds for them as for every
+other fall.
 
-On copies of ``igp_pwr_hs`` in which the off-time check was always true, the
-acknowledge did not restart the count, the limit was two cycles short, or reset set
-the count to its maximum, the proof failed, the last two on ``a_count_ahead``.
+The earlier harness ran the whole handshake on an ungated clock, so it could not see
+an acknowledge edge while the sequencer's clock is stopped. On the handshake of
+revision ``63178f7``, whose synchronizer ran on the gated clock, the present harness
+fails: the prove task fails its base case at step 3 on ``a_sync_match``, and a
+bounded run of ``a_off_time`` alone fails at step 11. In that trace ``PWR_OFF`` is 0, so the off-time is over and the clock stops after
+reset, the port's acknowledge is high for one cycle and missed, and a start with
+``PWR_OFF`` at 3 raises the request after 2 low cycles. On copies of the present
+handshake in which the clock request left out the synchronized acknowledge, the
+acknowledge did not restart the count, the off-time check was always true, the
+limit was two cycles short, or reset set the count to its maximum, the prove task
+failed, on ``a_ack_seen``, on ``a_ack_seen`` and ``a_count_ahead``, on
+``a_off_time`` twice and on ``a_count_ahead``.
 
 RO measurements
 ~~~~~~~~~~~~~~~
