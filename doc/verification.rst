@@ -2886,14 +2886,14 @@ The earlier harness ran the whole handshake on an ungated clock, so it could not
 an acknowledge edge while the sequencer's clock is stopped. On the handshake of
 revision ``63178f7``, whose synchronizer ran on the gated clock, the present harness
 fails: the prove task fails its base case at step 3 on ``a_sync_match``, and a
-bounded run of ``a_off_time`` alone fails at step 11. In that trace ``PWR_OFF`` is 0, so the off-time is over and the clock stops after
-reset, the port's acknowledge is high for one cycle and missed, and a start with
-``PWR_OFF`` at 3 raises the request after 2 low cycles. On copies of the present
-handshake in which the clock request left out the synchronized acknowledge, the
-acknowledge did not restart the count, the off-time check was always true, the
-limit was two cycles short, or reset set the count to its maximum, the prove task
-failed, on ``a_ack_seen``, on ``a_ack_seen`` and ``a_count_ahead``, on
-``a_off_time`` twice and on ``a_count_ahead``.
+bounded run of ``a_off_time`` alone fails at step 11. In that trace ``PWR_OFF`` is 0,
+so the off-time is over and the clock stops after reset, the port's acknowledge is
+high for one cycle and missed, and a start with ``PWR_OFF`` at 3 raises the request
+after 2 low cycles. On copies of the present handshake in which the clock request
+left out the synchronized acknowledge, the acknowledge did not restart the count, the
+off-time check was always true, the limit was two cycles short, or reset set the
+count to its maximum, the prove task failed, on ``a_ack_seen``, on ``a_ack_seen`` and
+``a_count_ahead``, on ``a_off_time`` twice and on ``a_count_ahead``.
 
 RO measurements
 ~~~~~~~~~~~~~~~
