@@ -333,6 +333,7 @@ module igp_top
   logic [NUM_SLOTS-1:0][POLICY_W-1:0] slot_policy;
   logic recov_sideload;
   logic vault_busy;
+  logic vault_fsm_busy;
   logic root_stream;
   logic root_stream_done;
 
@@ -443,7 +444,7 @@ module igp_top
       .o_derive_label     (derive_label),
       .i_derive_check     (derive_check),
       .i_derive_done      (derive_done),
-      .i_vault_busy       (vault_busy),
+      .i_vault_fsm_busy   (vault_fsm_busy),
       .o_root_stream      (root_stream),
       .i_root_stream_done (root_stream_done),
       .o_pka_start        (pka_start),
@@ -562,9 +563,10 @@ module igp_top
       .o_fsm_err  (fsm_err[FS_KEYSTREAM])
   );
 
-  // PUF sequencer
+  // PUF sequencer. Its acknowledge synchronizers run on the ungated clock.
   igp_puf_seq u_puf_seq (
       .i_clk          (unit_clk[CG_PUF]),
+      .i_sync_clk     (i_clk),
       .i_rst_n        (unit_rst_n[RST_PUF]),
       .i_cfg          (cfg),
       .i_clear        (datapath_clear),
@@ -864,6 +866,7 @@ module igp_top
       .o_slot_policy   (slot_policy),
       .o_recov_sideload(recov_sideload),
       .o_busy          (vault_busy),
+      .o_fsm_busy      (vault_fsm_busy),
       .o_fsm_err       (fsm_err[FS_VAULT]),
       .o_fsm_mismatch  (fsm_mismatch[DUP_VAULT])
   );
@@ -919,7 +922,8 @@ module igp_top
   end
 
   // Clock enables: a unit runs while busy and in the cycle it is started or cleared,
-  // and the PUF sequencer also until the off-time of both domains is over
+  // and the PUF sequencer also while either synchronized power acknowledge is high and
+  // until the off-time of both domains is over
   always_comb begin
     unit_busy = '0;
     unit_wake = '0;
