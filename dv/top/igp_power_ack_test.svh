@@ -10,6 +10,11 @@
   localparam int unsigned LATE_TIMEOUT = 200;
   localparam int unsigned LATE_DROP_SLACK = 8;
 
+  function automatic string domain_name(bit ro_source);
+    if (ro_source) return "RO";
+    return "PUF";
+  endfunction
+
   // Acknowledge edges of the running case, from the switch model
   function automatic int unsigned free_acks_of(bit ro_source);
     return ro_source ? env.ro.free_acks : env.puf.free_acks;
@@ -55,10 +60,10 @@
     end
     rise = ro_source ? env.ro.power_cycles[index].req_rise : env.puf.power_cycles[index].req_rise;
     $display("[%0d] %s: %s request rose in cycle %0d, %0d cycles after the acknowledge fell, PWR_OFF %0d + %0d",
-             ctl.cycle, name, ro_source ? "RO" : "PUF", rise, rise - fall, PWR_OFF_RESET,
+             ctl.cycle, name, domain_name(ro_source), rise, rise - fall, PWR_OFF_RESET,
              ACK_SYNC_FLOPS);
     igp_check::require($sformatf("%s: %s request rose %0d cycles after the acknowledge fell in cycle %0d, expected at least PWR_OFF %0d + %0d",
-                                 name, ro_source ? "RO" : "PUF", rise - fall, fall, PWR_OFF_RESET,
+                                 name, domain_name(ro_source), rise - fall, fall, PWR_OFF_RESET,
                                  ACK_SYNC_FLOPS),
                        rise > fall && rise - fall >= PWR_OFF_RESET + ACK_SYNC_FLOPS);
     do_derive({name, ".derive"});
@@ -105,7 +110,7 @@
     igp_check::equal({name, ": no request during the acknowledge"}, request_rise_of(ro_source),
                      rise_before);
     $display("[%0d] %s: %s acknowledge high for %0d cycles, first sampled low in cycle %0d, reconstruct pushed",
-             ctl.cycle, name, ro_source ? "RO" : "PUF", high, fall);
+             ctl.cycle, name, domain_name(ro_source), high, fall);
     ack_reconstruct({name, ".run"}, ro_source, fall);
   endtask
 
@@ -172,7 +177,7 @@
     igp_check::equal({name, ": request low while the acknowledge is high"},
                      request_rise_of(ro_source), request_rise);
     $display("[%0d] %s: %s acknowledge high from cycle %0d (%0d after the request rose, %0d after it fell) to %0d, reconstruct pushed",
-             ctl.cycle, name, ro_source ? "RO" : "PUF", ack_rise, ack_rise - request_rise,
+             ctl.cycle, name, domain_name(ro_source), ack_rise, ack_rise - request_rise,
              ack_rise - request_fall, fall);
     ack_reconstruct({name, ".run"}, ro_source, fall);
   endtask
