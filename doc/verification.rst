@@ -248,8 +248,9 @@ Features
        and the RO acknowledge go high by themselves for 1 to 2,000 cycles in an idle
        block, and ``top_ack_late``: they rise 520 to 1,060 cycles after the request,
        once the rising timeout has dropped it and its off-time is over. In both the
-       next request waits ``PWR_OFF`` + 2 cycles from the fall (the two-flop
-       synchronizer), and the reconstruct passes. The testbench's
+       next request rises no sooner than ``PWR_OFF`` + 2 cycles after the first
+       cycle with the acknowledge low (the two-flop synchronizer), and the
+       reconstruct passes. The testbench's
        ``a_puf_off_time`` and ``a_ro_off_time`` check every rise of both requests
        in every top-level test against a count of their own behind two flops
      - ``a_rise_after_off``, ``a_off_no_wrap``, the testbench's

@@ -35,6 +35,7 @@
     int unsigned off_end = fall + PWR_OFF_RESET + ACK_SYNC_FLOPS;
     int unsigned from;
     logic [31:0] status;
+    igp_check::equal({name, ": i_cg_test_en"}, ctl.cg_test_en, 1'b0);
     env.wait_idle();
     wait_cycle(off_end + 1);
     from = ctl.cycle;

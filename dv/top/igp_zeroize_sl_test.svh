@@ -165,6 +165,7 @@
       slots[exp.get_int({name, ".port"})].push_back(s);
     end
     env.check_vault({prefix, ".full"}, exp.get({prefix, ".full.vault"}));
+    igp_check::equal({prefix, ": i_cg_test_en"}, ctl.cg_test_en, 1'b0);
     apb.write(REG_INTR_ENABLE, 32'h1 << INTR_ZEROIZE_DONE);
 
     // Traffic from cycle c, the first cycle with the requests high

@@ -116,14 +116,15 @@ $(eval $(call top_test,keystream_end,200000))
 # Sideload traffic through a zeroize: a zeroize without traffic, then engines on
 # ports 1 and 3 and on all four ports requesting again one cycle after every
 # acknowledge, from 20 cycles before the ZEROIZE write to 2,000 cycles past the
-# bound on its end
-$(eval $(call top_test,zeroize_sideload,200000))
+# bound on its end, in about 31,000 cycles
+$(eval $(call top_test,zeroize_sideload,100000))
 
 # Power-switch acknowledges that the block did not ask for: glitches in an idle
 # block and acknowledges after the rising timeout, for the PUF SRAM and then for
-# the RO array at gate exponent 10 (about 100,000 cycles a reconstruct)
-$(eval $(call top_test,ack_glitch,1500000))
-$(eval $(call top_test,ack_late,1500000))
+# the RO array at gate exponent 10 (about 105,000 cycles a reconstruct). The runs
+# end near 571,000 and 344,000 cycles.
+$(eval $(call top_test,ack_glitch,1000000))
+$(eval $(call top_test,ack_late,700000))
 
 # Attestation. top_measure runs MEASUREs and refused attest commands only (about
 # 11,000 cycles). Each other test runs one or two attest commands of about two
