@@ -1111,6 +1111,13 @@ module igp_top
   assert property (@(posedge i_clk) disable iff (!check_rst_n)
       check_rst_n && level_done |-> cg_en[CG_GMD] ##1 cg_en[CG_GMD] [* PAIR_DELAY]);
 
+  // The PUF sequencer's clock takes the edge at the end of every cycle with either
+  // synchronized power acknowledge high, so its off counters see every acknowledge,
+  // one cycle long or not, whether or not a readout runs
+  a_puf_clock_at_ack :
+  assert property (@(posedge i_clk) disable iff (!check_rst_n)
+      u_puf_seq.u_sram_hs.ack_sync || u_puf_seq.u_ro_hs.ack_sync |-> cg_en[CG_PUF]);
+
   // Copy B takes its level-1 symbol through the candidate index delayed on the GMD clock,
   // so that clock runs with every level-2 transfer as well
   a_gmd_clock_at_level2 :
