@@ -260,7 +260,8 @@ module igp_pwr_hs #(
 
 `ifndef SYNTHESIS
   // Track the request's low run with the acknowledge low, independently of the design:
-  // a synchronizer model of its own and a count on the ungated clock, which never stops
+  // a synchronizer model of its own and a count on the ungated clock, which never stops.
+  // The count rests once it has reached the limit, so it does not toggle in idle.
   logic [1:0] check_sync_r;
   logic [TIMER_W:0] low_run_r;
 
@@ -272,7 +273,7 @@ module igp_pwr_hs #(
       check_sync_r <= {check_sync_r[0], i_pwr_ack};
       if (check_sync_r[1] || o_pwr_req) begin
         low_run_r <= '0;
-      end else if (low_run_r != '1) begin
+      end else if (low_run_r < (TIMER_W + 1)'(i_off)) begin
         low_run_r <= low_run_r + 1'b1;
       end
     end
