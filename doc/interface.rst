@@ -984,6 +984,11 @@ no further write. ``o_ro_pwr_req``, ``o_ro_run`` and ``o_ro_cs`` are low and
 ``o_ro_group`` and ``o_ro_pair`` are zero from the same cycle. The off-time of each
 domain then applies as after any other fall of its request.
 
+A zeroize takes 260 cycles. From cycle 260 ``STATUS.zeroize_busy`` reads as clear and
+``INTR_STATE.zeroize_done`` as set, in an idle block and under any sideload traffic.
+A zeroize in a running command takes about as long, except that an AHB burst in
+flight completes its remaining beats first, so NVM wait states can lengthen it.
+
 Both Keccak state shares, the cross terms, the key and message shares and the
 keystream generator's state are zero at the latest 64 cycles after cycle 0, the
 bound within which the vault zeroizes every slot.
