@@ -1111,6 +1111,14 @@ module igp_top
   assert property (@(posedge i_clk) disable iff (!check_rst_n)
       check_rst_n && level_done |-> cg_en[CG_GMD] ##1 cg_en[CG_GMD] [* PAIR_DELAY]);
 
+  // The Keccak unit and copy A of the RM decoder are idle while the dispatcher is idle
+  // and in its drain after a zeroize clear, the only states in which it reads the units'
+  // busy flags. The equivalence proof of mutant row M129 takes this as given.
+  a_kc_rm_idle_in_wait :
+  assert property (@(posedge i_clk) disable iff (!check_rst_n)
+      u_regs.u_dispatch.state_r[igp_dispatch_pkg::S_IDLE] ||
+      u_regs.u_dispatch.state_r[igp_dispatch_pkg::S_Z_DRAIN] |-> !kc_busy && !rm_busy);
+
   // The PUF sequencer's clock takes the edge at the end of every cycle with either
   // synchronized power acknowledge high, so its off counters see every acknowledge,
   // one cycle long or not, whether or not a readout runs
