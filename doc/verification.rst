@@ -469,9 +469,9 @@ Features
        request their exportable slots again in the second cycle after every
        acknowledge, from 20 cycles before a ``ZEROIZE`` write until 2,000 cycles
        past the bound on its end. Every acknowledge from cycle 2 of the zeroize on
-       is an error, ``zeroize_busy`` clears and ``zeroize_done`` rises within 300
-       cycles (the wipe's 260 and a margin), and a RECONSTRUCT pushed under the
-       traffic is accepted and loads the model's root.
+       is an error, ``zeroize_busy`` reads as clear from cycle 260 and not before,
+       ``zeroize_done`` raises ``o_irq`` in cycle 260, and a RECONSTRUCT pushed under
+       the traffic is accepted and loads the model's root.
        ``regs``: a second request ignored, a zeroize inside the timed window, a
        zeroize in each enroll and reconstruct step and in a derive (no later step
        starts, no result, ``DISCARDED`` 1), a sweep of zeroizes across the start of

@@ -1,13 +1,8 @@
 // Sideload traffic through a zeroize
 
-  // The specification gives no figure for the length of a zeroize. Its longest step
-  // is the wipe of the work RAM, which Clock and reset gives as about 260 cycles for
-  // the wipe after reset (all 256 rows), so the zeroize must end within that figure
-  // and a margin of 40 cycles for the steps around the wipe, counted from cycle 0,
-  // the ready cycle of the ZEROIZE write.
-  localparam int unsigned ZS_WIPE_CYCLES = 260;
-  localparam int unsigned ZS_MARGIN = 40;
-  localparam int unsigned ZS_END_BOUND = ZS_WIPE_CYCLES + ZS_MARGIN;
+  // A zeroize takes 260 cycles: zeroize_busy reads as clear and zeroize_done as set
+  // from cycle 260, cycle 0 being the ready cycle of the ZEROIZE write (Zeroize)
+  localparam int unsigned ZS_END_BOUND = 260;
 
   // The ZEROIZE write completes 20 cycles after the traffic starts, every acknowledge
   // from cycle 2 of the zeroize on is an error, and the traffic runs on for 2,000
@@ -95,9 +90,14 @@
     logic [31:0] data;
     igp_check::require($sformatf("%s: STATUS.zeroize_busy still set in cycle %0d of the zeroize, bound %0d",
                                  name, sample - write_cycle, ZS_END_BOUND), !busy);
+    igp_check::require($sformatf("%s: zeroize_busy clear in cycle %0d of the zeroize, before cycle %0d",
+                                 name, sample - write_cycle, ZS_END_BOUND),
+                       busy || sample - write_cycle >= ZS_END_BOUND);
     igp_check::require($sformatf("%s: o_irq from INTR_STATE.zeroize_done not seen by cycle %0d of the zeroize, bound %0d",
                                  name, ctl.cycle - write_cycle, ZS_END_BOUND),
                        zs_irq_cycle != 0 && zs_irq_cycle - write_cycle <= ZS_END_BOUND);
+    igp_check::equal({name, ": cycle of the zeroize in which o_irq rises from zeroize_done"},
+                     zs_irq_cycle - write_cycle, ZS_END_BOUND);
     apb.read(REG_INTR_STATE, data);
     igp_check::equal({name, ": INTR_STATE.zeroize_done"}, data[INTR_ZEROIZE_DONE], 1'b1);
   endtask
