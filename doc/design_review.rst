@@ -13,7 +13,7 @@ of the duplicated decoder plan before its design work, rows MK-1 to MK-5 from
 the review of the masked Keccak plan before its design work, rows GC-1 to GC-3
 from the review of the generalized concatenated code of release 2.0, and rows AK-1
 to AK-5 from the review of the attestation key pair of release 2.1 before its design
-work. A covering run
+work. Rows R-7 and R-8 come from a review of the landed release 2.1 RTL. A covering run
 marked *planned* does not exist yet, and the known-issues list carries it.
 
 .. list-table::
@@ -593,3 +593,32 @@ marked *planned* does not exist yet, and the known-issues list carries it.
        check included. The attest tests withhold acknowledges in the seed draw and
        in the engine's draw. ``keccak``: two attest-like sessions on one seed with
        no clear between them.
+   * - R-7
+     - Two engines request back to back, each low only in the cycle after its
+       acknowledge and never both low in one cycle. The dispatcher left its zeroize
+       drain only with the vault idle, and the vault's busy flag included its
+       sideload ports, so a zeroize never ended while the traffic lasted and every
+       command push was refused, the derive the engines waited for included.
+     - high
+     - The dispatcher waits for the vault's control state alone. The sideload ports
+       keep the vault's clock running, and their requests during a zeroize still get
+       error acknowledges.
+     - ``top_zeroize_sideload``: traffic on ports 1 and 3 and on all four ports
+       through a zeroize, which must end in cycle 260 with a push accepted under
+       the traffic. ``vault_zeroize`` proves that a request in flight at the end of
+       a zeroize gets an error acknowledge without a key.
+   * - R-8
+     - The block is idle after an off-time, and the PUF sequencer's clock is
+       stopped. The power acknowledge rises on its own and falls, and a reconstruct
+       follows at once. The acknowledge synchronizer and the off-time count ran on
+       the stopped clock, saw neither edge, and the request rose about 130 cycles
+       after the fall instead of ``PWR_OFF``. The same held for an acknowledge that
+       came after a rising timeout's off-time, and for the RO switch.
+     - high
+     - Both acknowledges are synchronized on the ungated clock, and the synchronized
+       acknowledge wakes the sequencer's clock until the off count is done. The
+       off-time assertion counts on the ungated clock.
+     - ``top_ack_glitch`` and ``top_ack_late`` for the SRAM and the RO switch with
+       ``i_cg_test_en`` low, the testbench's off-time assertions at the ports in
+       every top-level test, and ``puf_off_time`` with the handshake behind a clock
+       gate.
