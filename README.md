@@ -1,7 +1,12 @@
 # Igil-PUF
 
-Release 2.1, which adds an ECDSA P-256 attestation key pair derived from the root key,
-a measurement register and a public-key engine, and registers the reset inside the
+Release 2.1.1, a revision of release 2.1 with two mends, laid out again. A zeroize
+ends after its wipe whatever the sideload traffic, and both power acknowledges are
+synchronized on the ungated clock and wake the PUF sequencer, so every acknowledge
+edge restarts the off-time, also while the sequencer's clock is stopped.
+
+Release 2.1 added an ECDSA P-256 attestation key pair derived from the root key, a
+measurement register and a public-key engine, and registers the reset inside the
 block. It follows release 2.0's two-level generalized concatenated code over 3,008 PUF
 bits and keystream check, release 1.4's masked Keccak unit and vault, release 1.3's
 duplicated decoder in delayed lockstep and release 1.2's anti-aging writes to the PUF
@@ -136,9 +141,10 @@ never stored.
   register always gives a code outside the unit's set. Such a code posts
   `ERR_FAULT` and raises the fatal alert, which zeroizes the vault and refuses
   commands until reset.
-- Power handshake with a synchronizer and timeouts, health tests on every readout,
-  AHB burst retry on ERROR, sticky alerts, one-hot FSM checks with duplicated
-  dispatcher and vault state.
+- Power handshake with timeouts and an acknowledge synchronizer on the ungated
+  clock, which wakes the PUF sequencer for every acknowledge edge, health tests on
+  every readout, AHB burst retry on ERROR, sticky alerts, one-hot FSM checks with
+  duplicated dispatcher and vault state.
 - APB read data, ready and error driven from registers, with the address decode
   registered in the setup phase and each write merged with its own register. The
   reset is registered once per unit inside the block, and no input port reaches an
