@@ -685,7 +685,9 @@ Features
        of flops toggle over 10,000 idle cycles. In release 1.4 ``make
        py-idle_power`` counted no toggle in any of the 32,485 flop bits, the 2,321
        of the keystream generator included (2,317 in synthesis, and the 4-bit
-       counter ``taken_r`` of its assertions). ``enroll`` runs the PUF sequencer
+       counter ``taken_r`` of its assertions). With the PUF sequencer's acknowledge
+       synchronizers and off-time checks on the ungated clock it counted no toggle
+       in any of 31,455 flop bits. ``enroll`` runs the PUF sequencer
        behind a clock gate that its clock request keeps open through the off-time.
        ``top_pair_idle``, ``top_reconstruct`` and ``top_window``: the RM and GMD
        gate enables are low after every decode until the next command
@@ -3007,6 +3009,18 @@ those two tests, ``make mutants JOBS=4`` ran all 113 rows on the release 2.1 RTL
 10 min 14 s on the 8-core machine, shared with other runs at a load average of 12 to
 17, and it failed on M117 and M126.
 
+The mend of the zeroize drain and the off-time moved 13 rows, none of which left the
+table, and two rows were drawn over its changed lines, which held only two lines that
+the draw could take. M130 makes the vault report its control state busy when it is
+idle, holds every zeroize in its drain and is caught by ``top_zeroize``. M129 drops
+the Keccak unit's and the RM decoder's busy flags from the dispatcher's unless both
+are high, and it survived ``regs``. It is equivalent in the block, because neither
+unit is busy where the dispatcher reads the flags, in idle and in the drain after a
+zeroize clear. The top level asserts that (``a_kc_rm_idle_in_wait``), and the miter
+``equiv/M129.sv`` proves the row equivalent under it by k-induction in about 12 s.
+``make mutants JOBS=4`` then ran all 115 rows on the mended RTL in 6 min 58 s, and the
+target passed with the results below.
+
 .. list-table:: Mutant results of release 2.1
    :header-rows: 1
    :widths: 60 40
@@ -3014,13 +3028,13 @@ those two tests, ``make mutants JOBS=4`` ran all 113 rows on the release 2.1 RTL
    * - Rows
      - Count
    * - In the table
-     - 113
+     - 115
    * - Caught in the simulator
-     - 109
+     - 110
    * - Caught only in Verilator
      - 0
-   * - Proved equivalent in the run (M97, M114, M122)
-     - 3
+   * - Proved equivalent in the run (M97, M114, M122, M129)
+     - 4
    * - Waived as equivalent (M22)
      - 1
    * - Not caught
@@ -3079,18 +3093,18 @@ those two tests, ``make mutants JOBS=4`` ran all 113 rows on the release 2.1 RTL
      - Results against the model, ``a_load_stage`` (M32), ``a_wait_behind`` (M87)
        and ``a_clear_zeroes`` (M106)
    * - ``top_reconstruct``, ``top_policy``, ``top_zeroize``, ``top_wipe``
-     - M05, M24, and M17, M72, and M71, and M53
+     - M05, M24, and M17, M72, and M71, M130, and M53
      - ``a_gnt_progress`` (M05), the entropy stream running out (M24), the fatal
-       alert check (M17), ``a_lane_in_stream`` (M72), ``a_zeroize_no_ack_key`` (M71)
-       and ``a_idle_zero`` (M53)
+       alert check (M17), ``a_lane_in_stream`` (M72), ``a_zeroize_no_ack_key`` (M71),
+       the zeroize wait (M130) and ``a_idle_zero`` (M53)
    * - ``wram_macro``
      - M29
      - The macro model's pin check
    * - ``top_derive_leak``, ``top_derive_refresh``
      - M85, M86
      - The toggle check of lane B and the repeated share words
-   * - ``encoder``, ``pka``
-     - M97, and M114, M122
+   * - ``encoder``, ``pka``, ``regs``
+     - M97, and M114, M122, and M129
      - Not caught, proved equivalent in the run
    * - ``regs``
      - M22
