@@ -402,19 +402,19 @@ describe.
 Off-time
 ^^^^^^^^
 
-With the complement written, an SRAM that is powered up again before it has lost
-its contents returns data pulled toward the complement, and the decode fails. After
+With the complement written, an SRAM that is powered up again before it has lost its
+contents returns data pulled toward the complement, and the decode fails. After
 every fall of ``o_puf_pwr_req``, whatever its cause (the end of a readout, a
 falling-acknowledge timeout, a zeroize or a reset), the request rises again only
 once the synchronized acknowledge has been low, with the request low, for
-``PWR_OFF`` consecutive cycles. The count is kept through a zeroize. Reset restarts
-it, so the first rise after reset waits the same. The count is compared with the
-``PWR_OFF`` value in force when the request is about to rise, which is the reset
-value of 256 unless software has written another value since the reset. The count
-stops at the ``PWR_OFF`` value in force, so a larger value written later adds the
-difference before the next rise. Note that
-the work RAM wipe after a reset alone delays the first readout by more than 256
-cycles.
+``PWR_OFF`` consecutive cycles. The count runs whether or not a command runs, so an
+acknowledge that rises while the block is idle restarts it. It is kept through a
+zeroize. Reset restarts it, so the first rise after reset waits the same. The count
+is compared with the ``PWR_OFF`` value in force when the request is about to rise,
+which is the reset value of 256 unless software has written another value since the
+reset. The count stops at the ``PWR_OFF`` value in force, so a larger value written
+later adds the difference before the next rise. Note that the work RAM wipe after a
+reset alone delays the first readout by more than 256 cycles.
 
 The reset value assumes that no cell of the PUF SRAM keeps a written value longer
 than 2.5 us (200 cycles) after the acknowledge falls, which a power switch that
@@ -971,7 +971,8 @@ register M and the result queue are kept. An AHB burst in flight completes its
 remaining beats, with read data discarded and write data driven as zero in every
 data phase that starts from cycle 3 on, while a data phase already in its wait
 states keeps its data. A second zeroize request while one runs is ignored. Sideload
-requests during a zeroize get error acknowledges.
+requests during a zeroize get error acknowledges, also when the acknowledge comes
+after the zeroize has ended.
 
 ``DISCARDED`` counts the queued commands and the running command if it has not
 posted its result. A command that has posted its result and is still wiping the
