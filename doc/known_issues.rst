@@ -257,9 +257,15 @@ Limits of the tests
   the same handshake inputs, which is strong for the program run and weak for the
   draw and hash steps. The ``ct_pka`` proof covers those.
 
-* The formal proofs run every unit on the ungated clock. The zeroize wiring check
-  shows that the vault's clock enable is high during a zeroize, but no proof
-  models the clock-gate latch or the other units' wake terms.
+* The formal proofs run every unit on the ungated clock, except the off-time proof,
+  which runs the power handshake behind the clock-gate latch model with a free wake.
+  The zeroize wiring check shows that the vault's clock enable is high during a
+  zeroize and while its sideload ports are busy, but no proof models the other
+  units' gates or wake terms.
+* Mutant row M129 counts as proved equivalent, but its miter assumes that the Keccak
+  unit and the RM decoder are idle wherever the dispatcher reads their busy flags.
+  The top level asserts this in every simulation (``a_kc_rm_idle_in_wait``), and no
+  proof covers it.
 * No proof shows that the AHB manager makes progress under wait states, or that
   rows 0 to 147 of the work RAM hold only the record when a store starts. The
   second rests on the enrollment engine's record-row assertion and on
