@@ -2,7 +2,7 @@
 
 module igp_pka_add #(
     parameter int unsigned WIDTH   = 64,
-    parameter int unsigned BLOCK_W = 16
+    parameter int unsigned BLOCK_W = 8
 ) (
     input  logic [WIDTH-1:0] i_a,
     input  logic [WIDTH-1:0] i_b,
