@@ -2014,7 +2014,7 @@ after a subtraction) one cycle behind into ``b_r``. The modulus word of each ste
 taken into ``chain_k_r`` a cycle ahead, and the second operand of each sum step
 into ``addend_r`` with its carry in, so that neither the modulus select nor an
 operation flag sits in front of an adder. A sixth cycle selects the result by a mask
-from the two carries. The adders are carry-select adders over 8-bit blocks. The
+from the two carries. The adders are carry-select adders over 8-bit blocks whose block carries come from a prefix tree. The
 reduction of {``src2``, ``src1``} modulo p - 1 or n - 1 runs 256 such steps, one
 input bit each from ``acc_r``, and needs the high half below the modulus. The multiply-add forms the 64-bit row of its third source times
 n or n - 1 plus {``src2``, ``src1``} in 32 issue slots into {``b_r``, ``a_r``}.
@@ -2332,7 +2332,7 @@ The engine is timed inside ``igp_top`` by ``make synth``, which keeps it as a un
 (``u_pka=igp_pka``) and reports its inner paths, its paths to the units it is wired
 to and to the work RAM macro's pins, its layout estimate and its setup margin against
 1.25 ns. No add in the engine runs over more than 64 bits in a cycle, and no carry
-runs over more than one 8-bit block, because the synthesis builds a carry network as
+runs over more than one 8-bit block, and the carries between blocks pass a prefix tree of three levels, because the synthesis builds a carry network as
 a ripple chain wherever it sees time to spare. No count compare, modulus select,
 operation flag or tag decode sits in front of an adder. The multiplication flags
 ``move_r`` and ``mul_chain_r``, the add chain's operand ``addend_r`` and its carries,

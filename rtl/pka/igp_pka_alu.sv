@@ -740,6 +740,14 @@ module igp_pka_alu
   assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_r <= SELECT_PHASE);
   a_slot_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_r <= LAST_SLOT);
+
+  // Each adder gives the plain sum of its inputs
+  a_adders :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (total == {1'b0, add_a} + {1'b0, add_b}) &&
+      (chain_sum == {1'b0, chain_a} + {1'b0, chain_b} + (CHAIN_W + 1)'(chain_carry_r)) &&
+      (reduce_sum == {1'b0, a_r[P256_W-1:P256_W-CHAIN_W]} + {1'b0, chain_k_r} +
+      (CHAIN_W + 1)'(reduce_carry_r)));
 `endif
 
 endmodule
