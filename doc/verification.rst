@@ -2175,6 +2175,7 @@ off-time and zeroize defects then changed the harnesses of ``puf_off_time``,
 ``vault_zeroize`` and ``zeroize_wiring``, with no new task. Their run times come from
 one ``make formal`` of these three proofs with ``pka_zeroize``, ``key_cone`` and
 ``sideload_arb`` (``FORMAL_ONLY`` and ``JOBS=4``), in which all 13 tasks passed.
+Release 2.1.1 adds ``pka_add`` (one task), for 45 tasks in 20 proofs.
 
 Constant time
 ~~~~~~~~~~~~~
@@ -2422,6 +2423,31 @@ Masked chi (``keccak_chi``)
        the quarters, which ``a_chi_shares``, ``a_cross_quiet`` and
        ``a_rand_in_form`` check in simulation, and every statement about leakage.
        A design whose shares join correctly can still leak (see Leakage tests).
+
+Engine adder (``pka_add``)
+
+.. list-table::
+   :widths: 22 78
+
+   * - Unit
+     - ``igp_pka_add``, the carry-select adder with a prefix tree over its block
+       carries, at each width the engine builds (64, 36, 32 and 16 bits)
+   * - Size
+     - Full size, 8-bit blocks
+   * - Property
+     - For every pair of operands and carry in, the sum equals the plain sum
+       (``a_sum``). ``a_adders`` in ``igp_pka_alu`` checks the three ALU adders
+       against the plain sum in every cycle of the simulations, and ``a_product``
+       in ``igp_pka_mul`` the multiplier's product.
+   * - Engine
+     - smtbmc with Yices
+   * - Mode and bound
+     - Prove, k-induction, k = 1. The harness holds no state, so the base case
+       covers every input and the proof is exhaustive.
+   * - Run time
+     - 1 s
+   * - Leaves out
+     - Timing, which ``make synth`` reports for the engine's paths.
 
 Information flow, zeroize and ordering
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
