@@ -232,7 +232,7 @@ clock gate for synthesis and layout.
 | Keystream check | a zero generator state or a dropped seeded flag never ends `OK` | in an enroll's KDF and in a derive: `o_alert_fatal` 2 cycles after the deposit, `ALERT_CAUSE` 0x00100000, no result, an empty vault; inside a reconstruct window: `ERR_FAULT` at 3,468 cycles with causes 0x00140000; quiet in an idle block and until the first busy cycle. A fault in a derive's last two busy cycles behaves as the specification's exception says | `make run-top_keystream`, `make run-top_keystream_end` |
 | Zeroize and reset in mid-permutation | every share, cross term and generator bit zero within the bound, next reconstruct loads the key | zeroize and one-cycle resets in a KDF and in an HMAC permutation; both state shares and the cross terms also zero after every KDF | `make run-top_mask_zero` |
 | Anti-aging stress balance | every cell at its complement at least as long as at its power-up value | 0 of 3,008 cells unbalanced in every readout of an enroll (16 readouts) and of the reconstructs; request high exactly 2H + dwell in every readout | `make run-top_age` |
-| Off-time after every power-down | next power-up only after `PWR_OFF` cycles with the acknowledge low | kept after a normal end, a falling-acknowledge timeout, a zeroize in the writes and in the dwell, and resets in the writes; every following reconstruct loads the model's root with the SRAM's retention below `PWR_OFF`. With the clock gates working, acknowledge glitches of 1 to 2,000 cycles in an idle block and acknowledges that come after a rising timeout's off-time, on the SRAM and the RO switch, each followed by a reconstruct: the request rises 259 cycles after the acknowledge falls (`PWR_OFF` 256 and the two synchronizer cycles), and the testbench checks every request rise of every top-level test against `PWR_OFF` at the ports | `make run-top_age_abort`, `make run-top_ack_glitch`, `make run-top_ack_late` |
+| Off-time after every power-down | next power-up only after `PWR_OFF` cycles with the acknowledge low | kept after a normal end, a falling-acknowledge timeout, a zeroize in the writes and in the dwell, and resets in the writes; every following reconstruct loads the model's root with the SRAM's retention below `PWR_OFF`. With the clock gates working, acknowledge glitches of 1 to 2,000 cycles in an idle block and acknowledges that come after a rising timeout's off-time, on the SRAM and the RO switch, each followed by a reconstruct: the request rises 259 cycles after the acknowledge falls, against a least of `PWR_OFF` + 2 = 258 behind the two-flop synchronizer, and the testbench checks every request rise of every top-level test against `PWR_OFF` at the ports | `make run-top_age_abort`, `make run-top_ack_glitch`, `make run-top_ack_late` |
 | Zeroize under sideload traffic | ends after its wipe, 260 cycles after the `ZEROIZE` write, whatever the traffic | 260 cycles with no traffic and with back-to-back requests on two and on four ports, every acknowledge from cycle 2 on an error, a push accepted under the traffic | `make run-top_zeroize_sideload` |
 | Idle flop toggles over 10,000 cycles | under 5% | 0 of 31,455 flop bits, both decoder copies, the Keccak shares, the keystream generator and the public-key engine included | `make py-idle_power` |
 | Response wipe after the last response lane of the KDF | registers and rows zero within the bounds of the specification | reconstruct: registers zero from cycle 3, rows 148 to 241 from cycle 97; enroll: registers by cycle 4 and rows 148 to 255 by cycle 112 (bounds 6 and 114). The bounds also hold when the rebuild's done is stopped or delayed | `make run-top_wipe`, `make run-top_window_done` |
