@@ -250,15 +250,16 @@ clock gate for synthesis and layout.
 | Line and branch coverage of the RTL | at least 90% each | lines 1,048 of 1,070 (97.9%), branches 1,406 of 1,408 (99.9%), 219 of 219 cover points hit, among them each attest command's start and results, each engine check failing, a zeroize and a reset in the engine's run and a withheld acknowledge in its draw | `make coverage` |
 | Formal proofs | every proof passes | 44 proof tasks pass: the release 2.0 proofs, the two-copy constant-time proof of the public-key engine at full loop counts with its arithmetic unit cut and with it in place (unbounded, k-induction), the engine's zeroize from the flag's second cycle (unbounded), the key cone over the engine's secret registers with ATTEST_OUT's input cone the engine's output register alone, and the zeroize wiring of the engine and ATTEST_OUT | `make formal` |
 | Mutants | 30 rows, caught or waived (at most two); later draws only add rows | 113 rows, these being deliberate test bugs on copies: 22 drawn over the release 2.1 lines (11 in control logic), 109 caught in the simulator, M97, M114 and M122 proved equivalent by their proofs in every run, and M22 waived. M31 left the table with its rewritten line | `make mutants` |
-| Synthesis, slow corner, before layout | setup not negative; the engine's own paths at least 1.25 ns | 198,553 cells (199,001 in release 2.1), 30,533 flip-flops, setup slack 0.12 ns (layout estimate) and 0.919 ns (ideal clock) at the slow corner and 5.417 ns at the fast corner, the slow-corner paths inside the public-key engine; with the release 1.4 keep list -0.39 ns and -0.387 ns, which fails; 12 clock gates, no latch, no port-to-port path. Public-key engine 24,948 cells, 3,024 flip-flops and 352,708 um2; its inner paths 0.919 ns by the ideal clock and 0.122 ns by the layout estimate, short of the 1.25 ns aimed at (see the known issues); the cells of every unit against release 2.1 are in the synthesis guide | `make synth`, `make signoff-base` |
-| Layout of the whole block, slow and fast corners | all nets routed, no DRC violation, no negative slack | not met: 249,002 nets routed, 0 DRC and 0 antenna violations; setup 2.455 and 5.263 ns; hold -0.064 and -0.037 ns at 4 and 3 endpoints, the worst on paths from APB input ports into APB registers; die 2,446.2 um square | `make pnr` |
-| Equivalence of netlists and RTL | proved | synthesized netlist equivalent to the RTL, routed netlist equivalent to the synthesized netlist register by register; the marked key and tag share nets (960) proved equal to their RTL nets, zero while their gate is off and the only path into their registers, in the synthesized, layout and routed netlists | `make equiv`, `make share-check` |
+| Synthesis, slow corner, before layout | setup not negative; the engine's own paths at least 1.25 ns | 198,760 cells (199,001 in release 2.1), 30,533 flip-flops, setup slack 1.15 ns (layout estimate) and 1.148 ns (ideal clock) at the slow corner, on the dispatcher's one-hot check into the alert controller, and 5.417 ns at the fast corner; with the release 1.4 keep list 0.92 ns and 0.924 ns, on the RO front end's class count, which passes as well; 12 clock gates, no latch, no port-to-port path. Public-key engine 25,078 cells, 3,024 flip-flops and 352,833 um2; its inner paths 2.528 ns by the ideal clock and 1.640 ns by the layout estimate, and 2.289 ns by the ideal clock with the release 1.4 keep list, so it keeps its 1.25 ns; the cells of every unit against release 2.1 are in the synthesis guide | `make synth`, `make synth SYN_UNITS=...`, `make synth-units`, `make signoff-base` |
+| Layout of the whole block, slow and fast corners | all nets routed, no DRC violation, no negative slack | met: 248,591 nets routed, 0 DRC and 0 antenna violations; setup 0.819 and 4.615 ns, from an APB input port through delay cells of hold repair into an APB register; hold 0.640 and 0.146 ns, at a byte-mask pin of the RAM macro; no failing endpoint; die 2,446.5 um square | `make pnr` |
+| Equivalence of netlists and RTL | proved | synthesized netlist equivalent to the RTL (371 s), routed netlist equivalent to the synthesized netlist register by register (5 s); the marked key and tag share nets (960) proved equal to their RTL nets, zero while their gate is off and the only path into their registers, in the synthesized, layout and routed netlists | `make equiv`, `make share-check` |
 | Gate-level simulation | one top-level test, known control outputs from X | `top_reconstruct` passes its 443 checks on the synthesized and the routed netlist, with the record and trial flag peeks of the RTL run skipped; every control output known after reset (10,273 checks) | `make gate`, `make gate-routed` |
 
 The block was laid out whole, not at reduced size or unit by unit, on the final RTL
-(revision `a2882c6`; later commits change documents only). That layout misses hold
-at both corners, so the sign-off of this release is not complete (see the synthesis
-guide). `make synth`, `make pnr`, `make equiv` and `make gate` are not part of CI.
+(revision `330821b`; later commits add a formal proof and change documents only).
+Every step of `make signoff` passed on that revision, so the sign-off of this release
+is complete (see the synthesis guide). `make synth`, `make pnr`, `make equiv` and
+`make gate` are not part of CI.
 
 ## Known issues
 
