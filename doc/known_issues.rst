@@ -158,28 +158,21 @@ Limits of the design
   length makes every reconstruct end with ``ERR_FAULT``. The ``regs`` unit test
   takes its delays from the same constants, so only the top-level tests catch it.
 * The block has less than a tenth of the period (1.25 ns) of setup slack before
-  layout, the margin aimed at once the reset was registered: 0.536 ns by the ideal
-  clock and 0.14 ns by the layout estimate in ``make synth``, which keeps every large
-  unit and the public-key engine whole, and 0.417 ns and 0.42 ns with the keep list of
-  release 1.4. The worst path of ``make synth`` runs from the dispatcher's state
+  layout, the margin aimed at once the reset was registered: 1.148 ns by the ideal
+  clock and 1.15 ns by the layout estimate in ``make synth``, which keeps every large
+  unit and the public-key engine whole, and 0.924 ns and 0.92 ns with the keep list of
+  release 1.4 (``make synth SYN_UNITS=...``, with the Keccak unit and the keystream
+  generator kept). The worst path of ``make synth`` runs from the dispatcher's state
   register through its one-hot check, which synthesis builds as a borrow chain over
-  the 44 state bits, into the alert and power controller. On the RTL before the
-  engine was kept whole the same target had 1.424 ns and 1.45 ns. The RTL attempts
-  at the figure were the registered reset, the register for each sideload port's
-  slot, the per-register write merge and the registered APB address decode, which
-  took the reset and APB ports out of the worst paths (the synthesis guide gives the
-  figures of each). A tree or a register in front of the dispatcher's one-hot check
-  is the next change, not made in this release. Layout meets timing with 3.054 ns of
-  setup slack at the slow corner (``make pnr``).
-* The public-key engine's own paths have 0.705 ns of setup slack by the ideal clock
-  and 0.142 ns by the layout estimate before layout (``make synth``), short of the
-  1.25 ns that its target asks. Two RTL attempts were made after a first build that
-  missed the clock: the add chain's operands, carries and the accumulator's head word
-  taken a cycle ahead, and the adders built as carry-select adders over 16-bit blocks,
-  which took the engine from -0.473 ns to its figure. At the synthesis effort of the
-  flow, slack that the RTL gains inside the kept engine is spent on smaller cells, so
-  the figure moves by about a nanosecond between builds of the same logic. The engine
-  meets the clock at both corners before and after layout.
+  the 44 state bits, into the alert and power controller. With the release 1.4 keep
+  list the RO front end's class count comes first, and the dispatcher's path follows
+  with 1.377 ns. On the RTL before the engine was kept whole ``make synth`` had 1.424
+  ns and 1.45 ns. The RTL attempts at the figure were the registered reset, the
+  register for each sideload port's slot, the per-register write merge and the
+  registered APB address decode, which took the reset and APB ports out of the worst
+  paths (the synthesis guide gives the figures of each). A tree or a register in front
+  of the dispatcher's one-hot check is the next change, not made in this release.
+  Layout meets timing with 0.819 ns of setup slack at the slow corner (``make pnr``).
 * The keystream check cannot hold back the end of a derive. The slot is written and
   the result posted in the Keccak unit's last busy cycle and the cycle after it, so
   a fault first seen in those cycles lets the derive complete, and a sideload

@@ -280,8 +280,9 @@ coupling, the keystream generator's state is not masked, the kit's own DRC and L
 decks are not run on the layout, gate-level simulation runs without timing
 annotation and runs no attest command, the share mask generator is not a
 cryptographic generator, the public-key engine holds d, k and the points unmasked and
-its checks cannot see a fault that acts on both copies alike, neither the block nor
-the engine keeps a tenth of the period of setup slack before layout (0.536 ns and
-0.705 ns by the ideal clock), the share check script is longer than the 200 lines
-aimed at, the Keccak unit's new output modes are not leakage-tested, and some proofs
-run at small sizes only or leave parts out, as the verification guide says.
+its checks cannot see a fault that acts on both copies alike, the block keeps less
+than a tenth of the period of setup slack before layout (1.148 ns by the ideal clock
+in `make synth` and 0.924 ns with the release 1.4 keep list in `make synth
+SYN_UNITS=...`), the share check script is longer than the 200 lines aimed at, the
+Keccak unit's new output modes are not leakage-tested, and some proofs run at small
+sizes only or leave parts out, as the verification guide says.
