@@ -173,6 +173,13 @@ Limits of the design
   paths (the synthesis guide gives the figures of each). A tree or a register in front
   of the dispatcher's one-hot check is the next change, not made in this release.
   Layout meets timing with 0.819 ns of setup slack at the slow corner (``make pnr``).
+* The setup figures of a kept unit move with changes elsewhere in the block. The
+  public-key engine of release 2.1, unchanged, went from 0.705 ns to -0.095 ns by the
+  ideal clock in ``make synth`` when only the dispatcher, the vault and the PUF
+  sequencer changed, and its adders were rebuilt to regain the margin (the synthesis
+  guide gives the runs). A change in any unit can therefore cost a path elsewhere up
+  to about 0.8 ns before layout, so ``make synth`` must be run on every revision that
+  is laid out.
 * The keystream check cannot hold back the end of a derive. The slot is written and
   the result posted in the Keccak unit's last busy cycle and the cycle after it, so
   a fault first seen in those cycles lets the derive complete, and a sideload
