@@ -11,11 +11,12 @@ Not built or not run yet
   and the reset test run on the netlists (``make gate``, ``make gate-routed``),
   because the fault test reaches names that a netlist does not keep.
 * CI time depends on the machine and its load more than on the release. A whole
-  ``.ci/run`` on a clean clone of the release 2.1 tree with an empty HOME took 19 min
-  37 s on the 8-core build machine, with a long simulation beside it for its first ten
-  minutes: about 12 min in ``make test``, 2 min in ``make formal`` and 5 min in ``make
-  mutants``. Release 2.0 took 28 min 59 s on the same machine under another load. It
-  was not measured on a machine idle from the start.
+  ``.ci/run`` on a clean clone of the release 2.1.1 tree with an empty HOME took 19 min
+  48 s on the 8-core build machine, with the end of a sign-off run beside its first
+  two minutes: about 11.5 min in ``make test``, 2 min in ``make formal`` and 6 min in
+  ``make mutants``. Release 2.1 took 19 min 37 s and release 2.0 28 min 59 s on the
+  same machine under other loads. It was not measured on a machine idle from the
+  start.
 * ``make keccak-leak`` with 10,000 runs a group was last run on release 1.4. Release
   2.1 gave the Keccak unit two output modes, its output port and the vault's root
   stream, and the leakage tests (``keccak_leak`` in CI with 1,000 runs a group, and

@@ -40,14 +40,15 @@ CI (``.ci/run``) runs ``make lint``, ``make elab``, ``make test`` with the cover
 points in its Verilator builds, ``make coverage`` over those runs, ``make formal``
 and ``make mutants``. ``make test`` runs all its simulator and Verilator runs as one
 make graph, the longest first, so a test's two runs go on in parallel and each
-Verilator run waits only for its own build. On a clean clone of the release 2.1
-tree, with an empty home folder, on the 8-core build machine with a long simulation
-beside it for its first ten minutes, the whole run passed in 19 min 37 s: about 1 min
-for set-up, lint and elab, about 12 min for ``make test``, a few seconds for ``make
-coverage``, about 2 min for ``make formal`` and about 5 min for ``make mutants``. The
-step times are read from the times of the files each step writes. Release 2.0 took
-28 min 59 s on the same machine under another load, and release 1.4 32 min 22 s on
-the otherwise idle machine.
+Verilator run waits only for its own build. On a clean clone of the release 2.1.1
+tree, with an empty home folder, on the 8-core build machine with the last two
+minutes of a sign-off run beside its start, the whole run passed in 19 min 48 s:
+about 1 min for set-up, lint and elab, about 11.5 min for ``make test`` (151 runs,
+none failed), a few seconds for ``make coverage``, about 2 min for ``make formal``
+(45 tasks) and about 6 min for ``make mutants`` (115 rows). The step times are read
+from the times of the files each step writes. Release 2.1 took 19 min 37 s, release
+2.0 28 min 59 s on the same machine under other loads, and release 1.4 32 min 22 s
+on the otherwise idle machine.
 
 The ``regs`` unit test is built in Verilator without C++ optimization (``-O0``),
 because the C++ of its long straight-line test sequence took most of the build.

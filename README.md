@@ -198,11 +198,11 @@ commands over three roots and all 66 engine cases are the five separate targets 
 coverage, formal and mutants. Its `make test` builds the Verilator models with the
 coverage points, so `make coverage` only reads those runs, and each mutant runs in
 the simulator first and in Verilator only when the simulator does not catch it. A
-whole run on a clean clone of the release 2.1 tree with an empty HOME took 19 min
-37 s on the 8-core build machine, with a simulation of the long attest runs beside it
-for its first ten minutes (`.ci/run`): about 1 min of set-up, lint and elab, 12 min
-of `make test`, 2 min of `make formal` and 5 min of `make mutants`. Release 2.0 took
-28 min 59 s on the same machine under another load. The team's own simulator, synthesis, layout and
+whole run on a clean clone of the release 2.1.1 tree with an empty HOME took 19 min
+48 s on the 8-core build machine, the last two minutes of a sign-off run beside its
+start (`.ci/run`): about 1 min of set-up, lint and elab, 11.5 min of `make test`
+(151 runs), 2 min of `make formal` and 6 min of `make mutants`. Release 2.1 took 19
+min 37 s and release 2.0 28 min 59 s on the same machine under other loads. The team's own simulator, synthesis, layout and
 equivalence tools are reached only through `tools/`, which also lists their
 versions ([tools/README.rst](tools/README.rst)). Python packages are listed in
 `dv/requirements.txt`.
@@ -248,8 +248,8 @@ clock gate for synthesis and layout.
 | Decision codes, window length check and status codes | never `OK` on a fault, no hang | each tag match, window fault and schedule code bit forced, each window done stopped or delayed, and every bit of both unit status registers flipped at the reconstruct handoffs (one bit at each enroll handoff) gives `ERR_FAULT` | `make run-top_window_code`, `make run-top_window_done`, `make run-top_status_flip` |
 | One-cycle reset and zeroize in mid-operation | ports quiet, access in the first cycle after, next reconstruct loads the key | resets in the SRAM reads, complement writes and dwell, in an RO gate and count read, in the RM feed, a GMD trial, the candidate reads of the rebuild and a permutation, and a zeroize and a reset in each of the four decode steps, with every assertion on | `make run-top_reset_mid`, `make run-top_ro_reset_mid`, `make run-top_reset_decode`, `make run-top_decode_abort` |
 | Line and branch coverage of the RTL | at least 90% each | lines 1,048 of 1,070 (97.9%), branches 1,406 of 1,408 (99.9%), 219 of 219 cover points hit, among them each attest command's start and results, each engine check failing, a zeroize and a reset in the engine's run and a withheld acknowledge in its draw | `make coverage` |
-| Formal proofs | every proof passes | 44 proof tasks pass: the release 2.0 proofs, the two-copy constant-time proof of the public-key engine at full loop counts with its arithmetic unit cut and with it in place (unbounded, k-induction), the engine's zeroize from the flag's second cycle (unbounded), the key cone over the engine's secret registers with ATTEST_OUT's input cone the engine's output register alone, and the zeroize wiring of the engine and ATTEST_OUT | `make formal` |
-| Mutants | 30 rows, caught or waived (at most two); later draws only add rows | 113 rows, these being deliberate test bugs on copies: 22 drawn over the release 2.1 lines (11 in control logic), 109 caught in the simulator, M97, M114 and M122 proved equivalent by their proofs in every run, and M22 waived. M31 left the table with its rewritten line | `make mutants` |
+| Formal proofs | every proof passes | 45 proof tasks pass: the release 2.0 proofs, the two-copy constant-time proof of the public-key engine at full loop counts with its arithmetic unit cut and with it in place (unbounded, k-induction), the engine's zeroize from the flag's second cycle (unbounded), the key cone over the engine's secret registers with ATTEST_OUT's input cone the engine's output register alone, and the zeroize wiring of the engine and ATTEST_OUT, the off-time of both power switches with the handshake behind a clock gate that its own clock request holds open, and the engine's adder equal to the plain sum at each of its widths | `make formal` |
+| Mutants | 30 rows, caught or waived (at most two); later draws only add rows | 115 rows, these being deliberate test bugs on copies: 22 drawn over the release 2.1 lines (11 in control logic) and 2 over the release 2.1.1 mends (both in control logic, the only lines the draw could take), 110 caught in the simulator, M97, M114, M122 and M129 proved equivalent by their proofs in every run (M129 under an assumption that simulation asserts, see the known issues), and M22 waived. M31 left the table with its rewritten line | `make mutants` |
 | Synthesis, slow corner, before layout | setup not negative; the engine's own paths at least 1.25 ns | 198,760 cells (199,001 in release 2.1), 30,533 flip-flops, setup slack 1.15 ns (layout estimate) and 1.148 ns (ideal clock) at the slow corner, on the dispatcher's one-hot check into the alert controller, and 5.417 ns at the fast corner; with the release 1.4 keep list 0.92 ns and 0.924 ns, on the RO front end's class count, which passes as well; 12 clock gates, no latch, no port-to-port path. Public-key engine 25,078 cells, 3,024 flip-flops and 352,833 um2; its inner paths 2.528 ns by the ideal clock and 1.640 ns by the layout estimate, and 2.289 ns by the ideal clock with the release 1.4 keep list, so it keeps its 1.25 ns; the cells of every unit against release 2.1 are in the synthesis guide | `make synth`, `make synth SYN_UNITS=...`, `make synth-units`, `make signoff-base` |
 | Layout of the whole block, slow and fast corners | all nets routed, no DRC violation, no negative slack | met: 248,591 nets routed, 0 DRC and 0 antenna violations; setup 0.819 and 4.615 ns, from an APB input port through delay cells of hold repair into an APB register; hold 0.640 and 0.146 ns, at a byte-mask pin of the RAM macro; no failing endpoint; die 2,446.5 um square | `make pnr` |
 | Equivalence of netlists and RTL | proved | synthesized netlist equivalent to the RTL (371 s), routed netlist equivalent to the synthesized netlist register by register (5 s); the marked key and tag share nets (960) proved equal to their RTL nets, zero while their gate is off and the only path into their registers, in the synthesized, layout and routed netlists | `make equiv`, `make share-check` |
