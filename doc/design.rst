@@ -962,14 +962,12 @@ counter's own request then holds the clock until it has counted ``PWR_OFF`` cycl
 again. An acknowledge that rises and falls by itself while the sequencer is idle,
 after the off-time of a readout or of a rising-acknowledge timeout, so restarts the
 off-time like any other, and ``i_cg_test_en``, which only forces the gates open,
-changes nothing. The synchronizer has the same two flops as before, so the
-acknowledge's rise at the port still reaches the settle wait two cycles later, and
-the first SRAM read keeps its latency.
+changes nothing. The acknowledge's rise at the port reaches the settle wait two
+cycles later, through the two synchronizer flops.
 
-The request still waits two cycles in ``H_WAIT_LOW`` for ``flush_r``, which kept a
-stale synchronizer value from raising it when the synchronizer stopped with the
-sequencer's clock. The synchronizer no longer stops, and the wait stays so that a
-readout keeps its timing.
+The request waits two cycles in ``H_WAIT_LOW`` for ``flush_r``. A synchronizer that
+never stops does not need the wait, and it is kept to leave the readout's timing as
+the tests and the model know it.
 
 Encoder
 -------
@@ -2011,13 +2009,15 @@ operands.
 The add chain forms a + b, a - b or 2r plus the next input bit one 64-bit word a
 cycle into ``a_r``, and subtracts the modulus from each word of that (or adds it
 after a subtraction) one cycle behind into ``b_r``. The modulus word of each step is
-taken into ``chain_k_r`` a cycle ahead, and the second operand of each sum step
-into ``addend_r`` with its carry in, so that neither the modulus select nor an
-operation flag sits in front of an adder. A sixth cycle selects the result by a mask
-from the two carries. The adders are carry-select adders over 8-bit blocks whose block carries come from a prefix tree. The
-reduction of {``src2``, ``src1``} modulo p - 1 or n - 1 runs 256 such steps, one
-input bit each from ``acc_r``, and needs the high half below the modulus. The multiply-add forms the 64-bit row of its third source times
-n or n - 1 plus {``src2``, ``src1``} in 32 issue slots into {``b_r``, ``a_r``}.
+taken into ``chain_k_r`` a cycle ahead, and the second operand of each sum step into
+``addend_r`` with its carry in, so that neither the modulus select nor an operation
+flag sits in front of an adder. A sixth cycle selects the result by a mask from the
+two carries. The adders are carry-select adders over 8-bit blocks whose block
+carries come from a prefix tree. The reduction of {``src2``, ``src1``} modulo p - 1
+or n - 1 runs 256 such steps, one input bit each from ``acc_r``, and needs the high
+half below the modulus. The multiply-add forms the 64-bit row of its third source
+times n or n - 1 plus {``src2``, ``src1``} in 32 issue slots into {``b_r``,
+``a_r``}.
 
 Program
 ~~~~~~~
@@ -2330,13 +2330,15 @@ Synthesis
 
 The engine is timed inside ``igp_top`` by ``make synth``, which keeps it as a unit
 (``u_pka=igp_pka``) and reports its inner paths, its paths to the units it is wired
-to and to the work RAM macro's pins, its layout estimate and its setup margin against
-1.25 ns. No add in the engine runs over more than 64 bits in a cycle, and no carry
-runs over more than one 8-bit block, and the carries between blocks pass a prefix tree of three levels, because the synthesis builds a carry network as
-a ripple chain wherever it sees time to spare. No count compare, modulus select,
+to and to the work RAM macro's pins, its layout estimate and its setup margin
+against 1.25 ns. No add in the engine runs over more than 64 bits in a cycle, and no
+carry runs over more than one 8-bit block, and the carries between blocks pass a
+prefix tree of three levels, because the synthesis builds a carry network as a
+ripple chain wherever it sees time to spare. No count compare, modulus select,
 operation flag or tag decode sits in front of an adder. The multiplication flags
-``move_r`` and ``mul_chain_r``, the add chain's operand ``addend_r`` and its carries,
-and the accumulator's head word ``head_r`` and tag flags are set a cycle ahead.
+``move_r`` and ``mul_chain_r``, the add chain's operand ``addend_r`` and its
+carries, and the accumulator's head word ``head_r`` and tag flags are set a cycle
+ahead.
 
 .. list-table:: Engine setup slack, RTL revision ``6b55f85``
    :header-rows: 1
@@ -2402,9 +2404,10 @@ two cycles, because it takes a wipe flag that stays low for longer as a wipe tha
 is already over.
 
 After the zeroize clear the dispatcher waits in its drain state ``S_Z_DRAIN`` until
-no unit reports busy and then returns to ``S_IDLE``, and it reports idle to the alert
-controller in ``S_IDLE`` with no unit busy. For the vault it reads ``o_fsm_busy``, the busy flag of the vault's control state alone (a derive or a
-root stream), and not ``o_busy``, which adds the sideload ports from the capture of a
+no unit reports busy and then returns to ``S_IDLE``, and it reports idle to the
+alert controller in ``S_IDLE`` with no unit busy. For the vault it reads
+``o_fsm_busy``, the busy flag of the vault's control state alone (a derive or a root
+stream), and not ``o_busy``, which adds the sideload ports from the capture of a
 request to the cycle after its acknowledge. Engines that request back to back can
 keep the ports busy in every cycle, and with ``o_busy`` they would hold the zeroize
 for as long as they go on. The vault's clock enable keeps ``o_busy``, so its clock
@@ -2414,5 +2417,5 @@ the acknowledge flag and key register are cleared in every zeroize cycle, the sl
 are empty from the second zeroize cycle on, a waiting request is acknowledged within
 four cycles of the end, and no slot can be written that soon, since a derive must
 first be started and stream its nine lanes. The ``vault_zeroize`` proof shows it
-(``a_inflight_error``), and ``zeroize_wiring`` that the dispatcher's vault flag is the
-control state's alone while the vault's clock enable still covers the ports.
+(``a_inflight_error``), and ``zeroize_wiring`` that the dispatcher's vault flag is
+the control state's alone while the vault's clock enable still covers the ports.
