@@ -1292,6 +1292,10 @@ simulator's own random numbers.
      - 176 to 260 s, compile included
      - 29 min 14 s, build included
 
+On the release 2.1.1 RTL, with the engine adders' prefix tree, ``make pka-full``
+passed all 66 cases with no error in both simulators (128,770,027 checks in the
+simulator and 128,770,492 in Verilator).
+
 Limits
 ^^^^^^
 
