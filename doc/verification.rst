@@ -34,7 +34,10 @@ shared 8-core machine with a load average of 8 to 16, each test with one command
 64 to 91 s in Verilator and 36 to 117 s in the simulator, ``top_attest_zeroize`` took
 125 s and 43 s, and ``top_measure`` less than 6 s in each. ``make attest-long`` runs
 the rest in both simulators: ``top_attest_long0`` to ``top_attest_long2``, one root
-each, with the keys and signatures that the testbench guide lists.
+each, with the keys and signatures that the testbench guide lists. On release 2.1.1
+(RTL revision 330821b) all six runs passed: 40 commands (34 attest commands and 6
+MEASUREs), every status, M and ``ATTEST_OUT`` word equal to the model, and every count
+the specification's constant of its opcode (198, 2,003,047 and 2,163,538 cycles).
 
 CI (``.ci/run``) runs ``make lint``, ``make elab``, ``make test`` with the coverage
 points in its Verilator builds, ``make coverage`` over those runs, ``make formal``

@@ -238,8 +238,8 @@ clock gate for synthesis and layout.
 | Response wipe after the last response lane of the KDF | registers and rows zero within the bounds of the specification | reconstruct: registers zero from cycle 3, rows 148 to 241 from cycle 97; enroll: registers by cycle 4 and rows 148 to 255 by cycle 112 (bounds 6 and 114). The bounds also hold when the rebuild's done is stopped or delayed | `make run-top_wipe`, `make run-top_window_done` |
 | RM decoder throughput | 24 cycles per block at level 1, fixed | 24 cycles per block at level 1 and 4 at level 2, back to back, 48 and 7 cycles from acceptance to result | `make run-rmdec` |
 | GMD sequencer, last block to done | constant, inside the window | 401 cycles at each level, constant | `make run-gmd` |
-| Attest command, last entropy word to result | at most 2,500,000 cycles, constant | MEASURE 198, ATTEST_KEY 2,003,047 and ATTEST_SIGN 2,163,538 cycles in every command of the CI tests and in all 40 commands of `make attest-long` over three roots, several measurements, digests and entropy values, for `OK` and `ERR_FAULT` alike | `make run-top_attest_key`, `make run-top_attest_sign`, `make run-top_attest_fault`, `make attest-long` |
-| Attestation agreement of RTL and model | Q and (r, s) bit for bit, each verified with the `cryptography` package | ATTEST_KEY and ATTEST_SIGN after a reconstruct on digests of zero, all ones and one whose e is at least n and on several measurements: every ATTEST_OUT word, status and M equal to the model, every key and signature verified; MEASURE bit for bit, refused after LOCK, kept over a zeroize and zero after a reset; both commands `ERR_NO_ROOT` with no entropy drawn without a root and `OK` after LOCK | `make run-top_measure`, `make run-top_attest_key`, `make run-top_attest_sign`, `make attest-long` |
+| Attest command, last entropy word to result | at most 2,500,000 cycles, constant | MEASURE 198, ATTEST_KEY 2,003,047 and ATTEST_SIGN 2,163,538 cycles in every command of the CI tests and in all 40 commands of `make attest-long` on release 2.1.1 over three roots, several measurements, digests and entropy values, for `OK` and `ERR_FAULT` alike | `make run-top_attest_key`, `make run-top_attest_sign`, `make run-top_attest_fault`, `make attest-long` |
+| Attestation agreement of RTL and model | Q and (r, s) bit for bit, each verified with the `cryptography` package | ATTEST_KEY and ATTEST_SIGN after a reconstruct on digests of zero, all ones and one whose e is at least n and on several measurements: every ATTEST_OUT word, status and M equal to the model, every key and signature verified; MEASURE bit for bit, refused after LOCK, kept over a zeroize and zero after a reset; both commands `ERR_NO_ROOT` with no entropy drawn without a root and `OK` after LOCK. `make attest-long` on release 2.1.1: all 34 attest commands and 6 MEASUREs over three roots equal to the model in both simulators | `make run-top_measure`, `make run-top_attest_key`, `make run-top_attest_sign`, `make attest-long` |
 | Public-key engine unit test | every result and check code equal to the model | CI: 9 cases (MEASURE, ATTEST_KEY and ATTEST_SIGN, a zeroize and a clear in the first multiplication, deposits in one copy of d and of k, s = 0 giving `ERR_RETRY`), the instruction step and work RAM address trace equal cycle by cycle for different scalars. `make pka-full`: 66 cases with scalars, blinding values, reduction inputs and e at their edges, r = 0 and s = 0, each check failing alone from its deposit, and the output register's load redirected to a row of d, which brings only a zeroed row | `make run-pka`, `make pka-full` |
 | Engine checks at the top level | a failed check never ends `OK` | deposits in the ladder's work RAM rows and ALU registers end with `ERR_FAULT` at the constant count, the fatal alert and `ATTEST_OUT` zero; zeroize and a one-cycle reset in the ladder followed by an APB access and an attest command that gives the model's output | `make run-top_attest_fault`, `make run-top_attest_fault_alu`, `make run-top_attest_zeroize`, `make run-top_attest_reset` |
 | Decoder pair fault campaign | no silent run, every register flipped in CI and every bit in the separate target | CI: 2,000 runs over all 182 registers (7,362 bits), 411 detected, 0 silent, a detected difference at most 3 cycles after copy A's output first differs, both decoder clock requests low in all 33,640 idle request checks, all 384 deposits of copy A's GMD done in the pauses between candidate reads detected. Every bit, on release 2.0 (revision `9dbb262`): 20,000 runs over all 7,362 bits, 5,079 detected, 14,921 masked, 0 silent, at most 3 cycles from the first output difference, all 1,140 read-pause deposits detected | `make run-pair`, `make pair-campaign` |
